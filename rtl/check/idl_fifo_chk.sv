@@ -1,0 +1,37 @@
+module idl_fifo_chk #(
+    parameter int unsigned WIDTH = 8,
+    parameter int unsigned DEPTH = 4,
+    localparam int unsigned CountW = $clog2(DEPTH + 1)
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              push,
+    input logic              full,
+    input logic              pop,
+    input logic              empty,
+    input logic [CountW-1:0] count
+);
+
+  no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> (!full || pop));
+
+  no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> !empty);
+
+  count_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) count <= CountW'(DEPTH));
+
+endmodule
+
+bind idl_fifo idl_fifo_chk #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_fifo_chk (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .push (push),
+    .full (full),
+    .pop  (pop),
+    .empty(empty),
+    .count(count)
+);

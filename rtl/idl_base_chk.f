@@ -1,0 +1,1 @@
+rtl/check/idl_fifo_chk.sv

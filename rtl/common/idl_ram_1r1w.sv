@@ -33,6 +33,15 @@ module idl_ram_1r1w #(
   logic [WIDTH-1:0] store[DEPTH];
   logic [DEPTH-1:0] fresh;
   logic was_powered;
+  logic [WIDTH-1:0] noise;
+
+`ifdef SYNTHESIS
+  assign noise = '0;
+`else
+  always_comb begin
+    noise = {(WIDTH + 31) / 32{$urandom}};
+  end
+`endif
 
   always_ff @(posedge clk) begin
     was_powered <= powered;
@@ -47,7 +56,7 @@ module idl_ram_1r1w #(
 
   always_ff @(posedge clk) begin
     if (powered && ren) begin
-      rdata <= fresh[raddr] ? store[raddr] : {(WIDTH + 31) / 32{$urandom}};
+      rdata <= fresh[raddr] ? store[raddr] : noise;
     end
   end
 `endif

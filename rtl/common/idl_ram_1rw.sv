@@ -31,6 +31,15 @@ module idl_ram_1rw #(
   logic [WIDTH-1:0] store[DEPTH];
   logic [DEPTH-1:0] fresh;
   logic was_powered;
+  logic [WIDTH-1:0] noise;
+
+`ifdef SYNTHESIS
+  assign noise = '0;
+`else
+  always_comb begin
+    noise = {(WIDTH + 31) / 32{$urandom}};
+  end
+`endif
 
   always_ff @(posedge clk) begin
     was_powered <= powered;
@@ -45,7 +54,7 @@ module idl_ram_1rw #(
 
   always_ff @(posedge clk) begin
     if (powered && en && !we) begin
-      rdata <= fresh[addr] ? store[addr] : {(WIDTH + 31) / 32{$urandom}};
+      rdata <= fresh[addr] ? store[addr] : noise;
     end
   end
 `endif

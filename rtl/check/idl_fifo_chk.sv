@@ -1,5 +1,4 @@
 module idl_fifo_chk #(
-    parameter int unsigned WIDTH = 8,
     parameter int unsigned DEPTH = 4,
     localparam int unsigned CountW = $clog2(DEPTH + 1)
 ) (
@@ -24,7 +23,6 @@ module idl_fifo_chk #(
 endmodule
 
 bind idl_fifo idl_fifo_chk #(
-    .WIDTH(WIDTH),
     .DEPTH(DEPTH)
 ) u_fifo_chk (
     .clk  (clk),

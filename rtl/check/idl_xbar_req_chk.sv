@@ -1,0 +1,180 @@
+module idl_xbar_req_chk
+  import idl_pkg::*;
+#(
+    parameter int unsigned NUM_SLICES = MAX_SLICES,
+    parameter int unsigned NUM_HOLD = MAX_HOLD_QUEUES,
+    parameter int unsigned NUM_SOURCES = NUM_PORTS + NUM_HOLD
+) (
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic       [ NUM_PORTS-1:0]                  in_valid,
+    input logic       [ NUM_PORTS-1:0]                  in_ready,
+    input line_req_t                                    in_req      [ NUM_PORTS],
+    input slice_idx_t [ NUM_PORTS-1:0]                  lookup_slice,
+    input logic       [ NUM_PORTS-1:0]                  inc_valid,
+    input logic       [  NUM_HOLD-1:0]                  hold_valid,
+    input logic       [  NUM_HOLD-1:0]                  hold_ready,
+    input line_req_t                                    hold_data   [  NUM_HOLD],
+    input slice_idx_t [  NUM_HOLD-1:0]                  hold_slice,
+    input logic       [NUM_SLICES-1:0]                  out_valid,
+    input logic       [NUM_SLICES-1:0]                  out_ready,
+    input line_req_t                                    out_req     [NUM_SLICES],
+    input logic       [ NUM_PORTS-1:0][ NUM_SLICES-1:0] queue_empty,
+    input logic       [NUM_SLICES-1:0]                  load,
+    input logic       [NUM_SLICES-1:0][NUM_SOURCES-1:0] grant
+);
+
+  localparam int unsigned WaitW = $clog2(NUM_SOURCES + 1);
+
+  // failed assertions, read by the unit testbenches
+  int unsigned failures = 0;
+
+  no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |=> (rst_n || (in_ready == '0 && hold_ready == '0)))
+  else begin
+    failures++;
+    $error("no ready in reset");
+  end
+
+  increment_per_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) inc_valid == (in_valid & in_ready))
+  else begin
+    failures++;
+    $error("increment per accept");
+  end
+
+  // port and hold-queue inputs
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    line_req_t req;
+
+    assign req = in_req[p];
+
+    port_req_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        in_valid[p] && !in_ready[p] |=> in_valid[p] && $stable(
+        req
+    ))
+    else begin
+      failures++;
+      $error("port req stable");
+    end
+
+    port_route_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        in_valid[p] |-> int'(lookup_slice[p]) < int'(NUM_SLICES))
+    else begin
+      failures++;
+      $error("port route in range");
+    end
+  end
+
+  for (genvar h = 0; h < NUM_HOLD; h++) begin : g_hold
+    line_req_t req;
+
+    assign req = hold_data[h];
+
+    hold_req_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        hold_valid[h] && !hold_ready[h] |=> hold_valid[h] && $stable(
+        req
+    ))
+    else begin
+      failures++;
+      $error("hold req stable");
+    end
+
+    hold_route_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        hold_valid[h] |-> int'(hold_slice[h]) < int'(NUM_SLICES))
+    else begin
+      failures++;
+      $error("hold route in range");
+    end
+  end
+
+  // slice outputs and grant fairness
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
+    logic [NUM_SOURCES-1:0] request;
+    line_req_t req;
+
+    assign req = out_req[s];
+
+    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_request
+      assign request[p] = !queue_empty[p][s];
+    end
+
+    for (genvar h = 0; h < NUM_HOLD; h++) begin : g_hold_request
+      assign request[NUM_PORTS+h] = hold_valid[h] && (hold_slice[h] == slice_idx_t'(s));
+    end
+
+    slice_req_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        out_valid[s] && !out_ready[s] |=> out_valid[s] && $stable(
+        req
+    ))
+    else begin
+      failures++;
+      $error("slice req stable");
+    end
+
+    grant_one_hot :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant[s]))
+    else begin
+      failures++;
+      $error("grant one hot");
+    end
+
+    grant_to_requester :
+    assert property (@(posedge clk) disable iff (!rst_n) (grant[s] & ~request) == '0)
+    else begin
+      failures++;
+      $error("grant to requester");
+    end
+
+    // a waiting source sees at most one grant to each other source before its own
+    for (genvar i = 0; i < NUM_SOURCES; i++) begin : g_wait
+      logic [WaitW-1:0] passed;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n || !request[i]) begin
+          passed <= '0;
+        end else if (load[s] && grant[s][i]) begin
+          passed <= '0;
+        end else if (load[s] && grant[s] != '0) begin
+          passed <= passed + 1'b1;
+        end
+      end
+
+      grant_fair :
+      assert property (@(posedge clk) disable iff (!rst_n) int'(passed) < int'(NUM_SOURCES))
+      else begin
+        failures++;
+        $error("grant fair");
+      end
+    end
+  end
+
+endmodule
+
+bind idl_xbar_req idl_xbar_req_chk #(
+    .NUM_SLICES(NUM_SLICES),
+    .NUM_HOLD  (NUM_HOLD)
+) u_xbar_req_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .in_valid    (in_valid),
+    .in_ready    (in_ready),
+    .in_req      (in_req),
+    .lookup_slice(lookup_slice),
+    .inc_valid   (inc_valid),
+    .hold_valid  (hold_valid),
+    .hold_ready  (hold_ready),
+    .hold_data   (hold_data),
+    .hold_slice  (hold_slice),
+    .out_valid   (out_valid),
+    .out_ready   (out_ready),
+    .out_req     (out_req),
+    .queue_empty (queue_empty),
+    .load        (load),
+    .grant       (grant)
+);

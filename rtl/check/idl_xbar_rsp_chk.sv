@@ -1,0 +1,121 @@
+module idl_xbar_rsp_chk
+  import idl_pkg::*;
+#(
+    parameter int unsigned NUM_SLICES = MAX_SLICES
+) (
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic      [NUM_SLICES-1:0]                 in_valid,
+    input logic      [NUM_SLICES-1:0]                 in_ready,
+    input line_rsp_t                                  in_rsp     [NUM_SLICES],
+    input logic      [ NUM_PORTS-1:0]                 out_valid,
+    input logic      [ NUM_PORTS-1:0]                 out_ready,
+    input line_rsp_t                                  out_rsp    [ NUM_PORTS],
+    input logic      [NUM_SLICES-1:0][ NUM_PORTS-1:0] queue_empty,
+    input logic      [ NUM_PORTS-1:0][NUM_SLICES-1:0] grant
+);
+
+  localparam int unsigned WaitW = $clog2(NUM_SLICES + 1);
+
+  // failed assertions, read by the unit testbenches
+  int unsigned failures = 0;
+
+  no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |=> (rst_n || in_ready == '0))
+  else begin
+    failures++;
+    $error("no ready in reset");
+  end
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
+    line_rsp_t rsp;
+
+    assign rsp = in_rsp[s];
+
+    slice_rsp_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        in_valid[s] && !in_ready[s] |=> in_valid[s] && $stable(
+        rsp
+    ))
+    else begin
+      failures++;
+      $error("slice rsp stable");
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    line_rsp_t rsp;
+
+    assign rsp = out_rsp[p];
+
+    port_rsp_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        out_valid[p] && !out_ready[p] |=> out_valid[p] && $stable(
+        rsp
+    ))
+    else begin
+      failures++;
+      $error("port rsp stable");
+    end
+
+    port_rsp_destination :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        out_valid[p] |-> rsp.port == port_idx_t'(p))
+    else begin
+      failures++;
+      $error("port rsp destination");
+    end
+
+    grant_one_hot :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant[p]))
+    else begin
+      failures++;
+      $error("grant one hot");
+    end
+
+    // a waiting slice sees at most one response of each other slice go first
+    for (genvar s = 0; s < NUM_SLICES; s++) begin : g_wait
+      logic [WaitW-1:0] passed;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n || queue_empty[s][p]) begin
+          passed <= '0;
+        end else if (out_ready[p] && grant[p][s]) begin
+          passed <= '0;
+        end else if (out_ready[p] && grant[p] != '0) begin
+          passed <= passed + 1'b1;
+        end
+      end
+
+      grant_to_requester :
+      assert property (@(posedge clk) disable iff (!rst_n) grant[p][s] |-> !queue_empty[s][p])
+      else begin
+        failures++;
+        $error("grant to requester");
+      end
+
+      grant_fair :
+      assert property (@(posedge clk) disable iff (!rst_n) int'(passed) < int'(NUM_SLICES))
+      else begin
+        failures++;
+        $error("grant fair");
+      end
+    end
+  end
+
+endmodule
+
+bind idl_xbar_rsp idl_xbar_rsp_chk #(
+    .NUM_SLICES(NUM_SLICES)
+) u_xbar_rsp_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .in_valid   (in_valid),
+    .in_ready   (in_ready),
+    .in_rsp     (in_rsp),
+    .out_valid  (out_valid),
+    .out_ready  (out_ready),
+    .out_rsp    (out_rsp),
+    .queue_empty(queue_empty),
+    .grant      (grant)
+);

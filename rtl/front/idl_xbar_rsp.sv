@@ -1,0 +1,145 @@
+module idl_xbar_rsp
+  import idl_pkg::*;
+#(
+    parameter int unsigned NUM_SLICES  = MAX_SLICES,
+    parameter int unsigned QUEUE_DEPTH = 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // one line response per slice
+    idl_line_rsp_if.dst slice_rsp[NUM_SLICES],
+
+    // one line response per ingress port
+    idl_line_rsp_if.src port_rsp[NUM_PORTS]
+);
+
+  localparam int unsigned RspW = $bits(line_rsp_t);
+  localparam int unsigned CountW = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned GrantIdxW = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1;
+
+  // flat copies of the interface arrays
+  logic [NUM_SLICES-1:0] in_valid;
+  logic [NUM_SLICES-1:0] in_ready;
+  line_rsp_t in_rsp[NUM_SLICES];
+  logic [NUM_PORTS-1:0] out_valid;
+  logic [NUM_PORTS-1:0] out_ready;
+  line_rsp_t out_rsp[NUM_PORTS];
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice_if
+    assign in_valid[s] = slice_rsp[s].valid;
+    assign in_rsp[s] = slice_rsp[s].rsp;
+    assign slice_rsp[s].ready = in_ready[s];
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_if
+    assign port_rsp[p].valid = out_valid[p];
+    assign port_rsp[p].rsp = out_rsp[p];
+    assign out_ready[p] = port_rsp[p].ready;
+  end
+
+  // queue per (slice, port)
+  logic [NUM_SLICES-1:0][NUM_PORTS-1:0] queue_push;
+  logic [NUM_SLICES-1:0][NUM_PORTS-1:0] queue_pop;
+  logic [NUM_SLICES-1:0][NUM_PORTS-1:0] queue_full;
+  logic [NUM_SLICES-1:0][NUM_PORTS-1:0] queue_empty;
+  logic [RspW-1:0] queue_head[NUM_SLICES][NUM_PORTS];
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
+    logic [NUM_PORTS-1:0] dest;
+
+    assign dest = NUM_PORTS'(1) << in_rsp[s].port;
+    assign in_ready[s] = rst_n && !(|(dest & queue_full[s]));
+    assign queue_push[s] = (in_valid[s] && in_ready[s]) ? dest : '0;
+
+    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_queue
+      logic [CountW-1:0] count;
+
+      idl_fifo #(
+          .WIDTH(RspW),
+          .DEPTH(QUEUE_DEPTH)
+      ) u_queue (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .push     (queue_push[s][p]),
+          .push_data(in_rsp[s]),
+          .full     (queue_full[s][p]),
+          .pop      (queue_pop[s][p]),
+          .pop_data (queue_head[s][p]),
+          .empty    (queue_empty[s][p]),
+          .count    (count)
+      );
+
+      // occupancy is visible through full and empty
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic unused_count;
+      assign unused_count = ^count;
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  end
+
+  // round-robin grant per port over the slices
+  logic [NUM_PORTS-1:0][NUM_SLICES-1:0] grant;
+  logic [NUM_PORTS-1:0][NUM_SLICES-1:0] queue_empty_by_port;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_transpose
+    for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
+      assign queue_empty_by_port[p][s] = queue_empty[s][p];
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    logic [NUM_SLICES-1:0] request;
+    logic [GrantIdxW-1:0] grant_idx;
+    logic grant_valid;
+    logic [RspW-1:0] selected;
+    logic stalled;
+    logic [NUM_SLICES-1:0] stalled_grant;
+
+    for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice_request
+      assign queue_pop[s][p] = out_ready[p] && grant[p][s];
+    end
+
+    // a response offered and refused stays at the output until taken
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        stalled <= 1'b0;
+        stalled_grant <= '0;
+      end else begin
+        stalled <= out_valid[p] && !out_ready[p];
+        stalled_grant <= grant[p];
+      end
+    end
+
+    assign request = stalled ? stalled_grant : ~queue_empty_by_port[p];
+
+    idl_rr_arb #(
+        .N(NUM_SLICES)
+    ) u_arb (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .request    (request),
+        .advance    (out_ready[p]),
+        .grant      (grant[p]),
+        .grant_idx  (grant_idx),
+        .grant_valid(grant_valid)
+    );
+
+    always_comb begin
+      selected = '0;
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        selected |= {RspW{grant[p][s]}} & queue_head[s][p];
+      end
+    end
+
+    assign out_valid[p] = grant_valid;
+    assign out_rsp[p]   = line_rsp_t'(selected);
+
+    // the one-hot grant drives the mux
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_grant_idx;
+    assign unused_grant_idx = ^grant_idx;
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
+
+endmodule

@@ -1,0 +1,867 @@
+module tb_mem_port;
+  import idl_pkg::*;
+
+  localparam int NumSlices = 16;
+  localparam int NumPorts = NUM_MEM_PORTS;
+  localparam int NumQueues = NumSlices * NumPorts;
+  localparam int MshrCount = MSHR_ENTRIES;
+  localparam int MinLatency = 150;
+  localparam int MaxLatency = 300;
+  localparam int MaxCycles = 200000;
+  localparam int StallLimit = 4000;
+
+  // request record kept from acceptance to the fill or write response
+  typedef struct {
+    mreq_op_e op;
+    line_addr_t line;
+    int slice;
+    int port;
+    int mshr;
+    logic poison;
+    line_mask_t strobe;
+    line_data_t data;
+    line_data_t expect_data;
+  } record_t;
+
+  // downstream transaction in a memory model
+  typedef struct {
+    int record;
+    logic is_read;
+    logic data_in;
+    longint due;
+    logic error;
+    line_data_t data;
+  } txn_t;
+
+  logic clk;
+  logic rst_n;
+
+  // interfaces
+  idl_mem_req_if req_if[NumQueues] ();
+  idl_mem_rsp_if rsp_if[NumSlices] ();
+  idl_cfg_if cfg_if ();
+
+  logic [NumQueues-1:0] drv_valid;
+  mem_req_t drv_req[NumQueues];
+  logic [NumQueues-1:0] drv_ready;
+  logic [NumSlices-1:0] fill_valid;
+  mem_rsp_t fill_rsp[NumSlices];
+
+  for (genvar q = 0; q < NumQueues; q++) begin : g_req
+    assign req_if[q].valid = drv_valid[q];
+    assign req_if[q].req = drv_req[q];
+    assign drv_ready[q] = req_if[q].ready;
+  end
+
+  for (genvar s = 0; s < NumSlices; s++) begin : g_rsp
+    assign fill_valid[s] = rsp_if[s].valid;
+    assign fill_rsp[s]   = rsp_if[s].rsp;
+  end
+
+  logic drain_share_enable;
+  logic [3:0] drain_share;
+  logic [MAX_SLICES-1:0] slice_draining;
+
+  for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_mask
+    assign cfg_if.alloc_mask[p] = '1;
+  end
+  assign cfg_if.draining = '0;
+  assign cfg_if.steal_rate = '0;
+  assign cfg_if.rsv_enable = '0;
+  assign cfg_if.drain_share_enable = drain_share_enable;
+  assign cfg_if.drain_share = drain_share;
+  assign cfg_if.slice_draining = slice_draining;
+
+  // downstream ports
+  logic [NumPorts-1:0] awvalid;
+  logic [NumPorts-1:0] awready;
+  logic [NumPorts-1:0][MEM_ID_W-1:0] awid;
+  logic [NumPorts-1:0][ADDR_W-1:0] awaddr;
+  logic [NumPorts-1:0][AXI_LEN_W-1:0] awlen;
+  logic [NumPorts-1:0][AXI_SIZE_W-1:0] awsize;
+  logic [NumPorts-1:0][AXI_BURST_W-1:0] awburst;
+  logic [NumPorts-1:0][3:0] awcache;
+  logic [NumPorts-1:0][2:0] awprot;
+  logic [NumPorts-1:0] awuser;
+  logic [NumPorts-1:0] wvalid;
+  logic [NumPorts-1:0] wready;
+  logic [NumPorts-1:0][MEM_DATA_W-1:0] wdata;
+  logic [NumPorts-1:0][MEM_STRB_W-1:0] wstrb;
+  logic [NumPorts-1:0] wlast;
+  logic [NumPorts-1:0] bvalid;
+  logic [NumPorts-1:0] bready;
+  logic [NumPorts-1:0][MEM_ID_W-1:0] bid;
+  logic [NumPorts-1:0][AXI_RESP_W-1:0] bresp;
+  logic [NumPorts-1:0] arvalid;
+  logic [NumPorts-1:0] arready;
+  logic [NumPorts-1:0][MEM_ID_W-1:0] arid;
+  logic [NumPorts-1:0][ADDR_W-1:0] araddr;
+  logic [NumPorts-1:0][AXI_LEN_W-1:0] arlen;
+  logic [NumPorts-1:0][AXI_SIZE_W-1:0] arsize;
+  logic [NumPorts-1:0][AXI_BURST_W-1:0] arburst;
+  logic [NumPorts-1:0][3:0] arcache;
+  logic [NumPorts-1:0][2:0] arprot;
+  logic [NumPorts-1:0] rvalid;
+  logic [NumPorts-1:0] rready;
+  logic [NumPorts-1:0][MEM_ID_W-1:0] rid;
+  logic [NumPorts-1:0][MEM_DATA_W-1:0] rdata;
+  logic [NumPorts-1:0][AXI_RESP_W-1:0] rresp;
+  logic [NumPorts-1:0] rlast;
+
+  logic mem_write_error;
+  logic mem_read_error;
+  logic mem_error_valid;
+  logic mem_error_read;
+  line_addr_t mem_error_line;
+  slice_idx_t mem_error_slice;
+  mem_port_idx_t mem_error_port;
+
+  idl_mem_port #(
+      .NUM_SLICES(NumSlices)
+  ) u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .req_in         (req_if),
+      .rsp_out        (rsp_if),
+      .cfg            (cfg_if),
+      .m_axi_awvalid  (awvalid),
+      .m_axi_awready  (awready),
+      .m_axi_awid     (awid),
+      .m_axi_awaddr   (awaddr),
+      .m_axi_awlen    (awlen),
+      .m_axi_awsize   (awsize),
+      .m_axi_awburst  (awburst),
+      .m_axi_awcache  (awcache),
+      .m_axi_awprot   (awprot),
+      .m_axi_awuser   (awuser),
+      .m_axi_wvalid   (wvalid),
+      .m_axi_wready   (wready),
+      .m_axi_wdata    (wdata),
+      .m_axi_wstrb    (wstrb),
+      .m_axi_wlast    (wlast),
+      .m_axi_bvalid   (bvalid),
+      .m_axi_bready   (bready),
+      .m_axi_bid      (bid),
+      .m_axi_bresp    (bresp),
+      .m_axi_arvalid  (arvalid),
+      .m_axi_arready  (arready),
+      .m_axi_arid     (arid),
+      .m_axi_araddr   (araddr),
+      .m_axi_arlen    (arlen),
+      .m_axi_arsize   (arsize),
+      .m_axi_arburst  (arburst),
+      .m_axi_arcache  (arcache),
+      .m_axi_arprot   (arprot),
+      .m_axi_rvalid   (rvalid),
+      .m_axi_rready   (rready),
+      .m_axi_rid      (rid),
+      .m_axi_rdata    (rdata),
+      .m_axi_rresp    (rresp),
+      .m_axi_rlast    (rlast),
+      .mem_write_error(mem_write_error),
+      .mem_read_error (mem_read_error),
+      .mem_error_valid(mem_error_valid),
+      .mem_error_read (mem_error_read),
+      .mem_error_line (mem_error_line),
+      .mem_error_slice(mem_error_slice),
+      .mem_error_port (mem_error_port)
+  );
+
+  // clock
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // testbench state
+
+  longint cycle;
+  int checks;
+  int errors;
+
+  record_t records[$];
+  int line_order[line_addr_t][$];
+  line_data_t ref_image[line_addr_t];
+  line_data_t mem_image[line_addr_t];
+
+  int mshr_record[NumSlices][MshrCount];
+  logic mshr_busy[NumSlices][MshrCount];
+  logic mshr_answered[NumSlices][MshrCount];
+  logic mshr_error[NumSlices][MshrCount];
+
+  txn_t txns[NumPorts][int];
+  int aw_waiting[NumPorts][$];
+  logic line_busy[NumPorts][line_addr_t];
+  int rsp_txn_r[NumPorts];
+  int rsp_txn_b[NumPorts];
+
+  // traffic knobs
+  int gen_rate;
+  int write_percent;
+  int line_pool;
+  int ready_percent;
+  int read_error_permille;
+  int write_error_permille;
+  logic traffic_on;
+
+  // counters
+  int accepted;
+  int issued;
+  int fills;
+  int write_acks;
+  int injected_write_errors;
+  int logged_write_errors;
+  int injected_read_errors;
+  int drain_grants[NumPorts];
+  int total_grants[NumPorts];
+  longint last_progress;
+  logic [MEM_ID_W-1:0] pending_rid[NumPorts];
+
+  // expected error report, two cycles after the response handshake
+  logic expect_werr[3];
+  logic expect_rerr[3];
+  logic expect_evalid[3];
+  logic expect_eread[3];
+  line_addr_t expect_eline[3];
+  int expect_eslice[3];
+  int expect_eport[3];
+
+  function automatic line_data_t initial_line(line_addr_t line);
+    line_data_t data;
+    for (int w = 0; w < LINE_W / 64; w++) begin
+      data[w*64+:64] = {22'(w), line} ^ 64'h5a5a_0000_0000_0000;
+    end
+    return data;
+  endfunction
+
+  function automatic line_data_t merge(line_data_t old, line_data_t data, line_mask_t strobe);
+    line_data_t merged;
+    merged = old;
+    for (int b = 0; b < LINE_BYTES; b++) begin
+      if (strobe[b]) begin
+        merged[b*8+:8] = data[b*8+:8];
+      end
+    end
+    return merged;
+  endfunction
+
+  function automatic line_data_t random_line();
+    line_data_t data;
+    for (int w = 0; w < LINE_W / 32; w++) begin
+      data[w*32+:32] = $urandom;
+    end
+    return data;
+  endfunction
+
+  function automatic void fail(string what);
+    errors++;
+    $error("cycle %0d: %s", cycle, what);
+  endfunction
+
+  function automatic void check(logic ok, string what);
+    checks++;
+    if (!ok) begin
+      fail(what);
+    end
+  endfunction
+
+  // a line that maps to port p, from a pool of pool_size lines per port
+  function automatic line_addr_t pick_line(int p, int pool_size);
+    line_addr_t  line;
+    int unsigned pick;
+    pick = $urandom_range(pool_size - 1);
+    line = '0;
+    line[LINE_ADDR_W-1:12] = (LINE_ADDR_W - 12)'(pick * 32'h9e37);
+    line[11:2] = 10'(pick);
+    line[1:0] = 2'(p) ^ line[11:10];
+    return line;
+  endfunction
+
+  function automatic int free_mshr(int s);
+    int first;
+    int start;
+    start = $urandom_range(MshrCount - 1);
+    first = -1;
+    for (int k = 0; k < MshrCount; k++) begin
+      if (!mshr_busy[s][(start+k)%MshrCount]) begin
+        return (start + k) % MshrCount;
+      end
+    end
+    return first;
+  endfunction
+
+  // new request for queue q of slice s and port p
+  function automatic void make_request(int q, int s, int p, line_addr_t line, logic is_write);
+    mem_req_t req;
+    int mshr;
+    req = '0;
+    req.line = line;
+    if (is_write) begin
+      req.op = MREQ_WRITE;
+      req.data = random_line();
+      req.strobe = ($urandom_range(3) == 0) ? line_mask_t'({$urandom, $urandom}) : '1;
+      req.poison = ($urandom_range(15) == 0);
+      req.mshr = mshr_idx_t'($urandom);
+    end else begin
+      mshr = free_mshr(s);
+      if (mshr < 0) begin
+        return;
+      end
+      mshr_busy[s][mshr] = 1'b1;
+      mshr_answered[s][mshr] = 1'b0;
+      mshr_record[s][mshr] = -1;
+      req.op = MREQ_READ;
+      req.mshr = mshr_idx_t'(mshr);
+      req.data = random_line();
+      req.strobe = line_mask_t'({$urandom, $urandom});
+    end
+    drv_req[q]   <= req;
+    drv_valid[q] <= 1'b1;
+  endfunction
+
+  function automatic void reset_model();
+    records.delete();
+    line_order.delete();
+    ref_image = mem_image;
+    for (int s = 0; s < NumSlices; s++) begin
+      for (int m = 0; m < MshrCount; m++) begin
+        mshr_busy[s][m] = 1'b0;
+        mshr_answered[s][m] = 1'b0;
+      end
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      txns[p].delete();
+      aw_waiting[p].delete();
+      line_busy[p].delete();
+      rsp_txn_r[p] = -1;
+      rsp_txn_b[p] = -1;
+    end
+    for (int k = 0; k < 3; k++) begin
+      expect_werr[k]   = 1'b0;
+      expect_rerr[k]   = 1'b0;
+      expect_evalid[k] = 1'b0;
+    end
+  endfunction
+
+  // one process: sample the handshakes of this edge, then drive the next cycle
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      drv_valid <= '0;
+      awready <= '0;
+      wready <= '0;
+      arready <= '0;
+      rvalid <= '0;
+      bvalid <= '0;
+    end else begin
+      sample_requests();
+      sample_downstream();
+      sample_fills();
+      check_error_report();
+      drive_slices();
+      drive_memories();
+    end
+  end
+
+  // accepted slice requests, lower slice first within a port
+  task automatic sample_requests();
+    for (int q = 0; q < NumQueues; q++) begin
+      if (drv_valid[q] && drv_ready[q]) begin
+        record_t rec;
+        int idx;
+        rec.op = drv_req[q].op;
+        rec.line = drv_req[q].line;
+        rec.slice = q / NumPorts;
+        rec.port = q % NumPorts;
+        rec.mshr = int'(drv_req[q].mshr);
+        rec.poison = drv_req[q].poison;
+        rec.strobe = drv_req[q].strobe;
+        rec.data = drv_req[q].data;
+        if (!ref_image.exists(rec.line)) begin
+          ref_image[rec.line] = initial_line(rec.line);
+        end
+        if (rec.op == MREQ_WRITE) begin
+          ref_image[rec.line] = merge(ref_image[rec.line], rec.data, rec.strobe);
+        end
+        rec.expect_data = ref_image[rec.line];
+        idx = records.size();
+        records.push_back(rec);
+        line_order[rec.line].push_back(idx);
+        if (rec.op == MREQ_READ) begin
+          mshr_record[rec.slice][rec.mshr] = idx;
+        end
+        accepted++;
+        last_progress = cycle;
+      end
+    end
+  endtask
+
+  // downstream handshakes against the order of acceptance per line
+  task automatic sample_downstream();
+    logic werr_any;
+    logic rerr_any;
+    for (int k = 0; k < 2; k++) begin
+      expect_werr[k]   = expect_werr[k+1];
+      expect_rerr[k]   = expect_rerr[k+1];
+      expect_evalid[k] = expect_evalid[k+1];
+      expect_eread[k]  = expect_eread[k+1];
+      expect_eline[k]  = expect_eline[k+1];
+      expect_eslice[k] = expect_eslice[k+1];
+      expect_eport[k]  = expect_eport[k+1];
+    end
+    werr_any = 1'b0;
+    rerr_any = 1'b0;
+    expect_evalid[2] = 1'b0;
+
+    for (int p = 0; p < NumPorts; p++) begin
+      // read address
+      if (arvalid[p] && arready[p]) begin
+        line_addr_t line;
+        int id;
+        line = araddr[p][ADDR_W-1:OFFSET_W];
+        id   = int'(arid[p]);
+        check(
+            araddr[p][OFFSET_W-1:0] == '0 && arlen[p] == '0 && arsize[p] == 3'd6 &&
+                  arburst[p] == BURST_INCR && arcache[p] == 4'b0011 && arprot[p] == '0,
+            "AR attributes");
+        check(mem_port_of(line) == mem_port_idx_t'(p), $sformatf("AR line %h on port %0d", line, p
+              ));
+        check(!txns[p].exists(id), $sformatf("AR id %0d already in flight on port %0d", id, p));
+        check(!line_busy[p].exists(line), $sformatf("AR line %h overtakes an older access", line));
+        if (!line_order.exists(line) || line_order[line].size() == 0) begin
+          fail($sformatf("AR line %h was never requested", line));
+        end else begin
+          int   idx;
+          txn_t txn;
+          idx = line_order[line][0];
+          check(records[idx].op == MREQ_READ && records[idx].port == p, $sformatf(
+                "AR line %h out of order (front is op %0d from slice %0d)",
+                line,
+                records[idx].op,
+                records[idx].slice
+                ));
+          void'(line_order[line].pop_front());
+          if (!mem_image.exists(line)) begin
+            mem_image[line] = initial_line(line);
+          end
+          txn.record = idx;
+          txn.is_read = 1'b1;
+          txn.data_in = 1'b1;
+          txn.due = cycle + longint'($urandom_range(MaxLatency, MinLatency));
+          txn.error = ($urandom_range(999) < read_error_permille);
+          txn.data = mem_image[line];
+          txns[p][id] = txn;
+          line_busy[p][line] = 1'b1;
+          issued++;
+          total_grants[p]++;
+        end
+        check(txns[p].size() <= MEM_TRACKERS, "more than 256 transactions in flight");
+      end
+
+      // write address
+      if (awvalid[p] && awready[p]) begin
+        line_addr_t line;
+        int id;
+        line = awaddr[p][ADDR_W-1:OFFSET_W];
+        id   = int'(awid[p]);
+        check(
+            awaddr[p][OFFSET_W-1:0] == '0 && awlen[p] == '0 && awsize[p] == 3'd6 &&
+                  awburst[p] == BURST_INCR && awcache[p] == 4'b0011 && awprot[p] == '0,
+            "AW attributes");
+        check(mem_port_of(line) == mem_port_idx_t'(p), $sformatf("AW line %h on port %0d", line, p
+              ));
+        check(!txns[p].exists(id), $sformatf("AW id %0d already in flight on port %0d", id, p));
+        check(!line_busy[p].exists(line), $sformatf("AW line %h overtakes an older access", line));
+        if (!line_order.exists(line) || line_order[line].size() == 0) begin
+          fail($sformatf("AW line %h was never requested", line));
+        end else begin
+          int   idx;
+          txn_t txn;
+          idx = line_order[line][0];
+          check(records[idx].op == MREQ_WRITE && records[idx].port == p, $sformatf(
+                "AW line %h out of order (front is op %0d from slice %0d)",
+                line,
+                records[idx].op,
+                records[idx].slice
+                ));
+          check(awuser[p] == records[idx].poison, "AWUSER poison");
+          void'(line_order[line].pop_front());
+          txn.record = idx;
+          txn.is_read = 1'b0;
+          txn.data_in = 1'b0;
+          txn.due = 0;
+          txn.error = ($urandom_range(999) < write_error_permille);
+          txn.data = '0;
+          txns[p][id] = txn;
+          aw_waiting[p].push_back(id);
+          line_busy[p][line] = 1'b1;
+          issued++;
+          total_grants[p]++;
+          if (slice_draining[records[idx].slice] && drain_share_enable) begin
+            drain_grants[p]++;
+          end
+        end
+        check(txns[p].size() <= MEM_TRACKERS, "more than 256 transactions in flight");
+      end
+
+      // write data, in AW order and never ahead of its AW
+      if (wvalid[p] && wready[p]) begin
+        if (aw_waiting[p].size() == 0) begin
+          fail($sformatf("W before its AW on port %0d", p));
+        end else begin
+          int id;
+          int idx;
+          id  = aw_waiting[p].pop_front();
+          idx = txns[p][id].record;
+          check(wdata[p] == records[idx].data && wstrb[p] == records[idx].strobe && wlast[p],
+                $sformatf("W data of line %h", records[idx].line));
+          if (!mem_image.exists(records[idx].line)) begin
+            mem_image[records[idx].line] = initial_line(records[idx].line);
+          end
+          mem_image[records[idx].line] = merge(mem_image[records[idx].line], wdata[p], wstrb[p]);
+          txns[p][id].data_in = 1'b1;
+          txns[p][id].due = cycle + longint'($urandom_range(MaxLatency, MinLatency));
+        end
+      end
+
+      // read data
+      if (rvalid[p] && rready[p]) begin
+        int id;
+        int idx;
+        id  = int'(rid[p]);
+        idx = txns[p][id].record;
+        line_busy[p].delete(records[idx].line);
+        mshr_answered[records[idx].slice][records[idx].mshr] = 1'b1;
+        mshr_error[records[idx].slice][records[idx].mshr] = txns[p][id].error;
+        if (txns[p][id].error) begin
+          injected_read_errors++;
+          if (!rerr_any) begin
+            expect_eline[2]  = records[idx].line;
+            expect_eslice[2] = records[idx].slice;
+            expect_eport[2]  = p;
+            expect_eread[2]  = 1'b1;
+          end
+          rerr_any = 1'b1;
+        end
+        txns[p].delete(id);
+        rsp_txn_r[p]  = -1;
+        last_progress = cycle;
+      end
+    end
+
+    // write responses, lowest port logged first
+    for (int p = 0; p < NumPorts; p++) begin
+      if (bvalid[p] && bready[p]) begin
+        int id;
+        int idx;
+        id  = int'(bid[p]);
+        idx = txns[p][id].record;
+        line_busy[p].delete(records[idx].line);
+        if (txns[p][id].error) begin
+          injected_write_errors++;
+          if (!werr_any) begin
+            expect_eline[2]  = records[idx].line;
+            expect_eslice[2] = records[idx].slice;
+            expect_eport[2]  = p;
+            expect_eread[2]  = 1'b0;
+          end
+          werr_any = 1'b1;
+        end
+        txns[p].delete(id);
+        rsp_txn_b[p] = -1;
+        write_acks++;
+        last_progress = cycle;
+      end
+    end
+
+    expect_werr[2]   = werr_any;
+    expect_rerr[2]   = rerr_any;
+    expect_evalid[2] = werr_any || rerr_any;
+  endtask
+
+  task automatic check_error_report();
+    check(mem_write_error == expect_werr[0], "write error pulse");
+    check(mem_read_error == expect_rerr[0], "read error pulse");
+    check(mem_error_valid == expect_evalid[0], "error report valid");
+    if (expect_werr[0] && mem_write_error) begin
+      logged_write_errors++;
+    end
+    if (expect_evalid[0] && mem_error_valid) begin
+      check(mem_error_read == expect_eread[0] && int'(mem_error_port) == expect_eport[0], $sformatf(
+            "error report type %0d port %0d", mem_error_read, mem_error_port));
+      check(mem_error_line == expect_eline[0] && int'(mem_error_slice) == expect_eslice[0],
+            "error line and slice");
+    end
+  endtask
+
+  // fills back to the slices
+  task automatic sample_fills();
+    for (int s = 0; s < NumSlices; s++) begin
+      if (fill_valid[s]) begin
+        int m;
+        m = int'(fill_rsp[s].mshr);
+        if (!mshr_busy[s][m] || !mshr_answered[s][m]) begin
+          fail($sformatf("fill to slice %0d mshr %0d that waits for nothing", s, m));
+        end else begin
+          int idx;
+          idx = mshr_record[s][m];
+          check(fill_rsp[s].error == mshr_error[s][m], $sformatf(
+                "fill error flag slice %0d mshr %0d", s, m));
+          if (!mshr_error[s][m]) begin
+            check(fill_rsp[s].data == records[idx].expect_data, $sformatf(
+                  "fill data slice %0d mshr %0d line %h", s, m, records[idx].line));
+          end
+          mshr_busy[s][m] = 1'b0;
+          fills++;
+        end
+        last_progress = cycle;
+      end
+    end
+  endtask
+
+  // slice request generators; a request is held until taken
+  task automatic drive_slices();
+    for (int q = 0; q < NumQueues; q++) begin
+      int s;
+      int p;
+      s = q / NumPorts;
+      p = q % NumPorts;
+      if (drv_valid[q] && drv_ready[q]) begin
+        drv_valid[q] <= 1'b0;
+      end
+      if ((!drv_valid[q] || drv_ready[q]) && traffic_on && ($urandom_range(99) < gen_rate)) begin
+        make_request(q, s, p, pick_line(p, line_pool), slice_draining[s] || ($urandom_range(99
+                     ) < write_percent));
+      end
+    end
+  endtask
+
+  // memory models: random ready, random latency, responses in any order
+  task automatic drive_memories();
+    for (int p = 0; p < NumPorts; p++) begin
+      arready[p] <= ($urandom_range(99) < ready_percent);
+      awready[p] <= ($urandom_range(99) < ready_percent);
+      wready[p]  <= ($urandom_range(99) < ready_percent);
+
+      // read data: hold until taken, else pick a due read at random
+      if (rvalid[p] && rready[p]) begin
+        rvalid[p] <= 1'b0;
+      end
+      if (!rvalid[p] || rready[p]) begin
+        int due_ids[$];
+        foreach (txns[p][id]) begin
+          if (txns[p][id].is_read && txns[p][id].due <= cycle && id != rsp_txn_r[p]) begin
+            due_ids.push_back(id);
+          end
+        end
+        if (due_ids.size() > 0 && $urandom_range(99) < ready_percent) begin
+          int id;
+          id = due_ids[$urandom_range(due_ids.size()-1)];
+          rvalid[p] <= 1'b1;
+          rid[p] <= MEM_ID_W'(id);
+          rdata[p] <= txns[p][id].data;
+          rresp[p] <= txns[p][id].error ? RESP_SLVERR : RESP_OKAY;
+          rlast[p] <= 1'b1;
+          rsp_txn_r[p] = id;
+        end
+      end
+
+      // write responses
+      if (bvalid[p] && bready[p]) begin
+        bvalid[p] <= 1'b0;
+      end
+      if (!bvalid[p] || bready[p]) begin
+        int due_ids[$];
+        foreach (txns[p][id]) begin
+          if (!txns[p][id].is_read && txns[p][id].data_in && txns[p][id].due <= cycle &&
+              id != rsp_txn_b[p]) begin
+            due_ids.push_back(id);
+          end
+        end
+        if (due_ids.size() > 0 && $urandom_range(99) < ready_percent) begin
+          int id;
+          id = due_ids[$urandom_range(due_ids.size()-1)];
+          bvalid[p] <= 1'b1;
+          bid[p] <= MEM_ID_W'(id);
+          bresp[p] <= txns[p][id].error ? RESP_SLVERR : RESP_OKAY;
+          rsp_txn_b[p] = id;
+        end
+      end
+    end
+  endtask
+
+  // phases
+
+  function automatic logic idle();
+    logic busy;
+    busy = (drv_valid != '0);
+    foreach (line_order[line]) begin
+      busy |= (line_order[line].size() != 0);
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      busy |= (txns[p].size() != 0);
+    end
+    for (int s = 0; s < NumSlices; s++) begin
+      for (int m = 0; m < MshrCount; m++) begin
+        busy |= mshr_busy[s][m];
+      end
+    end
+    return !busy;
+  endfunction
+
+  task automatic wait_idle(string phase);
+    longint start;
+    traffic_on = 1'b0;
+    start = cycle;
+    while (!idle()) begin
+      @(posedge clk);
+      if (cycle - start > 20000) begin
+        fail($sformatf("%s: traffic did not drain", phase));
+        return;
+      end
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic run_traffic(int cycles);
+    traffic_on = 1'b1;
+    repeat (cycles) @(posedge clk);
+    traffic_on = 1'b0;
+  endtask
+
+  // every slice sends one access to one line on one port in the same cycle
+  task automatic same_line_burst(int p);
+    line_addr_t line;
+    line = pick_line(p, 1);
+    @(negedge clk);
+    for (int s = 0; s < NumSlices; s++) begin
+      int q;
+      q = s * NumPorts + p;
+      if (!drv_valid[q]) begin
+        make_request(q, s, p, line, (s % 2) == 0);
+      end
+    end
+  endtask
+
+  // stall watchdog and cycle limit
+  always @(posedge clk) begin
+    if (cycle > MaxCycles) begin
+      $error("cycle limit reached");
+      $finish;
+    end
+    if (rst_n && !idle() && (cycle - last_progress > StallLimit)) begin
+      $error("no progress for %0d cycles", StallLimit);
+      $finish;
+    end
+  end
+
+  initial begin
+    int drain_total;
+    int grant_total;
+    cycle = 0;
+    checks = 0;
+    errors = 0;
+    accepted = 0;
+    issued = 0;
+    fills = 0;
+    write_acks = 0;
+    injected_write_errors = 0;
+    logged_write_errors = 0;
+    injected_read_errors = 0;
+    last_progress = 0;
+    traffic_on = 1'b0;
+    gen_rate = 30;
+    write_percent = 50;
+    line_pool = 16;
+    ready_percent = 70;
+    read_error_permille = 30;
+    write_error_permille = 30;
+    drain_share_enable = 1'b1;
+    drain_share = 4'd4;
+    slice_draining = '0;
+    for (int q = 0; q < NumQueues; q++) begin
+      drv_req[q] = '0;
+    end
+    drv_valid = '0;
+    awready = '0;
+    wready = '0;
+    arready = '0;
+    rvalid = '0;
+    bvalid = '0;
+    rlast = '0;
+    rid = '0;
+    bid = '0;
+    rresp = '0;
+    bresp = '0;
+    rdata = '0;
+    reset_model();
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // same-line collisions from all slices at once
+    for (int p = 0; p < NumPorts; p++) begin
+      same_line_burst(p);
+    end
+    wait_idle("same line");
+    $display("same line: accepted %0d issued %0d fills %0d", accepted, issued, fills);
+
+    // random traffic on a small line pool, frequent collisions
+    run_traffic(4000);
+    wait_idle("collisions");
+    $display("collisions: accepted %0d issued %0d fills %0d", accepted, issued, fills);
+
+    // heavy traffic over many lines, slice 5 draining
+    gen_rate = 90;
+    line_pool = 1 << 20;
+    ready_percent = 90;
+    slice_draining = 16'h0020;
+    for (int p = 0; p < NumPorts; p++) begin
+      drain_grants[p] = 0;
+      total_grants[p] = 0;
+    end
+    run_traffic(6000);
+    drain_total = 0;
+    grant_total = 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      drain_total += drain_grants[p];
+      grant_total += total_grants[p];
+    end
+    $display("drain share: %0d of %0d grants to the draining slice", drain_total, grant_total);
+    check(drain_total * 5 >= grant_total, "draining slice got less than one grant in five");
+    slice_draining = '0;
+    wait_idle("heavy");
+
+    // reset in mid-traffic, then an access in the first cycle after it
+    gen_rate = 40;
+    line_pool = 64;
+    ready_percent = 70;
+    run_traffic(700);
+    traffic_on = 1'b1;
+    repeat (37) @(posedge clk);
+    rst_n <= 1'b0;
+    traffic_on = 1'b0;
+    @(posedge clk);
+    @(posedge clk);
+    reset_model();
+    rst_n <= 1'b1;
+    same_line_burst(2);
+    run_traffic(2000);
+    wait_idle("after reset");
+
+    $display("accepted %0d issued %0d fills %0d write acks %0d", accepted, issued, fills,
+             write_acks);
+    $display("read errors %0d write errors %0d logged %0d", injected_read_errors,
+             injected_write_errors, logged_write_errors);
+    check(injected_write_errors > 0 && logged_write_errors > 0, "no write error was logged");
+    check(injected_read_errors > 0, "no read error was injected");
+    if (errors == 0) begin
+      $display("PASS %0d checks", checks);
+    end else begin
+      $error("FAIL %0d of %0d checks", errors, checks);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,259 @@
+module idl_mem_port_chk
+  import idl_pkg::*;
+#(
+    parameter int unsigned NUM_SLICES = 16,
+    localparam int unsigned TrackW = $clog2(MEM_TRACKERS),
+    localparam int unsigned CountW = $clog2(MEM_TRACKERS + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic running,
+
+    input logic     [NUM_SLICES-1:0] req_valid,
+    input mem_req_t                  req_data  [NUM_SLICES],
+    input logic     [NUM_SLICES-1:0] req_ready,
+    input logic     [NUM_SLICES-1:0] head_valid,
+    input logic     [NUM_SLICES-1:0] pop,
+    input logic     [NUM_SLICES-1:0] waiting,
+    input logic     [NUM_SLICES-1:0] wait_track,
+    input logic     [NUM_SLICES-1:0] in_pipe,
+    input logic     [    TrackW-1:0] wait_idx  [NUM_SLICES],
+    input logic     [NUM_SLICES-1:0] arb_grant,
+
+    input logic                    alloc_valid,
+    input logic       [TrackW-1:0] alloc_idx,
+    input line_addr_t              alloc_line,
+    input logic                    alloc_write,
+    input logic                    alloc_drain,
+    input logic                    decide_valid,
+    input logic                    decide_write,
+    input logic                    ar_full,
+    input logic                    aw_full,
+    input logic                    w_full,
+    input logic       [CountW-1:0] free_count,
+    input logic       [CountW-1:0] reserve_level,
+
+    input logic                  m_axi_awvalid,
+    input logic                  m_axi_awready,
+    input logic [  MEM_ID_W-1:0] m_axi_awid,
+    input logic [    ADDR_W-1:0] m_axi_awaddr,
+    input logic                  m_axi_awuser,
+    input logic                  m_axi_wvalid,
+    input logic                  m_axi_wready,
+    input logic [MEM_DATA_W-1:0] m_axi_wdata,
+    input logic [MEM_STRB_W-1:0] m_axi_wstrb,
+    input logic                  m_axi_bvalid,
+    input logic                  m_axi_bready,
+    input logic [  MEM_ID_W-1:0] m_axi_bid,
+    input logic                  m_axi_arvalid,
+    input logic                  m_axi_arready,
+    input logic [  MEM_ID_W-1:0] m_axi_arid,
+    input logic [    ADDR_W-1:0] m_axi_araddr,
+    input logic                  m_axi_rvalid,
+    input logic                  m_axi_rready,
+    input logic [  MEM_ID_W-1:0] m_axi_rid,
+    input logic                  m_axi_rlast,
+
+    input logic fill_valid,
+    input logic fill_take
+);
+
+  // shadow of the tracker
+  logic [MEM_TRACKERS-1:0] shadow_live;
+  logic [MEM_TRACKERS-1:0] shadow_write;
+  line_addr_t shadow_line[MEM_TRACKERS];
+  int unsigned aw_ahead;
+  logic r_fire;
+  logic b_fire;
+
+  assign r_fire = m_axi_rvalid && m_axi_rready;
+  assign b_fire = m_axi_bvalid && m_axi_bready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_live <= '0;
+      aw_ahead <= 0;
+    end else begin
+      if (alloc_valid) begin
+        shadow_live[alloc_idx]  <= 1'b1;
+        shadow_write[alloc_idx] <= alloc_write;
+        shadow_line[alloc_idx]  <= alloc_line;
+      end
+      if (r_fire) begin
+        shadow_live[TrackW'(m_axi_rid)] <= 1'b0;
+      end
+      if (b_fire) begin
+        shadow_live[TrackW'(m_axi_bid)] <= 1'b0;
+      end
+      aw_ahead <= aw_ahead + ((m_axi_awvalid && m_axi_awready) ? 1 : 0) -
+          ((m_axi_wvalid && m_axi_wready) ? 1 : 0);
+    end
+  end
+
+  // derived once per cycle, so the assertions see sampled values
+  // an entry whose response is taken in this cycle no longer holds its line
+  logic alloc_line_live;
+  int unsigned live_count;
+
+  always_comb begin
+    alloc_line_live = 1'b0;
+    live_count = 0;
+    for (int i = 0; i < MEM_TRACKERS; i++) begin
+      alloc_line_live |= shadow_live[i] && (shadow_line[i] == alloc_line) &&
+          !(r_fire && (TrackW'(m_axi_rid) == TrackW'(i))) &&
+          !(b_fire && (TrackW'(m_axi_bid) == TrackW'(i)));
+      live_count += 32'(shadow_live[i]);
+    end
+  end
+
+  // slice handshakes
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
+    mem_req_t req_now;
+
+    assign req_now = req_data[s];
+
+    req_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req_valid[s] && !req_ready[s] |=> req_valid[s] && $stable(
+        req_now
+    ));
+
+    pop_has_head :
+    assert property (@(posedge clk) disable iff (!rst_n) pop[s] |-> head_valid[s]);
+
+    grant_eligible :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        arb_grant[s] |-> head_valid[s] && !waiting[s] && !in_pipe[s]);
+
+    waits_on_live :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wait_track[s] |-> shadow_live[wait_idx[s]]);
+  end
+
+  no_ready_in_reset :
+  assert property (@(posedge clk) !running |-> req_ready == '0 && !m_axi_rready && !m_axi_bready);
+
+  // tracker
+  alloc_free_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> !shadow_live[alloc_idx]);
+
+  alloc_line_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> !alloc_line_live);
+
+  decide_has_output :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decide_valid |-> (decide_write ? !aw_full && !w_full : !ar_full));
+
+  alloc_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid && !alloc_drain |-> free_count > reserve_level);
+
+  free_count_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(free_count) == MEM_TRACKERS - live_count);
+
+  r_id_live_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_fire |-> shadow_live[TrackW'(m_axi_rid)] && !shadow_write[TrackW'(m_axi_rid)]);
+
+  b_id_live_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_fire |-> shadow_live[TrackW'(m_axi_bid)] && shadow_write[TrackW'(m_axi_bid)]);
+
+  r_single_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) r_fire |-> m_axi_rlast);
+
+  // downstream handshakes
+  ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      m_axi_arid
+  ) && $stable(
+      m_axi_araddr
+  ));
+
+  aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      m_axi_awid
+  ) && $stable(
+      m_axi_awaddr
+  ) && $stable(
+      m_axi_awuser
+  ));
+
+  w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      m_axi_wdata
+  ) && $stable(
+      m_axi_wstrb
+  ));
+
+  w_after_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> aw_ahead > 0);
+
+  ar_id_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |-> shadow_live[TrackW'(m_axi_arid)] && !shadow_write[TrackW'(m_axi_arid)]);
+
+  aw_id_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid |-> shadow_live[TrackW'(m_axi_awid)] && shadow_write[TrackW'(m_axi_awid)]);
+
+  fill_take_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_take |-> fill_valid);
+
+endmodule
+
+bind idl_mem_port_chan idl_mem_port_chk #(
+    .NUM_SLICES(NUM_SLICES)
+) u_mem_port_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .running      (running),
+    .req_valid    (req_valid),
+    .req_data     (req_data),
+    .req_ready    (req_ready),
+    .head_valid   (head_valid),
+    .pop          (pop),
+    .waiting      (waiting),
+    .wait_track   (wait_track),
+    .in_pipe      (in_pipe),
+    .wait_idx     (wait_idx),
+    .arb_grant    (arb_grant),
+    .alloc_valid  (alloc_valid),
+    .alloc_idx    (alloc_idx),
+    .alloc_line   (s2_req.line),
+    .alloc_write  (s2_write),
+    .alloc_drain  (s2_drain),
+    .decide_valid (s2_valid),
+    .decide_write (s2_write),
+    .ar_full      (ar_full),
+    .aw_full      (aw_full),
+    .w_full       (w_full),
+    .free_count   (free_count),
+    .reserve_level(reserve_level),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_awid   (m_axi_awid),
+    .m_axi_awaddr (m_axi_awaddr),
+    .m_axi_awuser (m_axi_awuser),
+    .m_axi_wvalid (m_axi_wvalid),
+    .m_axi_wready (m_axi_wready),
+    .m_axi_wdata  (m_axi_wdata),
+    .m_axi_wstrb  (m_axi_wstrb),
+    .m_axi_bvalid (m_axi_bvalid),
+    .m_axi_bready (m_axi_bready),
+    .m_axi_bid    (m_axi_bid),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_arid   (m_axi_arid),
+    .m_axi_araddr (m_axi_araddr),
+    .m_axi_rvalid (m_axi_rvalid),
+    .m_axi_rready (m_axi_rready),
+    .m_axi_rid    (m_axi_rid),
+    .m_axi_rlast  (m_axi_rlast),
+    .fill_valid   (fill_valid),
+    .fill_take    (fill_take)
+);

@@ -1,0 +1,2 @@
+rtl/check/idl_mem_port_chk.sv
+rtl/check/idl_regs_chk.sv

@@ -1,0 +1,970 @@
+module tb_data_array;
+  import idl_pkg::*;
+
+  localparam int unsigned SETS = 16;
+  localparam int unsigned WAYS = NUM_WAYS + NUM_RSV_WAYS;
+  localparam int unsigned WORDS = ECC_WORDS;
+  localparam int unsigned CODE_BITS = ECC_WORD_W + ECC_CHECK_W;
+  localparam int unsigned WORD_BYTES = ECC_WORD_W / 8;
+  localparam int unsigned RANDOM_COMMANDS = 12000;
+  localparam int unsigned AFTER_RESET_COMMANDS = 3000;
+  localparam int unsigned INJECT_EVERY = 400;
+  localparam int unsigned ECC_WORDS_TRIED = 300;
+  localparam int unsigned ECC_WORDS_ALL_DOUBLES = 12;
+  localparam int unsigned READ_LATENCY_LIMIT = 3;
+  localparam int unsigned WATCHDOG_CYCLES = 200000;
+
+  // clock, reset, bookkeeping
+  logic clk;
+  logic rst_n;
+  logic powered;
+  int unsigned cycle;
+  int unsigned checks;
+  int unsigned failures;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      failures++;
+      $error("cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  // design under test
+  idl_da_cmd_if cmd_if ();
+  idl_slice_rsp_if rsp_if ();
+  idl_wbb_data_if wbb_if ();
+  idl_da_merge_if merge_if ();
+
+  logic ecc_corrected;
+  logic ecc_uncorrectable;
+  line_addr_t ecc_line;
+
+  idl_data_array #(
+      .SETS(SETS)
+  ) dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .powered          (powered),
+      .cmd_if           (cmd_if),
+      .rsp_if           (rsp_if),
+      .wbb_if           (wbb_if),
+      .merge_if         (merge_if),
+      .ecc_corrected    (ecc_corrected),
+      .ecc_uncorrectable(ecc_uncorrectable),
+      .ecc_line         (ecc_line)
+  );
+
+  // encoder and decoder on their own
+  logic [ECC_WORD_W-1:0] enc_data;
+  logic [ECC_CHECK_W-1:0] enc_check;
+  logic [ECC_WORD_W-1:0] dec_data_in;
+  logic [ECC_CHECK_W-1:0] dec_check_in;
+  logic [ECC_WORD_W-1:0] dec_data_out;
+  logic dec_corrected;
+  logic dec_uncorrectable;
+
+  idl_ecc_enc u_enc (
+      .data (enc_data),
+      .check(enc_check)
+  );
+
+  idl_ecc_dec u_dec (
+      .data_in      (dec_data_in),
+      .check_in     (dec_check_in),
+      .data_out     (dec_data_out),
+      .corrected    (dec_corrected),
+      .uncorrectable(dec_uncorrectable)
+  );
+
+  task automatic decode(input logic [CODE_BITS-1:0] codeword);
+    dec_data_in  = codeword[ECC_WORD_W-1:0];
+    dec_check_in = codeword[CODE_BITS-1:ECC_WORD_W];
+    #1;
+  endtask
+
+  task automatic ecc_word_test(input logic [ECC_WORD_W-1:0] word, input bit all_doubles);
+    logic [CODE_BITS-1:0] codeword;
+    logic [CODE_BITS-1:0] flip;
+    int unsigned bit_a;
+    int unsigned bit_b;
+    enc_data = word;
+    #1;
+    codeword = {enc_check, word};
+
+    decode(codeword);
+    check(dec_data_out == word && !dec_corrected && !dec_uncorrectable, $sformatf(
+          "ecc clean word %h misdecoded", word));
+
+    for (int flip_bit = 0; flip_bit < CODE_BITS; flip_bit++) begin
+      flip = '0;
+      flip[flip_bit] = 1'b1;
+      decode(codeword ^ flip);
+      check(dec_data_out == word && dec_corrected && !dec_uncorrectable, $sformatf(
+            "ecc word %h bit %0d not corrected", word, flip_bit));
+    end
+
+    if (all_doubles) begin
+      for (int first = 0; first < CODE_BITS; first++) begin
+        for (int second = first + 1; second < CODE_BITS; second++) begin
+          flip = '0;
+          flip[first] = 1'b1;
+          flip[second] = 1'b1;
+          decode(codeword ^ flip);
+          check(dec_uncorrectable && !dec_corrected, $sformatf(
+                "ecc word %h bits %0d,%0d not detected", word, first, second));
+        end
+      end
+    end else begin
+      for (int trial = 0; trial < 40; trial++) begin
+        bit_a = $urandom_range(CODE_BITS - 1);
+        do bit_b = $urandom_range(CODE_BITS - 1); while (bit_b == bit_a);
+        flip = '0;
+        flip[bit_a] = 1'b1;
+        flip[bit_b] = 1'b1;
+        decode(codeword ^ flip);
+        check(dec_uncorrectable && !dec_corrected, $sformatf(
+              "ecc word %h bits %0d,%0d not detected", word, bit_a, bit_b));
+      end
+    end
+
+    // poison pattern
+    decode({enc_check ^ idl_data_array_pkg::ECC_POISON, word});
+    check(dec_uncorrectable && !dec_corrected, $sformatf("ecc poisoned word %h not flagged", word));
+  endtask
+
+  task automatic ecc_test();
+    logic [ECC_WORD_W-1:0] word;
+    for (int unsigned index = 0; index < ECC_WORDS_TRIED; index++) begin
+      case (index)
+        0: word = '0;
+        1: word = '1;
+        2: word = {(ECC_WORD_W / 2) {2'b10}};
+        default: word = {$urandom, $urandom};
+      endcase
+      ecc_word_test(word, index < ECC_WORDS_ALL_DOUBLES);
+    end
+  endtask
+
+  // reference model of the stored lines, without ecc
+  // A word is uncorrectable when it carries two flipped bits or was rewritten as poisoned, and
+  // corrected when it carries exactly one flip. The testbench never lets a word collect more.
+  logic [LINE_W-1:0] model_data[SETS][WAYS];
+  logic [WORDS-1:0] model_poison[SETS][WAYS];
+  logic [CODE_BITS-1:0] model_flips[SETS][WAYS][WORDS];
+
+  function automatic logic [WORDS-1:0] model_uncorrectable(int set, int way);
+    logic [WORDS-1:0] result;
+    for (int word = 0; word < WORDS; word++) begin
+      result[word] = model_poison[set][way][word] || ($countones(model_flips[set][way][word]) >= 2);
+    end
+    return result;
+  endfunction
+
+  function automatic logic [WORDS-1:0] model_corrected(int set, int way);
+    logic [WORDS-1:0] result;
+    for (int word = 0; word < WORDS; word++) begin
+      result[word] = !model_poison[set][way][word] &&
+          ($countones(model_flips[set][way][word]) == 1);
+    end
+    return result;
+  endfunction
+
+  function automatic void model_write(int set, int way, logic [LINE_W-1:0] data);
+    model_data[set][way]   = data;
+    model_poison[set][way] = '0;
+    for (int word = 0; word < WORDS; word++) begin
+      model_flips[set][way][word] = '0;
+    end
+  endfunction
+
+  // expectations, per bank in command order
+  typedef struct {
+    int unsigned id;
+    logic [LINE_W-1:0] data;
+    logic [WORDS-1:0] unknown;
+    logic error;
+    wr_txn_t txn;
+    bucket_t bucket;
+    int unsigned sent;
+  } exp_read_t;
+
+  typedef struct {
+    wbb_idx_t idx;
+    logic [LINE_W-1:0] data;
+    logic [WORDS-1:0] unknown;
+    logic poison;
+  } exp_wbb_t;
+
+  typedef struct {
+    set_idx_t set;
+    way_t way;
+    logic uncorrectable;
+    logic replay;
+    line_req_t req;
+  } exp_merge_t;
+
+  typedef struct {
+    logic corrected;
+    logic uncorrectable;
+    line_addr_t line;
+  } exp_event_t;
+
+  exp_read_t exp_read[DA_BANKS][$];
+  exp_wbb_t exp_wbb[DA_BANKS][$];
+  exp_merge_t exp_merge[DA_BANKS][$];
+  exp_event_t exp_event[DA_BANKS][$];
+
+  // coverage of the checked cases
+  int unsigned seen_corrected_events;
+  int unsigned seen_uncorrectable_events;
+  int unsigned seen_read_errors;
+  int unsigned seen_replays;
+  int unsigned seen_dirty_poison;
+  int unsigned seen_wbb_poison;
+  int unsigned seen_moves_within;
+  int unsigned seen_moves_between;
+  int unsigned seen_same_line_pairs;
+  int unsigned seen_held_answers;
+  int unsigned seen_bank_waits;
+  int unsigned max_read_latency;
+  int unsigned last_read_latency;
+
+  // command driver, runs on the falling edge
+  int credits[DA_BANKS];
+  int unsigned next_read_id;
+  int unsigned next_wbb;
+  set_idx_t last_set;
+  way_t last_way;
+
+  function automatic logic words_equal(logic [LINE_W-1:0] got, logic [LINE_W-1:0] expected,
+                                       logic [WORDS-1:0] unknown);
+    for (int word = 0; word < WORDS; word++) begin
+      if (!unknown[word] && got[word*ECC_WORD_W+:ECC_WORD_W] !=
+          expected[word*ECC_WORD_W+:ECC_WORD_W]) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic void expect_event(int bank, logic [WORDS-1:0] corrected,
+                                       logic [WORDS-1:0] uncorrectable, line_addr_t line);
+    exp_event_t entry;
+    if (corrected != '0 || uncorrectable != '0) begin
+      entry.corrected = |corrected;
+      entry.uncorrectable = |uncorrectable;
+      entry.line = line;
+      exp_event[bank].push_back(entry);
+    end
+  endfunction
+
+  task automatic model_apply(input da_cmd_t cmd);
+    int bank;
+    int set;
+    int way;
+    logic [WORDS-1:0] uncorrectable;
+    logic [WORDS-1:0] corrected;
+    exp_read_t read_entry;
+    exp_wbb_t wbb_entry;
+    exp_merge_t merge_entry;
+    logic [LINE_W-1:0] merged;
+    logic full;
+
+    bank = int'(cmd.way[0]);
+    set = int'(cmd.set);
+    way = int'(cmd.way);
+    uncorrectable = model_uncorrectable(set, way);
+    corrected = model_corrected(set, way);
+    if (cmd.set == last_set && cmd.way == last_way) begin
+      seen_same_line_pairs++;
+    end
+    last_set = cmd.set;
+    last_way = cmd.way;
+
+    case (cmd.op)
+      DA_READ: begin
+        read_entry.id = {cmd.req.port, cmd.req.slot};
+        read_entry.data = model_data[set][way];
+        read_entry.unknown = uncorrectable;
+        read_entry.error = |uncorrectable;
+        read_entry.txn = cmd.req.txn;
+        read_entry.bucket = cmd.req.bucket;
+        read_entry.sent = cycle + 1;
+        exp_read[bank].push_back(read_entry);
+        expect_event(bank, corrected, uncorrectable, cmd.req.line);
+      end
+      DA_WRITE: model_write(set, way, cmd.req.data);
+      DA_MERGE: begin
+        merge_entry.set = cmd.set;
+        merge_entry.way = cmd.way;
+        merge_entry.uncorrectable = |uncorrectable;
+        merge_entry.replay = cmd.line_clean && (|uncorrectable);
+        merge_entry.req = cmd.req;
+        exp_merge[bank].push_back(merge_entry);
+        expect_event(bank, corrected, uncorrectable, cmd.req.line);
+        if (!merge_entry.replay) begin
+          merged = model_data[set][way];
+          for (int byte_idx = 0; byte_idx < LINE_BYTES; byte_idx++) begin
+            if (cmd.req.mask[byte_idx]) begin
+              merged[byte_idx*8+:8] = cmd.req.data[byte_idx*8+:8];
+            end
+          end
+          model_data[set][way] = merged;
+          for (int word = 0; word < WORDS; word++) begin
+            full = &cmd.req.mask[word*WORD_BYTES+:WORD_BYTES];
+            model_poison[set][way][word] = uncorrectable[word] && !full;
+            model_flips[set][way][word] = '0;
+            if (uncorrectable[word] && !full) begin
+              seen_dirty_poison++;
+            end
+          end
+        end
+      end
+      DA_EVICT, DA_EVICT_WRITE: begin
+        wbb_entry.idx = cmd.wbb;
+        wbb_entry.data = model_data[set][way];
+        wbb_entry.unknown = uncorrectable;
+        wbb_entry.poison = |uncorrectable;
+        exp_wbb[bank].push_back(wbb_entry);
+        expect_event(bank, corrected, uncorrectable, cmd.req.line);
+        if (cmd.op == DA_EVICT_WRITE) begin
+          model_write(set, way, cmd.req.data);
+        end
+      end
+      DA_MOVE: begin
+        if (cmd.way[0] == cmd.move_way[0]) begin
+          seen_moves_within++;
+        end else begin
+          seen_moves_between++;
+        end
+        model_data[cmd.move_set][cmd.move_way]   = model_data[set][way];
+        model_poison[cmd.move_set][cmd.move_way] = model_poison[set][way];
+        for (int word = 0; word < WORDS; word++) begin
+          model_flips[cmd.move_set][cmd.move_way][word] = model_flips[set][way][word];
+        end
+      end
+      default:  check(1'b0, "testbench built an illegal command");
+    endcase
+  endtask
+
+  task automatic send(input da_cmd_t cmd);
+    int bank;
+    int other;
+    bit between;
+    bank = int'(cmd.way[0]);
+    other = DA_BANKS - 1 - bank;
+    between = (cmd.op == DA_MOVE) && (cmd.way[0] != cmd.move_way[0]);
+    cmd_if.valid = 1'b0;
+    while (credits[bank] == 0 || (between && credits[other] == 0)) begin
+      seen_bank_waits++;
+      @(negedge clk);
+    end
+    model_apply(cmd);
+    credits[bank]--;
+    if (between) begin
+      credits[other]--;
+    end
+    cmd_if.valid = 1'b1;
+    cmd_if.cmd   = cmd;
+    @(negedge clk);
+    cmd_if.valid = 1'b0;
+  endtask
+
+  task automatic idle(input int unsigned count);
+    cmd_if.valid = 1'b0;
+    repeat (count) @(negedge clk);
+  endtask
+
+  function automatic logic [LINE_W-1:0] random_line_data();
+    logic [LINE_W-1:0] data;
+    for (int chunk = 0; chunk < LINE_W / 32; chunk++) begin
+      data[chunk*32+:32] = $urandom;
+    end
+    return data;
+  endfunction
+
+  function automatic line_mask_t random_mask();
+    line_mask_t  mask;
+    int unsigned style;
+    style = $urandom_range(9);
+    if (style == 0) begin
+      return '1;
+    end
+    if (style == 1) begin
+      return '0;
+    end
+    for (int word = 0; word < WORDS; word++) begin
+      case ($urandom_range(
+          2
+      ))
+        0: mask[word*WORD_BYTES+:WORD_BYTES] = '0;
+        1: mask[word*WORD_BYTES+:WORD_BYTES] = '1;
+        default: mask[word*WORD_BYTES+:WORD_BYTES] = WORD_BYTES'($urandom);
+      endcase
+    end
+    return mask;
+  endfunction
+
+  function automatic da_cmd_t make_cmd(da_op_e op, int set, int way);
+    da_cmd_t cmd;
+    cmd = '0;
+    cmd.op = op;
+    cmd.set = set_idx_t'(set);
+    cmd.way = way_t'(way);
+    cmd.move_set = set_idx_t'(set);
+    cmd.move_way = way_t'(way);
+    cmd.line_clean = 1'($urandom);
+    cmd.wbb = wbb_idx_t'(next_wbb);
+    next_wbb++;
+    cmd.req.op = (op == DA_READ) ? LREQ_READ : LREQ_WRITE;
+    cmd.req.line = {32'($urandom), 10'(set)};
+    {cmd.req.port, cmd.req.slot} = (PORT_W + RDB_SLOT_W)'(next_read_id);
+    next_read_id++;
+    cmd.req.txn = wr_txn_t'($urandom);
+    cmd.req.part = part_t'($urandom);
+    cmd.req.bucket = bucket_t'($urandom);
+    cmd.req.mask = random_mask();
+    cmd.req.data = random_line_data();
+    return cmd;
+  endfunction
+
+  function automatic da_cmd_t make_move(int set, int way, int move_set, int move_way);
+    da_cmd_t cmd;
+    cmd = make_cmd(DA_MOVE, set, way);
+    cmd.move_set = set_idx_t'(move_set);
+    cmd.move_way = way_t'(move_way);
+    return cmd;
+  endfunction
+
+  // line choice favours recent lines, so commands meet on one line inside the bank pipeline
+  int recent_set[4];
+  int recent_way[4];
+
+  function automatic da_cmd_t random_cmd();
+    int unsigned pick;
+    int unsigned slot;
+    int set;
+    int way;
+    da_op_e op;
+    da_cmd_t cmd;
+
+    slot = $urandom_range(3);
+    if ($urandom_range(9) < 4) begin
+      set = recent_set[slot];
+      way = recent_way[slot];
+    end else begin
+      set = $urandom_range(SETS - 1);
+      way = $urandom_range(WAYS - 1);
+      recent_set[slot] = set;
+      recent_way[slot] = way;
+    end
+
+    pick = $urandom_range(99);
+    if (pick < 30) op = DA_READ;
+    else if (pick < 45) op = DA_WRITE;
+    else if (pick < 65) op = DA_MERGE;
+    else if (pick < 75) op = DA_EVICT;
+    else if (pick < 85) op = DA_EVICT_WRITE;
+    else op = DA_MOVE;
+
+    cmd = make_cmd(op, set, way);
+    if (op == DA_MOVE) begin
+      slot = $urandom_range(3);
+      if ($urandom_range(9) < 4) begin
+        cmd.move_set = set_idx_t'(recent_set[slot]);
+        cmd.move_way = way_t'(recent_way[slot]);
+      end else begin
+        cmd.move_set = set_idx_t'($urandom_range(SETS - 1));
+        cmd.move_way = way_t'($urandom_range(WAYS - 1));
+      end
+    end
+    return cmd;
+  endfunction
+
+  // quiet array: every credit back and the last second access written
+  task automatic quiesce();
+    cmd_if.valid = 1'b0;
+    while (credits[0] != DA_QUEUE_DEPTH || credits[1] != DA_QUEUE_DEPTH ||
+           exp_read[0].size() != 0 || exp_read[1].size() != 0 ||
+           exp_wbb[0].size() != 0 || exp_wbb[1].size() != 0 ||
+           exp_merge[0].size() != 0 || exp_merge[1].size() != 0 ||
+           exp_event[0].size() != 0 || exp_event[1].size() != 0) begin
+      @(negedge clk);
+    end
+    idle(4);
+  endtask
+
+  // error injection, into words that hold no error yet
+  task automatic inject(input int set, input int way, input int word, input int bit_a,
+                        input int bit_b);
+    dut.inject_error(set, way, word, bit_a, bit_b);
+    model_flips[set][way][word][bit_a] ^= 1'b1;
+    if (bit_b >= 0) begin
+      model_flips[set][way][word][bit_b] ^= 1'b1;
+    end
+  endtask
+
+  task automatic inject_random(input int unsigned count);
+    int set;
+    int way;
+    int word;
+    int bit_a;
+    int bit_b;
+    for (int unsigned index = 0; index < count; index++) begin
+      set  = $urandom_range(SETS - 1);
+      way  = $urandom_range(WAYS - 1);
+      word = $urandom_range(WORDS - 1);
+      if (!model_poison[set][way][word] && model_flips[set][way][word] == '0) begin
+        bit_a = $urandom_range(CODE_BITS - 1);
+        bit_b = -1;
+        if ($urandom_range(1) == 0) begin
+          do bit_b = $urandom_range(CODE_BITS - 1); while (bit_b == bit_a);
+        end
+        inject(set, way, word, bit_a, bit_b);
+      end
+    end
+  endtask
+
+  task automatic preload();
+    for (int set = 0; set < SETS; set++) begin
+      for (int way = 0; way < WAYS; way++) begin
+        send(make_cmd(DA_WRITE, set, way));
+      end
+    end
+  endtask
+
+  // monitor, runs on the rising edge
+  logic rsp_ready_random;
+  logic rsp_ready_hold;
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $error("watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
+      $finish;
+    end
+
+    if (!rst_n) begin
+      if (reset_seen) begin
+        check(!rsp_if.valid && !wbb_if.valid && !merge_if.valid && cmd_if.credit == '0,
+              "output valid during reset");
+      end
+      reset_seen = 1'b1;
+    end else begin
+      reset_seen = 1'b0;
+
+      // credits
+      for (int bank = 0; bank < DA_BANKS; bank++) begin
+        if (cmd_if.credit[bank]) begin
+          credits[bank]++;
+          check(credits[bank] <= DA_QUEUE_DEPTH, $sformatf("bank %0d returned an extra credit", bank
+                ));
+        end
+      end
+
+      // read answers
+      if (rsp_if.valid && !rsp_if.ready) begin
+        seen_held_answers++;
+      end
+      if (rsp_if.valid && rsp_if.ready) begin
+        monitor_read();
+      end
+
+      // eviction data
+      if (wbb_if.valid) begin
+        monitor_wbb();
+      end
+
+      // merge outcomes
+      if (merge_if.valid) begin
+        monitor_merge();
+      end
+
+      // ecc events
+      if (ecc_corrected || ecc_uncorrectable) begin
+        monitor_event();
+      end
+    end
+  end
+
+  task automatic monitor_read();
+    exp_read_t expected;
+    int unsigned id;
+    int bank;
+    id   = {rsp_if.rsp.rsp.port, rsp_if.rsp.rsp.slot};
+    bank = -1;
+    for (int candidate = 0; candidate < DA_BANKS; candidate++) begin
+      if (exp_read[candidate].size() != 0 && exp_read[candidate][0].id == id) begin
+        bank = candidate;
+      end
+    end
+    check(bank >= 0, $sformatf("read answer %0d is not the oldest read of its bank", id));
+    if (bank < 0) begin
+      return;
+    end
+    expected = exp_read[bank].pop_front();
+    check(rsp_if.rsp.rsp.kind == LRSP_READ && rsp_if.rsp.retire, "read answer kind or retire");
+    check(rsp_if.rsp.rsp.txn == expected.txn && rsp_if.rsp.bucket == expected.bucket,
+          "read answer txn or bucket");
+    check(rsp_if.rsp.rsp.error == expected.error, $sformatf(
+          "read answer %0d error %0b, expected %0b", id, rsp_if.rsp.rsp.error, expected.error));
+    check(words_equal(rsp_if.rsp.rsp.data, expected.data, expected.unknown), $sformatf(
+          "read answer %0d data", id));
+    if (expected.error) begin
+      seen_read_errors++;
+    end
+    last_read_latency = cycle - expected.sent;
+    if (last_read_latency > max_read_latency) begin
+      max_read_latency = last_read_latency;
+    end
+  endtask
+
+  task automatic monitor_wbb();
+    exp_wbb_t expected;
+    int bank;
+    bank = -1;
+    for (int candidate = 0; candidate < DA_BANKS; candidate++) begin
+      if (exp_wbb[candidate].size() != 0 && exp_wbb[candidate][0].idx == wbb_if.data.idx) begin
+        bank = candidate;
+      end
+    end
+    check(bank >= 0, $sformatf("eviction %0d is not the oldest of its bank", wbb_if.data.idx));
+    if (bank < 0) begin
+      return;
+    end
+    expected = exp_wbb[bank].pop_front();
+    check(wbb_if.data.poison == expected.poison, $sformatf(
+          "eviction %0d poison %0b", wbb_if.data.idx, wbb_if.data.poison));
+    check(words_equal(wbb_if.data.data, expected.data, expected.unknown), $sformatf(
+          "eviction %0d data", wbb_if.data.idx));
+    if (expected.poison) begin
+      seen_wbb_poison++;
+    end
+  endtask
+
+  task automatic monitor_merge();
+    exp_merge_t expected;
+    int bank;
+    bank = int'(merge_if.done.way[0]);
+    check(exp_merge[bank].size() != 0, "merge outcome without a merge");
+    if (exp_merge[bank].size() == 0) begin
+      return;
+    end
+    expected = exp_merge[bank].pop_front();
+    check(merge_if.done.set == expected.set && merge_if.done.way == expected.way,
+          "merge outcome out of order");
+    check(
+        merge_if.done.uncorrectable == expected.uncorrectable &&
+              merge_if.done.replay == expected.replay,
+        $sformatf(
+        "merge outcome uncorrectable %0b replay %0b, expected %0b %0b",
+        merge_if.done.uncorrectable,
+        merge_if.done.replay,
+        expected.uncorrectable,
+        expected.replay
+        ));
+    check(merge_if.done.req == expected.req, "merge outcome request");
+    if (expected.replay) begin
+      seen_replays++;
+    end
+  endtask
+
+  task automatic monitor_event();
+    exp_event_t expected;
+    int bank;
+    bank = -1;
+    for (int candidate = 0; candidate < DA_BANKS; candidate++) begin
+      if (exp_event[candidate].size() != 0 && exp_event[candidate][0].line == ecc_line) begin
+        bank = candidate;
+      end
+    end
+    check(bank >= 0, $sformatf("ecc event for line %h is not the oldest of its bank", ecc_line));
+    if (bank < 0) begin
+      return;
+    end
+    expected = exp_event[bank].pop_front();
+    check(ecc_corrected == expected.corrected && ecc_uncorrectable == expected.uncorrectable,
+          $sformatf(
+          "ecc event line %h corrected %0b uncorrectable %0b, expected %0b %0b",
+          ecc_line,
+          ecc_corrected,
+          ecc_uncorrectable,
+          expected.corrected,
+          expected.uncorrectable
+          ));
+    if (expected.corrected) begin
+      seen_corrected_events++;
+    end
+    if (expected.uncorrectable) begin
+      seen_uncorrectable_events++;
+    end
+  endtask
+
+  // answer backpressure
+  always @(negedge clk) begin
+    rsp_if.ready = rsp_ready_hold ? 1'b0 : rsp_ready_random ? ($urandom_range(3) != 0) : 1'b1;
+  end
+
+  // internal pressure, peeked for coverage only
+  int unsigned seen_event_stalls;
+
+  always @(posedge clk) begin
+    if (rst_n && ((dut.gen_bank[0].u_bank.head_checked && !dut.gen_bank[0].u_bank.event_room &&
+                   !dut.gen_bank[0].u_bank.queue_empty) ||
+                  (dut.gen_bank[1].u_bank.head_checked && !dut.gen_bank[1].u_bank.event_room &&
+                   !dut.gen_bank[1].u_bank.queue_empty))) begin
+      seen_event_stalls++;
+    end
+  end
+
+  // directed cases
+  task automatic directed();
+    da_cmd_t cmd;
+
+    // unloaded read latency
+    quiesce();
+    send(make_cmd(DA_READ, 0, 0));
+    quiesce();
+    check(last_read_latency <= READ_LATENCY_LIMIT, $sformatf(
+          "unloaded read took %0d cycles", last_read_latency));
+    send(make_cmd(DA_READ, 0, 1));
+    quiesce();
+    check(last_read_latency <= READ_LATENCY_LIMIT, $sformatf(
+          "unloaded read took %0d cycles", last_read_latency));
+
+    // single-bit errors, data and check bits
+    inject(1, 2, 3, 5, -1);
+    inject(1, 3, 0, 66, -1);
+    inject(1, 3, 7, 63, -1);
+    send(make_cmd(DA_READ, 1, 2));
+    send(make_cmd(DA_READ, 1, 3));
+    send(make_cmd(DA_READ, 1, 2));
+
+    // double-bit error in a clean line meets a merge, and stays
+    inject(2, 4, 1, 3, 40);
+    cmd = make_cmd(DA_MERGE, 2, 4);
+    cmd.line_clean = 1'b1;
+    send(cmd);
+    send(make_cmd(DA_READ, 2, 4));
+
+    // double-bit errors in a dirty line meet a merge
+    quiesce();
+    inject(3, 5, 2, 0, 71);
+    inject(3, 5, 6, 10, 11);
+    inject(3, 5, 4, 64, 65);
+    cmd = make_cmd(DA_MERGE, 3, 5);
+    cmd.line_clean = 1'b0;
+    cmd.req.mask = '0;
+    cmd.req.mask[2*WORD_BYTES+:WORD_BYTES] = '1;
+    cmd.req.mask[6*WORD_BYTES+:WORD_BYTES] = 8'h0f;
+    cmd.req.mask[0*WORD_BYTES+:WORD_BYTES] = 8'h81;
+    send(cmd);
+    send(make_cmd(DA_READ, 3, 5));
+
+    // dirty merge covering every bad word heals the line
+    quiesce();
+    inject(3, 7, 4, 1, 2);
+    cmd = make_cmd(DA_MERGE, 3, 7);
+    cmd.line_clean = 1'b0;
+    cmd.req.mask = '0;
+    cmd.req.mask[4*WORD_BYTES+:WORD_BYTES] = '1;
+    send(cmd);
+    send(make_cmd(DA_READ, 3, 7));
+
+    // evictions with errors
+    quiesce();
+    inject(4, 6, 5, 20, 21);
+    inject(4, 8, 1, 9, -1);
+    send(make_cmd(DA_EVICT, 4, 6));
+    send(make_cmd(DA_EVICT_WRITE, 4, 8));
+    send(make_cmd(DA_READ, 4, 8));
+
+    // moves carry raw codewords, inside a bank and between banks
+    quiesce();
+    inject(5, 0, 3, 30, -1);
+    send(make_move(5, 0, 6, 2));
+    send(make_cmd(DA_READ, 6, 2));
+    send(make_move(3, 5, 7, 2));
+    send(make_cmd(DA_READ, 7, 2));
+    send(make_move(6, 2, 7, 9));
+    send(make_move(7, 9, 8, 9));
+    send(make_move(8, 9, 8, 4));
+    send(make_cmd(DA_READ, 8, 4));
+    send(make_cmd(DA_READ, 8, 9));
+
+    // opposite moves back to back, and a write right behind a move destination
+    send(make_move(9, 0, 9, 1));
+    send(make_move(9, 3, 9, 2));
+    send(make_cmd(DA_WRITE, 9, 1));
+    send(make_cmd(DA_READ, 9, 1));
+    send(make_cmd(DA_READ, 9, 2));
+
+    // read, merge and read of one line back to back
+    send(make_cmd(DA_READ, 10, 10));
+    send(make_cmd(DA_MERGE, 10, 10));
+    send(make_cmd(DA_READ, 10, 10));
+    send(make_cmd(DA_EVICT_WRITE, 10, 10));
+    send(make_cmd(DA_MERGE, 10, 10));
+    send(make_cmd(DA_EVICT, 10, 10));
+    quiesce();
+  endtask
+
+  // error storm: every read of both banks finds an error while answers are held back
+  task automatic error_storm();
+    int word;
+    quiesce();
+    for (int set = 11; set < 14; set++) begin
+      for (int way = 0; way < WAYS; way++) begin
+        word = $urandom_range(WORDS - 1);
+        if (!model_poison[set][way][word] && model_flips[set][way][word] == '0) begin
+          inject(set, way, word, $urandom_range(CODE_BITS - 1), -1);
+        end
+      end
+    end
+    rsp_ready_random = 1'b1;
+    for (int round = 0; round < 4; round++) begin
+      for (int set = 11; set < 14; set++) begin
+        for (int way = 0; way < WAYS; way++) begin
+          send(make_cmd(($urandom_range(3) == 0) ? DA_EVICT : DA_READ, set, way));
+        end
+      end
+    end
+    quiesce();
+  endtask
+
+  // Both banks hold a queue of erroneous lines to read, one behind held answers and one behind a
+  // move from it, so that both find errors in the same cycles once the answers flow again.
+  task automatic event_pressure();
+    quiesce();
+    rsp_ready_random = 1'b0;
+    rsp_ready_hold   = 1'b1;
+    for (int way = 0; way < 10; way += 2) begin
+      send(make_cmd(DA_READ, 12, way));
+    end
+    send(make_move(12, 10, 14, 1));
+    for (int way = 0; way < 12; way += 2) begin
+      send(make_cmd(DA_READ, 11, way));
+    end
+    for (int way = 1; way < 15; way += 2) begin
+      send(make_cmd(DA_EVICT, 13, way));
+    end
+    idle(6);
+    rsp_ready_hold = 1'b0;
+    quiesce();
+  endtask
+
+  task automatic random_phase(input int unsigned count);
+    for (int unsigned index = 0; index < count; index++) begin
+      if (index % INJECT_EVERY == INJECT_EVERY - 1) begin
+        quiesce();
+        inject_random(8);
+      end
+      if ($urandom_range(19) == 0) begin
+        idle($urandom_range(1, 6));
+      end
+      send(random_cmd());
+    end
+  endtask
+
+  task automatic reset_expectations();
+    for (int bank = 0; bank < DA_BANKS; bank++) begin
+      exp_read[bank].delete();
+      exp_wbb[bank].delete();
+      exp_merge[bank].delete();
+      exp_event[bank].delete();
+      credits[bank] = DA_QUEUE_DEPTH;
+    end
+  endtask
+
+  task automatic final_checks();
+    quiesce();
+    idle(4);
+    for (int bank = 0; bank < DA_BANKS; bank++) begin
+      check(exp_read[bank].size() == 0, "reads never answered");
+      check(exp_wbb[bank].size() == 0, "evictions never sent");
+      check(exp_merge[bank].size() == 0, "merges never reported");
+      check(exp_event[bank].size() == 0, $sformatf(
+            "%0d ecc events never reported in bank %0d", exp_event[bank].size(), bank));
+      check(credits[bank] == DA_QUEUE_DEPTH, "credits not all returned");
+    end
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    powered = 1'b1;
+    cycle = 0;
+    checks = 0;
+    failures = 0;
+    next_read_id = 0;
+    next_wbb = 0;
+    rsp_ready_random = 1'b0;
+    rsp_ready_hold = 1'b0;
+    cmd_if.valid = 1'b0;
+    cmd_if.cmd = '0;
+    for (int index = 0; index < 4; index++) begin
+      recent_set[index] = 0;
+      recent_way[index] = 0;
+    end
+    reset_expectations();
+
+    ecc_test();
+
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    preload();
+    directed();
+
+    error_storm();
+    event_pressure();
+    rsp_ready_random = 1'b1;
+    random_phase(RANDOM_COMMANDS);
+
+    // reset in the middle of traffic, then a command in the first cycle out of reset
+    repeat (6) send(random_cmd());
+    // the slice also drops power while held in reset, which loses the array contents
+    rst_n = 1'b0;
+    cmd_if.valid = 1'b0;
+    repeat (3) @(negedge clk);
+    powered = 1'b0;
+    repeat (3) @(negedge clk);
+    powered = 1'b1;
+    repeat (2) @(negedge clk);
+    reset_expectations();
+    rst_n = 1'b1;
+    preload();
+    random_phase(AFTER_RESET_COMMANDS);
+    rsp_ready_random = 1'b0;
+    final_checks();
+
+    check(seen_corrected_events > 0, "no corrected event seen");
+    check(seen_uncorrectable_events > 0, "no uncorrectable event seen");
+    check(seen_read_errors > 0, "no read with an uncorrectable word seen");
+    check(seen_replays > 0, "no clean-line merge replay seen");
+    check(seen_dirty_poison > 0, "no dirty-line poison seen");
+    check(seen_wbb_poison > 0, "no poisoned eviction seen");
+    check(seen_moves_within > 0 && seen_moves_between > 0, "moves not covered");
+    check(seen_same_line_pairs > 0, "no back-to-back commands to one line");
+    check(seen_held_answers > 0, "answer backpressure never applied");
+    check(seen_event_stalls > 0, "event queue never full");
+    $display("read latency max %0d, held answers %0d, credit waits %0d, same-line pairs %0d",
+             max_read_latency, seen_held_answers, seen_bank_waits, seen_same_line_pairs);
+    $display("events corrected %0d uncorrectable %0d, replays %0d, dirty poison %0d, stalls %0d",
+             seen_corrected_events, seen_uncorrectable_events, seen_replays, seen_dirty_poison,
+             seen_event_stalls);
+
+    if (failures == 0) begin
+      $display("PASS %0d checks", checks);
+    end else begin
+      $error("FAIL %0d of %0d checks", failures, checks);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,69 @@
+module idl_data_array_bank_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic pop,
+    input logic issue_want,
+    input logic d_writes,
+    input logic hazard,
+    input logic head_cross_source,
+    input logic head_move_dest,
+    input logic xfer_busy,
+    input logic xfer_valid,
+    input logic xfer_take,
+    input logic peer_xfer_valid,
+    input logic peer_xfer_take,
+    input logic ram_en,
+    input logic ram_we,
+    input logic r_valid
+);
+
+  // issue slot
+  pop_wanted :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> issue_want);
+
+  second_access_owns_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> !d_writes);
+
+  no_issue_over_pending_write :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> !hazard);
+
+  read_reaches_decode :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_en && !ram_we |=> r_valid);
+
+  // move hand-over
+  one_move_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) pop && head_cross_source |-> !xfer_busy);
+
+  hand_over_when_held :
+  assert property (@(posedge clk) disable iff (!rst_n) xfer_take |-> xfer_valid);
+
+  held_while_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) xfer_valid |-> xfer_busy);
+
+  take_when_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      peer_xfer_take |-> peer_xfer_valid && pop && head_move_dest);
+
+  offer_held :
+  assert property (@(posedge clk) disable iff (!rst_n) xfer_valid && !xfer_take |=> xfer_valid);
+
+endmodule
+
+bind idl_data_array_bank idl_data_array_bank_chk u_data_array_bank_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .pop              (pop),
+    .issue_want       (issue_want),
+    .d_writes         (d_writes),
+    .hazard           (hazard),
+    .head_cross_source(head_cross_source),
+    .head_move_dest   (head.move_dest),
+    .xfer_busy        (xfer_busy),
+    .xfer_valid       (xfer_valid),
+    .xfer_take        (xfer_take),
+    .peer_xfer_valid  (peer_xfer_valid),
+    .peer_xfer_take   (peer_xfer_take),
+    .ram_en           (ram_en),
+    .ram_we           (ram_we),
+    .r_valid          (r_valid)
+);

@@ -1,0 +1,436 @@
+module idl_data_array_bank
+  import idl_pkg::*;
+  import idl_data_array_pkg::*;
+#(
+    parameter int unsigned SETS = 1024,
+    localparam int unsigned SetBits = $clog2(SETS),
+    localparam int unsigned LineIdxW = SetBits + WAY_W - 1,
+    localparam int unsigned BankLines = SETS * (NUM_WAYS + NUM_RSV_WAYS) / DA_BANKS,
+    localparam int unsigned QueueCountW = $clog2(DA_QUEUE_DEPTH + 1),
+    localparam int unsigned EventDepth = 4,
+    localparam int unsigned EventCountW = $clog2(EventDepth + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic powered,
+
+    // command queue
+    input  logic      push,
+    input  da_entry_t push_entry,
+    output logic      pop,
+
+    // issue arbitration between the banks
+    output logic    issue_want,
+    output da_out_e issue_class,
+    input  logic    issue_grant,
+
+    // move to the other bank, this bank as source
+    output logic      xfer_valid,
+    output line_ecc_t xfer_line,
+    input  logic      xfer_take,
+
+    // move from the other bank, this bank as destination
+    input  logic      peer_xfer_valid,
+    input  line_ecc_t peer_xfer_line,
+    output logic      peer_xfer_take,
+
+    // read answer in the decode cycle
+    output logic       rsp_valid,
+    output slice_rsp_t rsp,
+
+    // eviction data and merge outcome
+    output logic           wbb_valid,
+    output wbb_data_t      wbb_data,
+    output logic           merge_valid,
+    output da_merge_done_t merge_done,
+
+    // ecc events
+    output logic          event_valid,
+    output da_ecc_event_t event_head,
+    input  logic          event_pop
+);
+
+  typedef logic [LineIdxW-1:0] line_idx_t;
+
+  // way bit 0 selects the bank, and the set index is narrower than set_idx_t below full size
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic line_idx_t line_index(set_idx_t set, way_t way);
+    return {set[SetBits-1:0], way[WAY_W-1:1]};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // the second access of a merge, an evict-write or a move inside the bank
+  function automatic logic writes_later(da_op_e op, logic between_banks);
+    return (op == DA_MERGE) || (op == DA_EVICT_WRITE) || (op == DA_MOVE && !between_banks);
+  endfunction
+
+  function automatic line_idx_t later_line(da_op_e op, set_idx_t set, way_t way, set_idx_t move_set,
+                                           way_t move_way);
+    return (op == DA_MOVE) ? line_index(move_set, move_way) : line_index(set, way);
+  endfunction
+
+  // command queue
+  da_entry_t                   head;
+  logic                        queue_empty;
+  // credits keep the queue from overflowing, the checker watches full and count
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                        queue_full;
+  logic      [QueueCountW-1:0] queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  idl_fifo #(
+      .WIDTH($bits(da_entry_t)),
+      .DEPTH(DA_QUEUE_DEPTH)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (push),
+      .push_data(push_entry),
+      .full     (queue_full),
+      .pop      (pop),
+      .pop_data (head),
+      .empty    (queue_empty),
+      .count    (queue_count)
+  );
+
+  // pipeline registers
+  // Stage r holds a command while the ram returns its line and the decoders run. Stage d merges,
+  // drives the outputs and makes the second access.
+  logic                       r_valid;
+  da_cmd_t                    r_cmd;
+  logic                       r_cross;
+  line_ecc_t                  r_flips;
+
+  logic                       d_valid;
+  da_cmd_t                    d_cmd;
+  logic                       d_cross;
+  line_data_t                 d_data;
+  line_ecc_t                  d_raw;
+  logic       [ECC_WORDS-1:0] d_word_corrected;
+  logic       [ECC_WORDS-1:0] d_word_uncorrectable;
+
+  // head decode
+  logic                       head_cross;
+  logic                       head_cross_source;
+  logic                       head_reads;
+  logic                       head_checked;
+  line_idx_t                  head_line;
+
+  assign head_cross = (head.cmd.op == DA_MOVE) && (head.cmd.way[0] != head.cmd.move_way[0]);
+  assign head_cross_source = head_cross && !head.move_dest;
+  assign head_reads = !head.move_dest && (head.cmd.op != DA_WRITE);
+  assign head_checked = head_reads && (head.cmd.op != DA_MOVE);
+
+  always_comb begin
+    if (head.move_dest) begin
+      head_line = line_index(head.cmd.move_set, head.cmd.move_way);
+    end else begin
+      head_line = line_index(head.cmd.set, head.cmd.way);
+    end
+  end
+
+  always_comb begin
+    case (head.cmd.op)
+      DA_READ: issue_class = DA_OUT_RSP;
+      DA_MERGE: issue_class = DA_OUT_MERGE;
+      DA_EVICT, DA_EVICT_WRITE: issue_class = DA_OUT_WBB;
+      default: issue_class = DA_OUT_NONE;
+    endcase
+    if (head.move_dest) begin
+      issue_class = DA_OUT_NONE;
+    end
+  end
+
+  // issue
+  // The slot two cycles after a read-then-write command belongs to its write. A command that
+  // touches the line whose write is still one cycle away waits, so it never reads stale data or
+  // has its own write overtaken.
+  logic      d_writes;
+  logic      r_writes;
+  line_idx_t r_write_line;
+  logic      hazard;
+  logic      xfer_busy;
+  logic      event_room;
+
+  assign d_writes = d_valid && writes_later(d_cmd.op, d_cross);
+  assign r_writes = r_valid && writes_later(r_cmd.op, r_cross);
+  assign r_write_line = later_line(r_cmd.op, r_cmd.set, r_cmd.way, r_cmd.move_set, r_cmd.move_way);
+  assign hazard = r_writes && (r_write_line == head_line);
+
+  assign issue_want = !queue_empty && !d_writes && !hazard &&
+      !(head_cross_source && xfer_busy) && !(head.move_dest && !peer_xfer_valid) &&
+      !(head_checked && !event_room);
+  assign pop = issue_want && issue_grant;
+  assign peer_xfer_take = pop && head.move_dest;
+
+  // merge and second-access data
+  logic       [ECC_WORDS-1:0] word_full;
+  line_data_t                 merged_data;
+  logic                       merge_replay;
+
+  always_comb begin
+    for (int word = 0; word < ECC_WORDS; word++) begin
+      word_full[word] = &d_cmd.req.mask[word*(ECC_WORD_W/8)+:ECC_WORD_W/8];
+    end
+    for (int byte_idx = 0; byte_idx < LINE_BYTES; byte_idx++) begin
+      merged_data[byte_idx*8+:8] = d_cmd.req.mask[byte_idx] ? d_cmd.req.data[byte_idx*8+:8] :
+          d_data[byte_idx*8+:8];
+    end
+  end
+
+  assign merge_replay = d_cmd.line_clean && (|d_word_uncorrectable);
+
+  // encoders, shared by the write of the head and the second access
+  line_data_t                 encode_data;
+  logic       [ECC_WORDS-1:0] encode_poison;
+  line_ecc_t                  encoded_line;
+
+  always_comb begin
+    encode_data   = head.cmd.req.data;
+    encode_poison = '0;
+    if (d_writes) begin
+      encode_data = (d_cmd.op == DA_MERGE) ? merged_data : d_cmd.req.data;
+      if (d_cmd.op == DA_MERGE) begin
+        encode_poison = d_word_uncorrectable & ~word_full;
+      end
+    end
+  end
+
+  for (genvar word = 0; word < ECC_WORDS; word++) begin : gen_encode
+    logic [ECC_CHECK_W-1:0] check;
+
+    idl_ecc_enc u_enc (
+        .data (encode_data[word*ECC_WORD_W+:ECC_WORD_W]),
+        .check(check)
+    );
+
+    assign encoded_line[word*CODEWORD_W+:CODEWORD_W] = {
+      check ^ (ECC_POISON & {ECC_CHECK_W{encode_poison[word]}}),
+      encode_data[word*ECC_WORD_W+:ECC_WORD_W]
+    };
+  end
+
+  // ram port
+  logic      ram_en;
+  logic      ram_we;
+  line_idx_t ram_addr;
+  line_ecc_t ram_wdata;
+  line_ecc_t ram_rdata;
+
+  always_comb begin
+    ram_en = 1'b0;
+    ram_we = 1'b0;
+    ram_addr = head_line;
+    ram_wdata = encoded_line;
+    if (d_writes) begin
+      ram_en   = !((d_cmd.op == DA_MERGE) && merge_replay);
+      ram_we   = 1'b1;
+      ram_addr = later_line(d_cmd.op, d_cmd.set, d_cmd.way, d_cmd.move_set, d_cmd.move_way);
+      if (d_cmd.op == DA_MOVE) begin
+        ram_wdata = d_raw;
+      end
+    end else if (pop) begin
+      ram_en = 1'b1;
+      ram_we = !head_reads;
+      if (head.move_dest) begin
+        ram_wdata = peer_xfer_line;
+      end
+    end
+  end
+
+  idl_ram_1rw #(
+      .WIDTH(LINE_ECC_W),
+      .DEPTH(BankLines)
+  ) u_ram (
+      .clk    (clk),
+      .powered(powered),
+      .en     (ram_en),
+      .we     (ram_we),
+      .addr   (ram_addr),
+      .wdata  (ram_wdata),
+      .rdata  (ram_rdata)
+  );
+
+  // injected errors
+`ifndef SYNTHESIS
+  // Simulation keeps injected bit flips per stored line and applies them to the line when it is
+  // read, so they behave like flipped cells: they stay until the line is written again and a move
+  // carries them along. inject_error() is the entry point for testbenches.
+  line_ecc_t stored_flips[int unsigned];
+
+  always @(posedge clk) begin
+    if (!powered) begin
+      stored_flips.delete();
+    end else if (ram_en && ram_we && stored_flips.exists(int'(ram_addr))) begin
+      stored_flips.delete(int'(ram_addr));
+    end
+    if (ram_en && !ram_we) begin
+      r_flips <= stored_flips.exists(int'(ram_addr)) ? stored_flips[int'(ram_addr)] : '0;
+    end
+  end
+
+  task automatic inject_flips(input set_idx_t set, input way_t way, input line_ecc_t flips);
+    int unsigned index;
+    index = int'(line_index(set, way));
+    if (stored_flips.exists(index)) begin
+      stored_flips[index] = stored_flips[index] ^ flips;
+    end else begin
+      stored_flips[index] = flips;
+    end
+  endtask
+`else
+  assign r_flips = '0;
+`endif
+
+  // decode
+  line_ecc_t                  read_line;
+  line_data_t                 read_data;
+  logic       [ECC_WORDS-1:0] word_corrected;
+  logic       [ECC_WORDS-1:0] word_uncorrectable;
+
+  assign read_line = ram_rdata ^ r_flips;
+
+  for (genvar word = 0; word < ECC_WORDS; word++) begin : gen_decode
+    idl_ecc_dec u_dec (
+        .data_in      (read_line[word*CODEWORD_W+:ECC_WORD_W]),
+        .check_in     (read_line[word*CODEWORD_W+ECC_WORD_W+:ECC_CHECK_W]),
+        .data_out     (read_data[word*ECC_WORD_W+:ECC_WORD_W]),
+        .corrected    (word_corrected[word]),
+        .uncorrectable(word_uncorrectable[word])
+    );
+  end
+
+  // read answer
+  assign rsp_valid = r_valid && (r_cmd.op == DA_READ);
+
+  always_comb begin
+    rsp = '0;
+    rsp.rsp.kind = LRSP_READ;
+    rsp.rsp.port = r_cmd.req.port;
+    rsp.rsp.slot = r_cmd.req.slot;
+    rsp.rsp.txn = r_cmd.req.txn;
+    rsp.rsp.error = |word_uncorrectable;
+    rsp.rsp.data = read_data;
+    rsp.bucket = r_cmd.req.bucket;
+    rsp.retire = 1'b1;
+  end
+
+  // pipeline control
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r_valid <= 1'b0;
+      d_valid <= 1'b0;
+    end else begin
+      r_valid <= pop && head_reads;
+      d_valid <= r_valid;
+    end
+  end
+
+  // pipeline payload
+  always_ff @(posedge clk) begin
+    if (pop) begin
+      r_cmd   <= head.cmd;
+      r_cross <= head_cross;
+    end
+    if (r_valid) begin
+      d_cmd <= r_cmd;
+      d_cross <= r_cross;
+      d_data <= read_data;
+      d_word_corrected <= word_corrected;
+      d_word_uncorrectable <= word_uncorrectable;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_valid && r_cmd.op == DA_MOVE && !r_cross) begin
+      d_raw <= read_line;
+    end
+  end
+
+  // hand-over to the other bank
+  line_ecc_t xfer_line_q;
+  logic      xfer_valid_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      xfer_busy <= 1'b0;
+      xfer_valid_q <= 1'b0;
+    end else begin
+      if (pop && head_cross_source) begin
+        xfer_busy <= 1'b1;
+      end else if (xfer_take) begin
+        xfer_busy <= 1'b0;
+      end
+      if (r_valid && r_cmd.op == DA_MOVE && r_cross) begin
+        xfer_valid_q <= 1'b1;
+      end else if (xfer_take) begin
+        xfer_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_valid && r_cmd.op == DA_MOVE && r_cross) begin
+      xfer_line_q <= read_line;
+    end
+  end
+
+  assign xfer_valid = xfer_valid_q;
+  assign xfer_line  = xfer_line_q;
+
+  // outputs of the d stage
+  logic r_checked;
+  logic d_checked;
+
+  assign r_checked = r_valid && (r_cmd.op != DA_MOVE);
+  assign d_checked = d_valid && (d_cmd.op != DA_MOVE);
+
+  assign wbb_valid = d_valid && (d_cmd.op == DA_EVICT || d_cmd.op == DA_EVICT_WRITE);
+  assign wbb_data.idx = d_cmd.wbb;
+  assign wbb_data.poison = |d_word_uncorrectable;
+  assign wbb_data.data = d_data;
+
+  assign merge_valid = d_valid && (d_cmd.op == DA_MERGE);
+  assign merge_done.set = d_cmd.set;
+  assign merge_done.way = d_cmd.way;
+  assign merge_done.uncorrectable = |d_word_uncorrectable;
+  assign merge_done.replay = merge_replay;
+  assign merge_done.req = d_cmd.req;
+
+  // ecc events
+  // Events queue per bank because both banks can find an error in one cycle. A checked command
+  // issues only when the queue has room for its event and for those of the commands ahead of it.
+  logic                            event_push;
+  da_ecc_event_t                   event_new;
+  logic                            event_empty;
+  logic          [EventCountW-1:0] event_count;
+  // the count decides the room
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                            event_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign event_new.corrected = |d_word_corrected;
+  assign event_new.uncorrectable = |d_word_uncorrectable;
+  assign event_new.line = d_cmd.req.line;
+  assign event_push = d_checked && (event_new.corrected || event_new.uncorrectable);
+  assign event_room = (event_count + EventCountW'(r_checked) + EventCountW'(d_checked)) <
+      EventCountW'(EventDepth);
+
+  idl_fifo #(
+      .WIDTH($bits(da_ecc_event_t)),
+      .DEPTH(EventDepth)
+  ) u_events (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (event_push),
+      .push_data(event_new),
+      .full     (event_full),
+      .pop      (event_pop),
+      .pop_data (event_head),
+      .empty    (event_empty),
+      .count    (event_count)
+  );
+
+  assign event_valid = !event_empty;
+
+endmodule

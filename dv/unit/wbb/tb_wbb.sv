@@ -1,0 +1,397 @@
+module tb_wbb;
+  import idl_pkg::*;
+
+  localparam int unsigned Entries = WBB_ENTRIES;
+  localparam int unsigned PoolSize = 16;
+  localparam int unsigned Watchdog = 5000;
+
+  logic clk;
+  logic rst_n;
+
+  idl_wbb_alloc_if alloc_if ();
+  idl_wbb_data_if data_if ();
+  idl_mem_req_if mem_req_if[NUM_MEM_PORTS] ();
+  logic writeback_event;
+
+  logic [NUM_MEM_PORTS-1:0] req_valid;
+  mem_req_t req_payload[NUM_MEM_PORTS];
+  logic [NUM_MEM_PORTS-1:0] req_ready;
+
+  idl_wbb #(
+      .ENTRIES(Entries)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .powered        (1'b1),
+      .alloc_if       (alloc_if),
+      .data_if        (data_if),
+      .mem_req_if     (mem_req_if),
+      .writeback_event(writeback_event)
+  );
+
+  for (genvar p = 0; p < NUM_MEM_PORTS; p++) begin : g_port
+    assign req_valid[p] = mem_req_if[p].valid;
+    assign req_payload[p] = mem_req_if[p].req;
+    assign mem_req_if[p].ready = req_ready[p];
+  end
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // knobs
+  int alloc_percent;
+  int through_percent;
+  int ready_percent;
+  int data_delay_max;
+  int stalled_port;
+  bit generate_on;
+
+  int checks;
+  int errors;
+  longint cycle;
+  longint last_progress;
+  int cov_head_waits_other_moves;
+  int cov_stall_other_moves;
+  int cov_full;
+  int cov_same_line;
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  line_addr_t pool_line[PoolSize];
+
+  // model
+  typedef struct {
+    int         idx;
+    line_addr_t line;
+    bit         through;
+    line_data_t data;
+    line_mask_t strobe;
+    bit         poison;
+  } entry_m;
+
+  entry_m port_q[NUM_MEM_PORTS][$];
+  bit m_live[Entries];
+  line_addr_t m_line[Entries];
+  bit m_data_ready[Entries];
+  line_data_t m_evict_data[Entries];
+  bit m_evict_poison[Entries];
+
+  typedef struct {
+    int idx;
+    longint due;
+    line_data_t data;
+    bit poison;
+  } data_m;
+
+  data_m data_q[$];
+
+  wbb_alloc_t bus_alloc;
+  bit bus_valid;
+  bit expect_event;
+
+  function automatic int port_of_line(line_addr_t line);
+    return int'(line[1:0] ^ line[11:10]);
+  endfunction
+
+  function automatic int urange(int lo, int hi);
+    return lo + int'($urandom % (hi - lo + 1));
+  endfunction
+
+  function automatic bit chance(int percent);
+    return int'($urandom % 100) < percent;
+  endfunction
+
+  function automatic line_data_t random_line();
+    line_data_t d;
+    for (int w = 0; w < LINE_W / 32; w++) begin
+      d[w*32+:32] = $urandom;
+    end
+    return d;
+  endfunction
+
+  function automatic int live_count();
+    int n;
+    n = 0;
+    for (int i = 0; i < Entries; i++) begin
+      n += int'(m_live[i]);
+    end
+    return n;
+  endfunction
+
+  task automatic model_reset();
+    for (int i = 0; i < Entries; i++) begin
+      m_live[i] = 1'b0;
+    end
+    for (int p = 0; p < NUM_MEM_PORTS; p++) begin
+      port_q[p].delete();
+    end
+    data_q.delete();
+    bus_valid = 1'b0;
+    expect_event = 1'b0;
+  endtask
+
+  bit reset_applied;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_n) begin
+      if (reset_applied) begin
+        for (int p = 0; p < NUM_MEM_PORTS; p++) begin
+          check(!req_valid[p], "write request during reset");
+        end
+      end
+      reset_applied = 1'b1;
+      bus_valid = 1'b0;
+      alloc_if.valid <= 1'b0;
+      data_if.valid <= 1'b0;
+      req_ready <= '0;
+    end else begin
+      bit head_blocked;
+      bit any_sent;
+      reset_applied = 1'b0;
+
+      check(writeback_event == expect_event, "write-back event");
+      expect_event = 1'b0;
+
+      // allocation taking effect at this edge
+      if (bus_valid) begin
+        entry_m e;
+        int idx;
+        int p;
+        idx = int'(alloc_if.alloc_idx);
+        check(!m_live[idx], "allocation index points at a live entry");
+        e.idx = idx;
+        e.line = bus_alloc.line;
+        e.through = bus_alloc.data_valid;
+        e.data = bus_alloc.data;
+        e.strobe = bus_alloc.strobe;
+        e.poison = bus_alloc.poison;
+        p = port_of_line(e.line);
+        for (int k = 0; k < port_q[p].size(); k++) begin
+          if (port_q[p][k].line == e.line) begin
+            cov_same_line++;
+          end
+        end
+        port_q[p].push_back(e);
+        m_live[idx] = 1'b1;
+        m_line[idx] = e.line;
+        m_data_ready[idx] = e.through;
+        m_evict_poison[idx] = 1'b0;
+        expect_event = bus_alloc.writeback;
+        if (!e.through) begin
+          data_q.push_back('{idx: idx, due: cycle + urange(1, data_delay_max),
+                           data: random_line(), poison: chance(10)});
+        end
+      end
+
+      // data from the array
+      if (data_if.valid) begin
+        int idx;
+        idx = int'(data_if.data.idx);
+        m_evict_data[idx] = data_if.data.data;
+        m_evict_poison[idx] = data_if.data.poison;
+        m_data_ready[idx] = 1'b1;
+      end
+
+      // requests taken by the memory port, in allocation order per port
+      head_blocked = 1'b0;
+      any_sent = 1'b0;
+      for (int p = 0; p < NUM_MEM_PORTS; p++) begin
+        if (port_q[p].size() > 0 && !m_data_ready[port_q[p][0].idx]) begin
+          head_blocked = 1'b1;
+        end
+        if (req_valid[p] && req_ready[p]) begin
+          entry_m e;
+          line_data_t expect_data;
+          any_sent = 1'b1;
+          if (p != stalled_port && stalled_port >= 0) begin
+            cov_stall_other_moves++;
+          end
+          check(port_q[p].size() > 0, "write request with nothing queued");
+          if (port_q[p].size() > 0) begin
+            e = port_q[p].pop_front();
+            expect_data = e.through ? e.data : m_evict_data[e.idx];
+            check(m_data_ready[e.idx], "write sent before its data arrived");
+            check(req_payload[p].op == MREQ_WRITE, "write opcode");
+            check(req_payload[p].line == e.line, "write line or order");
+            check(req_payload[p].strobe == e.strobe, "write strobe");
+            check(req_payload[p].data == expect_data, "write data");
+            check(req_payload[p].poison == (e.poison | (!e.through && m_evict_poison[e.idx])),
+                  "write poison");
+            m_live[e.idx] = 1'b0;
+            last_progress = cycle;
+          end
+        end
+      end
+      if (head_blocked && any_sent) begin
+        cov_head_waits_other_moves++;
+      end
+
+      // drive the next cycle
+      bus_valid = 1'b0;
+      if (generate_on && chance(
+              alloc_percent
+          ) && int'(alloc_if.free_count) - int'(alloc_if.valid) > 0) begin
+        bus_valid = 1'b1;
+        bus_alloc.line = pool_line[$urandom%PoolSize];
+        bus_alloc.data_valid = chance(through_percent);
+        bus_alloc.writeback = !bus_alloc.data_valid;
+        bus_alloc.poison = bus_alloc.data_valid && chance(10);
+        bus_alloc.strobe = bus_alloc.data_valid ? line_mask_t'({$urandom, $urandom}) : '1;
+        bus_alloc.data = random_line();
+      end
+      alloc_if.valid <= bus_valid;
+      alloc_if.alloc <= bus_valid ? bus_alloc : wbb_alloc_t'({$urandom, $urandom});
+
+      data_if.valid  <= 1'b0;
+      data_if.data   <= '{idx: wbb_idx_t'($urandom), poison: 1'b0, data: random_line()};
+      for (int k = 0; k < data_q.size(); k++) begin
+        if (data_q[k].due <= cycle) begin
+          data_if.valid <= 1'b1;
+          data_if.data <= '{
+              idx: wbb_idx_t'(data_q[k].idx),
+              poison: data_q[k].poison,
+              data: data_q[k].data
+          };
+          data_q.delete(k);
+          break;
+        end
+      end
+
+      for (int p = 0; p < NUM_MEM_PORTS; p++) begin
+        req_ready[p] <= (p != stalled_port) && chance(ready_percent);
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      int live;
+      live = live_count();
+      for (int i = 0; i < Entries; i++) begin
+        check(alloc_if.status[i].valid == m_live[i], "status valid");
+        if (m_live[i]) begin
+          check(alloc_if.status[i].line == m_line[i], "status line");
+        end
+      end
+      check(int'(alloc_if.free_count) == Entries - live, "free count");
+      if (live == Entries) begin
+        cov_full++;
+      end
+    end
+  end
+
+  task automatic set_defaults();
+    alloc_percent = 50;
+    through_percent = 40;
+    ready_percent = 60;
+    data_delay_max = 20;
+    stalled_port = -1;
+    generate_on = 1'b0;
+  endtask
+
+  task automatic wait_idle(input string phase);
+    bit busy;
+    busy = 1'b1;
+    while (busy) begin
+      @(posedge clk);
+      busy = bus_valid || (data_q.size() > 0) || (live_count() > 0);
+      if (cycle - last_progress > Watchdog) begin
+        $error("watchdog: %s made no progress for %0d cycles", phase, Watchdog);
+        errors++;
+        $finish;
+      end
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic run_random(input int cycles);
+    last_progress = cycle;
+    generate_on   = 1'b1;
+    repeat (cycles) @(posedge clk);
+    generate_on = 1'b0;
+  endtask
+
+  initial begin
+    checks = 0;
+    errors = 0;
+    cycle = 0;
+    last_progress = 0;
+    set_defaults();
+    for (int i = 0; i < PoolSize; i++) begin
+      pool_line[i] = line_addr_t'({$urandom, $urandom});
+    end
+    model_reset();
+    alloc_if.valid = 1'b0;
+    data_if.valid = 1'b0;
+    req_ready = '0;
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    run_random(3000);
+    wait_idle("random");
+
+    // one port stalled, the others keep moving
+    set_defaults();
+    stalled_port = 1;
+    run_random(400);
+    repeat (200) @(posedge clk);
+    stalled_port = -1;
+    wait_idle("stalled port");
+
+    // slow data from the array and a slow memory port
+    set_defaults();
+    alloc_percent   = 90;
+    through_percent = 10;
+    data_delay_max  = 120;
+    ready_percent   = 20;
+    run_random(3000);
+    wait_idle("slow data");
+
+    // reset in mid-traffic, then an allocation in the first cycle after it
+    set_defaults();
+    generate_on = 1'b1;
+    repeat (300) @(posedge clk);
+    generate_on = 1'b0;
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    model_reset();
+    rst_n <= 1'b1;
+    generate_on   = 1'b1;
+    alloc_percent = 100;
+    @(posedge clk);
+    set_defaults();
+    run_random(2000);
+    wait_idle("after reset");
+
+    check(cov_head_waits_other_moves > 0, "cover: a head waits for data while another port sends");
+    check(cov_stall_other_moves > 0, "cover: a stalled port does not block the others");
+    check(cov_full > 0, "cover: buffer full");
+    check(cov_same_line > 0, "cover: two entries of one line");
+    $display("cover: head waits %0d, stalled port bypassed %0d, full cycles %0d, same line %0d",
+             cov_head_waits_other_moves, cov_stall_other_moves, cov_full, cov_same_line);
+    if (errors == 0) begin
+      $display("%0d cycles", cycle);
+      $display("PASS %0d checks", checks);
+    end else begin
+      $error("FAIL %0d of %0d checks", errors, checks);
+    end
+    $finish;
+  end
+
+  initial begin
+    #20_000_000;
+    $error("cycle limit reached");
+    $finish;
+  end
+
+endmodule

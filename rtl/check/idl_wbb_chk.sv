@@ -1,0 +1,68 @@
+module idl_wbb_chk
+  import idl_pkg::*;
+#(
+    parameter int unsigned ENTRIES = WBB_ENTRIES
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic               alloc_valid,
+    input logic [WBB_IDX_W:0] free_count,
+    input logic [ENTRIES-1:0] entry_valid,
+    input logic [ENTRIES-1:0] data_ready,
+    input logic [ENTRIES-1:0] from_alloc,
+
+    input logic     data_valid,
+    input wbb_idx_t data_idx,
+
+    input logic [NUM_MEM_PORTS-1:0] req_valid,
+    input logic [NUM_MEM_PORTS-1:0] req_ready,
+    input mem_req_t [NUM_MEM_PORTS-1:0] req
+);
+
+  alloc_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> free_count != '0);
+
+  free_count_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(free_count) == ENTRIES - $countones(
+      entry_valid
+  ));
+
+  data_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      data_valid |-> entry_valid[data_idx] && !data_ready[data_idx] && !from_alloc[data_idx]);
+
+  data_only_on_live :
+  assert property (@(posedge clk) disable iff (!rst_n) (data_ready & ~entry_valid) == '0);
+
+  for (genvar p = 0; p < NUM_MEM_PORTS; p++) begin : g_port
+    req_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req_valid[p] && !req_ready[p] |=> req_valid[p] && $stable(
+        req[p]
+    ));
+
+    req_on_its_port :
+    assert property (@(posedge clk) disable iff (!rst_n) req_valid[p] |-> mem_port_of(
+        req[p].line
+    ) == mem_port_idx_t'(p) && req[p].op == MREQ_WRITE);
+  end
+
+endmodule
+
+bind idl_wbb idl_wbb_chk #(
+    .ENTRIES(ENTRIES)
+) u_wbb_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .alloc_valid(alloc_if.valid),
+    .free_count (free_count),
+    .entry_valid(entry_valid),
+    .data_ready (data_ready),
+    .from_alloc (from_alloc),
+    .data_valid (data_if.valid),
+    .data_idx   (data_if.data.idx),
+    .req_valid  (out_valid),
+    .req_ready  (out_ready),
+    .req        (out_req)
+);

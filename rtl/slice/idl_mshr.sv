@@ -1,0 +1,612 @@
+module idl_mshr
+  import idl_pkg::*;
+#(
+    parameter int unsigned ENTRIES = MSHR_ENTRIES,
+    parameter int unsigned SETTLE_CYCLES = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic powered,
+
+           idl_mshr_cmd_if.mshr cmd_if,
+           idl_fill_if.mshr     fill_if,
+    output logic                fill_install,
+
+    input line_status_t [WBB_ENTRIES-1:0] wbb_status,
+
+    idl_mem_req_if.src mem_req_if[NUM_MEM_PORTS],
+    idl_mem_rsp_if.dst mem_rsp_if,
+
+           idl_slice_rsp_if.src rsp_if,
+    output logic                retire_valid,
+    output bucket_t             retire_bucket
+);
+
+  localparam int unsigned CountW = $clog2(MSHR_TARGETS + 1);
+  localparam int unsigned TargetW = $clog2(MSHR_TARGETS);
+  localparam int unsigned SettleW = $clog2(SETTLE_CYCLES + 1);
+  localparam int unsigned RamAddrW = $clog2(ENTRIES);
+  localparam int unsigned OverlayW = LINE_W + LINE_BYTES;
+  localparam int unsigned ArbIdxW = (ENTRIES > 1) ? $clog2(ENTRIES) : 1;
+
+  typedef enum logic [2:0] {
+    ENT_FREE    = 3'd0,
+    ENT_GATHER  = 3'd1,
+    ENT_SETTLE  = 3'd2,
+    ENT_READY   = 3'd3,
+    ENT_PRESENT = 3'd4,
+    ENT_PIPE    = 3'd5,
+    ENT_ANSWER  = 3'd6
+  } entry_state_e;
+
+  typedef enum logic [1:0] {
+    ANS_IDLE = 2'd0,
+    ANS_DATA = 2'd1,
+    ANS_WALK = 2'd2
+  } answer_state_e;
+
+  typedef struct packed {
+    logic      is_write;
+    port_idx_t port;
+    rdb_slot_t slot;
+    wr_txn_t   txn;
+  } target_t;
+
+  typedef struct packed {
+    line_mask_t mask;
+    line_data_t data;
+  } overlay_t;
+
+  // entry state
+  entry_state_e [ENTRIES-1:0] state;
+  line_addr_t [ENTRIES-1:0] entry_line;
+  mem_port_idx_t entry_port[ENTRIES];
+  part_t entry_part[ENTRIES];
+  bucket_t entry_bucket[ENTRIES];
+  logic entry_install[ENTRIES];
+  target_t [MSHR_TARGETS-1:0] targets[ENTRIES];
+  logic [ENTRIES-1:0][CountW-1:0] target_count;
+  logic [ENTRIES-1:0] has_read;
+  logic [ENTRIES-1:0] fetch_pending;
+  logic [ENTRIES-1:0] fetch_issued;
+  logic [ENTRIES-1:0] arrived;
+  logic [ENTRIES-1:0] fill_error;
+  logic [ENTRIES-1:0] mask_full;
+  logic [SettleW-1:0] settle[ENTRIES];
+
+  logic [ENTRIES-1:0] free_vec;
+  logic [ENTRIES-1:0] alloc_sel;
+  logic [ENTRIES-1:0] merge_sel;
+  logic [ENTRIES-1:0] full_sel;
+  logic [ENTRIES-1:0] fetch_pick;
+  logic [ENTRIES-1:0] fetch_bounce;
+  logic [ENTRIES-1:0] memory_sel;
+  logic [ENTRIES-1:0] present_pick;
+  logic [ENTRIES-1:0] accept_sel;
+  logic [ENTRIES-1:0] done_sel;
+  logic [ENTRIES-1:0] release_sel;
+
+  // command decode
+  logic cmd_is_write;
+  mshr_idx_t cmd_idx;
+  mshr_idx_t alloc_idx;
+  logic [MSHR_IDX_W:0] free_count;
+
+  assign cmd_is_write = (cmd_if.cmd.req.op == LREQ_WRITE);
+  assign cmd_idx = cmd_if.cmd.alloc ? alloc_idx : cmd_if.cmd.idx;
+
+  always_comb begin
+    alloc_idx = '0;
+    for (int i = ENTRIES - 1; i >= 0; i--) begin
+      if (free_vec[i]) begin
+        alloc_idx = MSHR_IDX_W'(i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_count <= (MSHR_IDX_W + 1)'(ENTRIES);
+    end else begin
+      free_count <= free_count - (MSHR_IDX_W + 1)'(|alloc_sel) + (MSHR_IDX_W + 1)'(|release_sel);
+    end
+  end
+
+  assign cmd_if.alloc_idx  = alloc_idx;
+  assign cmd_if.free_count = free_count;
+
+  // overlay merge, read-modify-write of the written bytes
+  // Written bytes and memory data sit in two rams, so a memory response is
+  // written in its own cycle and never waits behind a merge.
+  logic rmw_read;
+  logic m2_valid;
+  logic m2_alloc;
+  mshr_idx_t m2_idx;
+  line_mask_t m2_mask;
+  line_data_t m2_data;
+  logic last_write_valid;
+  mshr_idx_t last_write_idx;
+  overlay_t last_write;
+  overlay_t overlay_rdata;
+  overlay_t overlay_base;
+  overlay_t overlay_next;
+
+  assign rmw_read = cmd_if.valid && !cmd_if.cmd.alloc && cmd_is_write;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      m2_valid <= 1'b0;
+      last_write_valid <= 1'b0;
+    end else begin
+      m2_valid <= cmd_if.valid && (cmd_if.cmd.alloc || cmd_is_write);
+      last_write_valid <= m2_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    m2_alloc <= cmd_if.cmd.alloc;
+    m2_idx <= cmd_idx;
+    m2_mask <= cmd_is_write ? cmd_if.cmd.req.mask : '0;
+    m2_data <= cmd_if.cmd.req.data;
+    last_write_idx <= m2_idx;
+    last_write <= overlay_next;
+  end
+
+  // the overlay ram returns the old word when read in the cycle of a write, so
+  // a merge right behind a merge to the same entry takes the forwarded row
+  always_comb begin
+    if (m2_alloc) begin
+      overlay_base = '0;
+    end else if (last_write_valid && last_write_idx == m2_idx) begin
+      overlay_base = last_write;
+    end else begin
+      overlay_base = overlay_rdata;
+    end
+    overlay_next.mask = overlay_base.mask | m2_mask;
+    for (int b = 0; b < LINE_BYTES; b++) begin
+      overlay_next.data[b*8+:8] = m2_mask[b] ? m2_data[b*8+:8] : overlay_base.data[b*8+:8];
+    end
+  end
+
+  // storage read port: merges first, then answers, then fills
+  logic final_slot;
+  logic answer_read;
+  logic present_read;
+  logic final_read;
+  mshr_idx_t final_idx;
+  mshr_idx_t answer_head;
+  mshr_idx_t present_idx;
+  line_data_t memory_rdata;
+  line_data_t line_rdata;
+
+  assign final_slot = !rmw_read;
+  assign final_read = answer_read || present_read;
+  assign final_idx  = answer_read ? answer_head : present_idx;
+
+  idl_ram_1r1w #(
+      .WIDTH(OverlayW),
+      .DEPTH(ENTRIES)
+  ) u_overlay_ram (
+      .clk    (clk),
+      .powered(powered),
+      .ren    (rmw_read || final_read),
+      .raddr  (RamAddrW'(rmw_read ? cmd_if.cmd.idx : final_idx)),
+      .rdata  (overlay_rdata),
+      .wen    (m2_valid),
+      .waddr  (RamAddrW'(m2_idx)),
+      .wdata  (overlay_next)
+  );
+
+  idl_ram_1r1w #(
+      .WIDTH(LINE_W),
+      .DEPTH(ENTRIES)
+  ) u_memory_ram (
+      .clk    (clk),
+      .powered(powered),
+      .ren    (final_read),
+      .raddr  (RamAddrW'(final_idx)),
+      .rdata  (memory_rdata),
+      .wen    (mem_rsp_if.valid),
+      .waddr  (RamAddrW'(mem_rsp_if.rsp.mshr)),
+      .wdata  (mem_rsp_if.rsp.data)
+  );
+
+  always_comb begin
+    for (int b = 0; b < LINE_BYTES; b++) begin
+      line_rdata[b*8+:8] = overlay_rdata.mask[b] ? overlay_rdata.data[b*8+:8] : memory_rdata[b*8+:8];
+    end
+  end
+
+  // fetch issue: pick, then check the write-back buffer
+  logic [ENTRIES-1:0] fetch_request;
+  logic [ENTRIES-1:0] fetch_grant;
+  logic [ArbIdxW-1:0] fetch_grant_idx;
+  logic fetch_grant_valid;
+  logic [NUM_MEM_PORTS-1:0] port_busy;
+  logic check_valid;
+  mshr_idx_t check_idx;
+  line_addr_t check_line;
+  mem_port_idx_t check_port;
+  logic check_match;
+  logic [NUM_MEM_PORTS-1:0] out_valid;
+  logic [NUM_MEM_PORTS-1:0] out_ready;
+  mshr_idx_t out_idx[NUM_MEM_PORTS];
+  line_addr_t out_line[NUM_MEM_PORTS];
+  mem_req_t [NUM_MEM_PORTS-1:0] out_req;
+
+  always_comb begin
+    for (int p = 0; p < NUM_MEM_PORTS; p++) begin
+      port_busy[p] = out_valid[p] || (check_valid && check_port == mem_port_idx_t'(p));
+    end
+    for (int i = 0; i < ENTRIES; i++) begin
+      fetch_request[i] = (state[i] == ENT_GATHER) && fetch_pending[i] && !mask_full[i] &&
+          !port_busy[entry_port[i]];
+    end
+  end
+
+  idl_rr_arb #(
+      .N(ENTRIES)
+  ) u_fetch_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (fetch_request),
+      .advance    (1'b1),
+      .grant      (fetch_grant),
+      .grant_idx  (fetch_grant_idx),
+      .grant_valid(fetch_grant_valid)
+  );
+
+  assign fetch_pick = fetch_grant;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      check_valid <= 1'b0;
+    end else begin
+      check_valid <= fetch_grant_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    check_idx  <= mshr_idx_t'(fetch_grant_idx);
+    check_line <= entry_line[fetch_grant_idx];
+    check_port <= entry_port[fetch_grant_idx];
+  end
+
+  always_comb begin
+    check_match = 1'b0;
+    for (int k = 0; k < WBB_ENTRIES; k++) begin
+      check_match |= wbb_status[k].valid && (wbb_status[k].line == check_line);
+    end
+    fetch_bounce = '0;
+    fetch_bounce[check_idx] = check_valid && check_match;
+  end
+
+  for (genvar p = 0; p < NUM_MEM_PORTS; p++) begin : g_port
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        out_valid[p] <= 1'b0;
+      end else if (check_valid && !check_match && check_port == mem_port_idx_t'(p)) begin
+        out_valid[p] <= 1'b1;
+      end else if (out_ready[p]) begin
+        out_valid[p] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (check_valid && check_port == mem_port_idx_t'(p) && !out_valid[p]) begin
+        out_idx[p]  <= check_idx;
+        out_line[p] <= check_line;
+      end
+    end
+
+    assign out_ready[p] = mem_req_if[p].ready;
+    assign mem_req_if[p].valid = out_valid[p];
+    assign mem_req_if[p].req = out_req[p];
+    always_comb begin
+      out_req[p] = '0;
+      out_req[p].op = MREQ_READ;
+      out_req[p].line = out_line[p];
+      out_req[p].mshr = out_idx[p];
+    end
+  end
+
+  // fill presentation
+  logic [ENTRIES-1:0] present_request;
+  logic [ArbIdxW-1:0] present_grant_idx;
+  logic present_grant_valid;
+  logic [ENTRIES-1:0] present_grant;
+  logic present_capture;
+  mshr_idx_t capture_idx;
+  logic fill_valid;
+  fill_t fill_reg;
+  logic fill_install_reg;
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      present_request[i] = (state[i] == ENT_READY);
+    end
+  end
+
+  assign present_idx = mshr_idx_t'(present_grant_idx);
+  assign present_read = present_grant_valid && final_slot && !answer_read && !present_capture &&
+      (!fill_valid || fill_if.ready);
+
+  idl_rr_arb #(
+      .N(ENTRIES)
+  ) u_present_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (present_request),
+      .advance    (present_read),
+      .grant      (present_grant),
+      .grant_idx  (present_grant_idx),
+      .grant_valid(present_grant_valid)
+  );
+
+  assign present_pick = present_read ? present_grant : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      present_capture <= 1'b0;
+      fill_valid <= 1'b0;
+    end else begin
+      present_capture <= present_read;
+      if (present_capture) begin
+        fill_valid <= 1'b1;
+      end else if (fill_if.ready) begin
+        fill_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (present_read) begin
+      capture_idx <= present_idx;
+    end
+    if (present_capture) begin
+      fill_reg.idx <= capture_idx;
+      fill_reg.line <= entry_line[capture_idx];
+      fill_reg.part <= entry_part[capture_idx];
+      fill_reg.bucket <= entry_bucket[capture_idx];
+      fill_reg.dirty <= |overlay_rdata.mask;
+      fill_reg.error <= fill_error[capture_idx];
+      fill_reg.mask <= overlay_rdata.mask;
+      fill_reg.data <= line_rdata;
+      fill_install_reg <= entry_install[capture_idx];
+    end
+  end
+
+  assign fill_if.valid = fill_valid;
+  assign fill_if.fill  = fill_reg;
+  assign fill_install  = fill_install_reg;
+
+  always_comb begin
+    accept_sel = '0;
+    accept_sel[fill_reg.idx] = fill_valid && fill_if.ready;
+    done_sel = '0;
+    done_sel[fill_if.done_idx] = fill_if.done_valid;
+  end
+
+  // answers, one target per cycle in arrival order
+  logic done_empty;
+  logic answer_take;
+  logic answer_advance;
+  logic answer_finish;
+  answer_state_e answer_state;
+  mshr_idx_t answer_idx;
+  logic [TargetW-1:0] answer_target;
+  logic [CountW-1:0] answer_count;
+  target_t [MSHR_TARGETS-1:0] answer_targets;
+  target_t answer_current;
+  bucket_t answer_bucket;
+  logic answer_error;
+  line_data_t answer_data;
+
+  // one slot per entry, so the queue can never be full
+  /* verilator lint_off PINCONNECTEMPTY */
+  idl_fifo #(
+      .WIDTH(MSHR_IDX_W),
+      .DEPTH(ENTRIES)
+  ) u_done_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (fill_if.done_valid),
+      .push_data(fill_if.done_idx),
+      .full     (),
+      .pop      (answer_take),
+      .pop_data (answer_head),
+      .empty    (done_empty),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign answer_current = answer_targets[answer_target];
+  assign answer_advance = (answer_state == ANS_WALK) && (answer_current.is_write || rsp_if.ready);
+  assign answer_finish = answer_advance && (CountW'(answer_target) == answer_count - 1'b1);
+  assign answer_take = !done_empty && (answer_state == ANS_IDLE || answer_finish) &&
+      (final_slot || !has_read[answer_head]);
+  assign answer_read = answer_take && has_read[answer_head];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      answer_state <= ANS_IDLE;
+    end else if (answer_take) begin
+      answer_state <= has_read[answer_head] ? ANS_DATA : ANS_WALK;
+    end else if (answer_state == ANS_DATA) begin
+      answer_state <= ANS_WALK;
+    end else if (answer_finish) begin
+      answer_state <= ANS_IDLE;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (answer_take) begin
+      answer_idx <= answer_head;
+      answer_target <= '0;
+      answer_count <= target_count[answer_head];
+      answer_targets <= targets[answer_head];
+      answer_bucket <= entry_bucket[answer_head];
+      answer_error <= fill_error[answer_head];
+    end else if (answer_advance) begin
+      answer_target <= answer_target + 1'b1;
+    end
+    if (answer_state == ANS_DATA) begin
+      answer_data <= line_rdata;
+    end
+  end
+
+  always_comb begin
+    release_sel = '0;
+    release_sel[answer_idx] = answer_finish;
+  end
+
+  assign rsp_if.valid = (answer_state == ANS_WALK) && !answer_current.is_write;
+  always_comb begin
+    rsp_if.rsp = '0;
+    rsp_if.rsp.rsp.kind = LRSP_READ;
+    rsp_if.rsp.rsp.port = answer_current.port;
+    rsp_if.rsp.rsp.slot = answer_current.slot;
+    rsp_if.rsp.rsp.txn = answer_current.txn;
+    rsp_if.rsp.rsp.error = answer_error;
+    rsp_if.rsp.rsp.data = answer_data;
+    rsp_if.rsp.bucket = answer_bucket;
+    rsp_if.rsp.retire = 1'b1;
+  end
+
+  assign retire_valid  = (answer_state == ANS_WALK) && answer_current.is_write;
+  assign retire_bucket = answer_bucket;
+
+  // entry events
+  always_comb begin
+    alloc_sel = '0;
+    merge_sel = '0;
+    full_sel = '0;
+    memory_sel = '0;
+    alloc_sel[alloc_idx] = cmd_if.valid && cmd_if.cmd.alloc;
+    merge_sel[cmd_if.cmd.idx] = cmd_if.valid && !cmd_if.cmd.alloc;
+    full_sel[m2_idx] = m2_valid && (&overlay_next.mask);
+    memory_sel[mem_rsp_if.rsp.mshr] = mem_rsp_if.valid;
+  end
+
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_entry
+    logic complete;
+
+    assign free_vec[i] = (state[i] == ENT_FREE);
+    assign complete = arrived[i] || (mask_full[i] && !fetch_issued[i]);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        state[i] <= ENT_FREE;
+        target_count[i] <= '0;
+        has_read[i] <= 1'b0;
+        fetch_pending[i] <= 1'b0;
+        fetch_issued[i] <= 1'b0;
+        arrived[i] <= 1'b0;
+        fill_error[i] <= 1'b0;
+        mask_full[i] <= 1'b0;
+        settle[i] <= '0;
+      end else if (alloc_sel[i]) begin
+        state[i] <= ENT_GATHER;
+        target_count[i] <= CountW'(1);
+        has_read[i] <= !cmd_is_write;
+        fetch_pending[i] <= !(cmd_is_write && (&cmd_if.cmd.req.mask));
+        fetch_issued[i] <= 1'b0;
+        arrived[i] <= 1'b0;
+        fill_error[i] <= 1'b0;
+        mask_full[i] <= cmd_is_write && (&cmd_if.cmd.req.mask);
+      end else begin
+        if (merge_sel[i]) begin
+          target_count[i] <= target_count[i] + 1'b1;
+          if (!cmd_is_write) begin
+            has_read[i] <= 1'b1;
+          end
+        end
+        if (full_sel[i]) begin
+          mask_full[i] <= 1'b1;
+        end
+        if (fetch_pick[i]) begin
+          fetch_pending[i] <= 1'b0;
+          fetch_issued[i]  <= 1'b1;
+        end else if (fetch_bounce[i]) begin
+          fetch_pending[i] <= 1'b1;
+          fetch_issued[i]  <= 1'b0;
+        end
+        if (memory_sel[i]) begin
+          arrived[i] <= 1'b1;
+          fill_error[i] <= mem_rsp_if.rsp.error;
+        end
+
+        unique case (state[i])
+          ENT_GATHER: begin
+            if (complete) begin
+              state[i]  <= ENT_SETTLE;
+              settle[i] <= SettleW'(SETTLE_CYCLES);
+            end
+          end
+          // merges that the pipe decided before the merge flags dropped still
+          // land in this window, so the buffer is read only after it
+          ENT_SETTLE: begin
+            if (settle[i] == '0) begin
+              state[i] <= ENT_READY;
+            end else begin
+              settle[i] <= settle[i] - 1'b1;
+            end
+          end
+          ENT_READY: begin
+            if (present_pick[i]) begin
+              state[i] <= ENT_PRESENT;
+            end
+          end
+          ENT_PRESENT: begin
+            if (accept_sel[i]) begin
+              state[i] <= ENT_PIPE;
+            end
+          end
+          ENT_PIPE: begin
+            if (done_sel[i]) begin
+              state[i] <= ENT_ANSWER;
+            end
+          end
+          ENT_ANSWER: begin
+            if (release_sel[i]) begin
+              state[i] <= ENT_FREE;
+            end
+          end
+          default: begin
+          end
+        endcase
+      end
+    end
+
+    // payload, written at allocation and merge
+    always_ff @(posedge clk) begin
+      if (alloc_sel[i]) begin
+        entry_line[i] <= cmd_if.cmd.req.line;
+        entry_port[i] <= mem_port_of(cmd_if.cmd.req.line);
+        entry_part[i] <= cmd_if.cmd.req.part;
+        entry_bucket[i] <= cmd_if.cmd.req.bucket;
+        entry_install[i] <= cmd_if.cmd.install;
+      end
+      if (alloc_sel[i] || merge_sel[i]) begin
+        targets[i][alloc_sel[i]?'0 : TargetW'(target_count[i])] <= '{
+            is_write: cmd_is_write,
+            port: cmd_if.cmd.req.port,
+            slot: cmd_if.cmd.req.slot,
+            txn: cmd_if.cmd.req.txn
+        };
+      end
+    end
+
+    assign cmd_if.status[i].valid = (state[i] != ENT_FREE);
+    assign cmd_if.status[i].line = entry_line[i];
+    assign cmd_if.status[i].read_merge_ok = (state[i] == ENT_GATHER) &&
+        (target_count[i] < CountW'(MSHR_TARGETS));
+    assign cmd_if.status[i].write_merge_ok = (state[i] == ENT_GATHER) &&
+        (target_count[i] < CountW'(MSHR_TARGETS)) && !has_read[i];
+  end
+
+  for (genvar i = ENTRIES; i < MSHR_ENTRIES; i++) begin : g_unused
+    assign cmd_if.status[i] = '0;
+  end
+
+endmodule

@@ -1,0 +1,257 @@
+module idl_wbb
+  import idl_pkg::*;
+#(
+    parameter int unsigned ENTRIES = WBB_ENTRIES
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic powered,
+
+    idl_wbb_alloc_if.wbb alloc_if,
+    idl_wbb_data_if.dst  data_if,
+
+    idl_mem_req_if.src mem_req_if[NUM_MEM_PORTS],
+
+    output logic writeback_event
+);
+
+  localparam int unsigned RamAddrW = $clog2(ENTRIES);
+  localparam int unsigned AllocW = LINE_W + LINE_BYTES;
+  localparam int unsigned FreeW = WBB_IDX_W + 1;
+  localparam int unsigned PortArbW = $clog2(NUM_MEM_PORTS);
+
+  typedef struct packed {
+    line_mask_t strobe;
+    line_data_t data;
+  } alloc_row_t;
+
+  // entry state
+  logic [ENTRIES-1:0] entry_valid;
+  logic [ENTRIES-1:0] data_ready;
+  logic [ENTRIES-1:0] from_alloc;
+  logic [ENTRIES-1:0] entry_poison;
+  line_addr_t [ENTRIES-1:0] entry_line;
+
+  logic [ENTRIES-1:0] alloc_sel;
+  logic [ENTRIES-1:0] data_sel;
+  logic [ENTRIES-1:0] taken_sel;
+
+  wbb_idx_t alloc_idx;
+  logic [FreeW-1:0] free_count;
+  logic alloc_fire;
+  mem_port_idx_t alloc_port;
+
+  assign alloc_fire = alloc_if.valid;
+  assign alloc_port = mem_port_of(alloc_if.alloc.line);
+
+  always_comb begin
+    alloc_idx = '0;
+    for (int i = ENTRIES - 1; i >= 0; i--) begin
+      if (!entry_valid[i]) begin
+        alloc_idx = WBB_IDX_W'(i);
+      end
+    end
+  end
+
+  always_comb begin
+    alloc_sel = '0;
+    alloc_sel[alloc_idx] = alloc_fire;
+    data_sel = '0;
+    data_sel[data_if.data.idx] = data_if.valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_count <= FreeW'(ENTRIES);
+    end else begin
+      free_count <= free_count - FreeW'(alloc_fire) + FreeW'($countones(taken_sel));
+    end
+  end
+
+  assign alloc_if.alloc_idx  = alloc_idx;
+  assign alloc_if.free_count = free_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      writeback_event <= 1'b0;
+    end else begin
+      writeback_event <= alloc_fire && alloc_if.alloc.writeback;
+    end
+  end
+
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_entry
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        entry_valid[i] <= 1'b0;
+        data_ready[i]  <= 1'b0;
+      end else if (alloc_sel[i]) begin
+        entry_valid[i] <= 1'b1;
+        data_ready[i]  <= alloc_if.alloc.data_valid;
+      end else begin
+        if (data_sel[i]) begin
+          data_ready[i] <= 1'b1;
+        end
+        if (taken_sel[i]) begin
+          entry_valid[i] <= 1'b0;
+          data_ready[i]  <= 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (alloc_sel[i]) begin
+        entry_line[i]   <= alloc_if.alloc.line;
+        from_alloc[i]   <= alloc_if.alloc.data_valid;
+        entry_poison[i] <= alloc_if.alloc.poison;
+      end else if (data_sel[i]) begin
+        entry_poison[i] <= entry_poison[i] | data_if.data.poison;
+      end
+    end
+
+    assign alloc_if.status[i].valid = entry_valid[i];
+    assign alloc_if.status[i].line  = entry_line[i];
+  end
+
+  for (genvar i = ENTRIES; i < WBB_ENTRIES; i++) begin : g_unused
+    assign alloc_if.status[i] = '0;
+  end
+
+  // line storage: the allocation and the data array can write in the same
+  // cycle, so each has a ram of its own
+  alloc_row_t alloc_rdata;
+  line_data_t evict_rdata;
+  logic read_fire;
+  wbb_idx_t read_idx;
+
+  idl_ram_1r1w #(
+      .WIDTH(AllocW),
+      .DEPTH(ENTRIES)
+  ) u_alloc_ram (
+      .clk    (clk),
+      .powered(powered),
+      .ren    (read_fire),
+      .raddr  (RamAddrW'(read_idx)),
+      .rdata  (alloc_rdata),
+      .wen    (alloc_fire),
+      .waddr  (RamAddrW'(alloc_idx)),
+      .wdata  (alloc_row_t'({alloc_if.alloc.strobe, alloc_if.alloc.data}))
+  );
+
+  idl_ram_1r1w #(
+      .WIDTH(LINE_W),
+      .DEPTH(ENTRIES)
+  ) u_evict_ram (
+      .clk    (clk),
+      .powered(powered),
+      .ren    (read_fire),
+      .raddr  (RamAddrW'(read_idx)),
+      .rdata  (evict_rdata),
+      .wen    (data_if.valid),
+      .waddr  (RamAddrW'(data_if.data.idx)),
+      .wdata  (data_if.data.data)
+  );
+
+  // per-port queues in allocation order
+  logic [NUM_MEM_PORTS-1:0] queue_empty;
+  logic [NUM_MEM_PORTS-1:0] queue_pop;
+  wbb_idx_t queue_head[NUM_MEM_PORTS];
+  logic [NUM_MEM_PORTS-1:0] head_request;
+  logic [NUM_MEM_PORTS-1:0] read_grant;
+  logic [PortArbW-1:0] read_port;
+  logic capture_valid;
+  mem_port_idx_t capture_port;
+  wbb_idx_t capture_idx;
+  logic [NUM_MEM_PORTS-1:0] out_valid;
+  logic [NUM_MEM_PORTS-1:0] out_ready;
+  mem_req_t [NUM_MEM_PORTS-1:0] out_req;
+  wbb_idx_t out_idx[NUM_MEM_PORTS];
+
+  for (genvar p = 0; p < NUM_MEM_PORTS; p++) begin : g_queue
+    // one slot per entry, so a queue can never overflow
+    /* verilator lint_off PINCONNECTEMPTY */
+    idl_fifo #(
+        .WIDTH(WBB_IDX_W),
+        .DEPTH(ENTRIES)
+    ) u_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .push     (alloc_fire && alloc_port == mem_port_idx_t'(p)),
+        .push_data(alloc_idx),
+        .full     (),
+        .pop      (queue_pop[p]),
+        .pop_data (queue_head[p]),
+        .empty    (queue_empty[p]),
+        .count    ()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    assign head_request[p] = !queue_empty[p] && data_ready[queue_head[p]] && !out_valid[p] &&
+        !(capture_valid && capture_port == mem_port_idx_t'(p));
+    assign queue_pop[p] = read_grant[p];
+  end
+
+  idl_rr_arb #(
+      .N(NUM_MEM_PORTS)
+  ) u_read_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (head_request),
+      .advance    (1'b1),
+      .grant      (read_grant),
+      .grant_idx  (read_port),
+      .grant_valid(read_fire)
+  );
+
+  assign read_idx = queue_head[read_port];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      capture_valid <= 1'b0;
+    end else begin
+      capture_valid <= read_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    capture_port <= mem_port_idx_t'(read_port);
+    capture_idx  <= read_idx;
+  end
+
+  for (genvar p = 0; p < NUM_MEM_PORTS; p++) begin : g_port
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        out_valid[p] <= 1'b0;
+      end else if (capture_valid && capture_port == mem_port_idx_t'(p)) begin
+        out_valid[p] <= 1'b1;
+      end else if (out_ready[p]) begin
+        out_valid[p] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (capture_valid && capture_port == mem_port_idx_t'(p)) begin
+        out_idx[p] <= capture_idx;
+        out_req[p].op <= MREQ_WRITE;
+        out_req[p].line <= entry_line[capture_idx];
+        out_req[p].mshr <= '0;
+        out_req[p].poison <= entry_poison[capture_idx];
+        out_req[p].strobe <= alloc_rdata.strobe;
+        out_req[p].data <= from_alloc[capture_idx] ? alloc_rdata.data : evict_rdata;
+      end
+    end
+
+    assign out_ready[p] = mem_req_if[p].ready;
+    assign mem_req_if[p].valid = out_valid[p];
+    assign mem_req_if[p].req = out_req[p];
+  end
+
+  always_comb begin
+    taken_sel = '0;
+    for (int p = 0; p < NUM_MEM_PORTS; p++) begin
+      if (out_valid[p] && out_ready[p]) begin
+        taken_sel[out_idx[p]] = 1'b1;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,3 @@
+rtl/slice/idl_mshr.sv
+rtl/slice/idl_wbb.sv
+rtl/slice/idl_walker.sv

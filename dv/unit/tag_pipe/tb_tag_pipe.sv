@@ -1,0 +1,1290 @@
+module tb_tag_pipe;
+  import idl_pkg::*;
+
+  localparam int unsigned SETS = 16;
+  localparam int unsigned SET_W = $clog2(SETS);
+  localparam int unsigned TAG_W = LINE_ADDR_W - SET_W;
+  localparam int unsigned TAG_POOL = 20;
+  localparam int unsigned PARTS = 4;
+  localparam int unsigned WATCHDOG = 20000;
+  localparam int unsigned BANK_DEPTH = DA_QUEUE_DEPTH;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  idl_line_req_if req_if ();
+  idl_fill_if fill_if ();
+  idl_walk_slot_if walk_if ();
+  idl_da_cmd_if da_if ();
+  idl_da_merge_if merge_if ();
+  idl_mshr_cmd_if mshr_if ();
+  idl_wbb_alloc_if wbb_if ();
+  idl_cfg_if cfg_if ();
+
+  logic ack_valid;
+  slice_rsp_t ack;
+  logic read_credit_return;
+  logic ack_credit_return;
+  logic retire_valid;
+  bucket_t retire_bucket;
+  logic merge_retire_valid;
+  bucket_t merge_retire_bucket;
+  logic [NUM_EVENTS-1:0] event_pulse;
+  logic busy;
+
+  idl_tag_pipe #(
+      .SETS(SETS)
+  ) dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .powered            (1'b1),
+      .req_in             (req_if.dst),
+      .fill               (fill_if.pipe),
+      .walk               (walk_if.pipe),
+      .da_cmd             (da_if.pipe),
+      .da_merge           (merge_if.pipe),
+      .mshr_cmd           (mshr_if.pipe),
+      .wbb_alloc          (wbb_if.pipe),
+      .cfg                (cfg_if.dst),
+      .ack_valid          (ack_valid),
+      .ack                (ack),
+      .read_credit_return (read_credit_return),
+      .ack_credit_return  (ack_credit_return),
+      .retire_valid       (retire_valid),
+      .retire_bucket      (retire_bucket),
+      .merge_retire_valid (merge_retire_valid),
+      .merge_retire_bucket(merge_retire_bucket),
+      .event_pulse        (event_pulse),
+      .busy               (busy)
+  );
+
+  // bookkeeping
+  int unsigned checks = 0;
+  int unsigned errors = 0;
+  int unsigned cyc = 0;
+  int unsigned last_progress = 0;
+
+  task automatic fail(string what);
+    errors++;
+    $error("cycle %0d: %s", cyc, what);
+  endtask
+
+  task automatic expect_true(logic cond, string what);
+    checks++;
+    if (!cond) begin
+      fail(what);
+    end
+  endtask
+
+  // memory image, and the image that upstream has been promised
+  line_data_t mem[line_addr_t];
+  line_data_t golden[line_addr_t];
+
+  function automatic line_data_t mem_init(line_addr_t line);
+    line_data_t value;
+    for (int i = 0; i < LINE_W / 32; i++) begin
+      value[i*32+:32] = 32'(line) * 32'h9E3779B1 + 32'(i);
+    end
+    return value;
+  endfunction
+
+  function automatic line_data_t mem_read(line_addr_t line);
+    return mem.exists(line) ? mem[line] : mem_init(line);
+  endfunction
+
+  function automatic line_data_t golden_read(line_addr_t line);
+    return golden.exists(line) ? golden[line] : mem_init(line);
+  endfunction
+
+  function automatic line_data_t merge_bytes(line_data_t old, line_data_t data, line_mask_t mask);
+    line_data_t value = old;
+    for (int b = 0; b < LINE_BYTES; b++) begin
+      if (mask[b]) begin
+        value[b*8+:8] = data[b*8+:8];
+      end
+    end
+    return value;
+  endfunction
+
+  // requests in flight, keyed by an id spread over port, slot and txn
+  typedef struct {
+    logic is_read;
+    line_addr_t line;
+    line_mask_t mask;
+    line_data_t data;
+    line_data_t expect_data;
+    bucket_t bucket;
+    part_t part;
+  } request_t;
+
+  request_t requests[int];
+  int unsigned next_uid = 0;
+  int unsigned issued = 0;
+  int unsigned completed = 0;
+
+  function automatic int uid_of(line_req_t req);
+    return int'({req.port, req.slot, req.txn});
+  endfunction
+
+  task automatic complete_read(int uid, line_data_t data, logic error, string where);
+    if (!requests.exists(uid)) begin
+      fail($sformatf("%s: unknown read %0d", where, uid));
+      return;
+    end
+    if (!error) begin
+      expect_true(data == requests[uid].expect_data, $sformatf(
+                  "%s: read data of line %h", where, requests[uid].line));
+    end
+    requests.delete(uid);
+    completed++;
+    last_progress = cyc;
+  endtask
+
+  // reference tag state
+  logic ref_valid[SETS][NUM_WAYS];
+  logic ref_dirty[SETS][NUM_WAYS];
+  logic [TAG_W-1:0] ref_tag[SETS][NUM_WAYS];
+  logic [PLRU_W-1:0] ref_plru[SETS];
+
+  // tree of 12 leaves: root halves 0-5 / 6-11, then threes, then one against a pair.
+  // A bit steers the victim walk, 0 to the lower ways, and a touch points it away.
+  function automatic logic [PLRU_W-1:0] ref_touch(logic [PLRU_W-1:0] bits, int way);
+    int three = way / 3;
+    int member = way % 3;
+    bits[0] = (way <= 5);
+    if (three <= 1) begin
+      bits[1] = (three == 0);
+    end else begin
+      bits[2] = (three == 2);
+    end
+    bits[3+2*three] = (member == 0);
+    if (member == 1) begin
+      bits[4+2*three] = 1'b1;
+    end else if (member == 2) begin
+      bits[4+2*three] = 1'b0;
+    end
+    return bits;
+  endfunction
+
+  function automatic int ref_victim(logic [PLRU_W-1:0] bits, way_mask_t allowed);
+    logic lower;
+    logic upper;
+    int   three;
+    int   base;
+    lower = |allowed[5:0];
+    upper = |allowed[11:6];
+    if (upper && (bits[0] || !lower)) begin
+      lower = |allowed[8:6];
+      upper = |allowed[11:9];
+      three = (upper && (bits[2] || !lower)) ? 3 : 2;
+    end else begin
+      lower = |allowed[2:0];
+      upper = |allowed[5:3];
+      three = (upper && (bits[1] || !lower)) ? 1 : 0;
+    end
+    base = three * 3;
+    if (allowed[base] && (!bits[3+2*three] || !(allowed[base+1] || allowed[base+2]))) begin
+      return base;
+    end
+    if (allowed[base+1] && (!bits[4+2*three] || !allowed[base+2])) begin
+      return base + 1;
+    end
+    return base + 2;
+  endfunction
+
+  function automatic int ref_lookup(line_addr_t line);
+    int set = int'(line[SET_W-1:0]);
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (ref_valid[set][w] && ref_tag[set][w] == line[LINE_ADDR_W-1:SET_W]) begin
+        return w;
+      end
+    end
+    return -1;
+  endfunction
+
+  // locks of clean lines under a partial write
+  typedef struct {
+    line_addr_t line;
+    int set;
+    int way;
+    logic released;
+    int unsigned release_cycle;
+  } lock_t;
+
+  lock_t locks[$];
+
+  function automatic logic line_locked(line_addr_t line);
+    foreach (locks[i]) begin
+      if (locks[i].line == line && !locks[i].released) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // the pipe saw the locks of stage 4, two cycles before its outputs are checked
+  function automatic way_mask_t locked_ways_seen(int set);
+    way_mask_t ways = '0;
+    foreach (locks[i]) begin
+      if (locks[i].set == set && (!locks[i].released || locks[i].release_cycle + 3 > cyc)) begin
+        ways[locks[i].way] = 1'b1;
+      end
+    end
+    return ways;
+  endfunction
+
+  task automatic drop_lock(line_addr_t line);
+    for (int i = locks.size() - 1; i >= 0; i--) begin
+      if (locks[i].line == line) begin
+        locks.delete(i);
+      end
+    end
+  endtask
+
+  // merges that failed on an uncorrectable word and must run again
+  line_req_t ecc_pending[$];
+
+  // configuration, with the copy that stage 4 read
+  way_mask_t cfg_mask[NUM_PARTITIONS];
+  logic [NUM_BUCKETS-1:0] cfg_draining;
+  way_mask_t seen_mask[NUM_PARTITIONS];
+  logic [NUM_BUCKETS-1:0] seen_draining;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      cfg_if.alloc_mask[p] = cfg_mask[p];
+    end
+    cfg_if.draining = cfg_draining;
+    cfg_if.steal_rate = '0;
+    cfg_if.rsv_enable = '0;
+    cfg_if.drain_share_enable = 1'b0;
+    cfg_if.drain_share = '0;
+    cfg_if.slice_draining = '0;
+  end
+
+  function automatic logic no_alloc_seen(part_t part, bucket_t bucket);
+    return (seen_mask[part] == '0) || seen_draining[bucket];
+  endfunction
+
+  // MSHR stand-in
+  typedef struct {
+    logic valid;
+    line_addr_t line;
+    logic install;
+    logic has_read;
+    int targets;
+    int read_uid[$];
+    logic fill_sent;
+    logic fetched;
+    int unsigned ready_cycle;
+    logic error;
+    logic dirty;
+    line_mask_t wmask;
+    line_data_t buffer;
+    part_t part;
+    bucket_t bucket;
+    logic done;
+    int unsigned free_cycle;
+  } mshr_t;
+
+  mshr_t mshr[MSHR_ENTRIES];
+  int mshr_cap = MSHR_ENTRIES;
+  int fill_idx = -1;
+  int error_rate = 0;
+
+  function automatic int mshr_find(line_addr_t line);
+    for (int i = 0; i < MSHR_ENTRIES; i++) begin
+      if (mshr[i].valid && mshr[i].line == line) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int mshr_used();
+    int used = 0;
+    for (int i = 0; i < MSHR_ENTRIES; i++) begin
+      used += int'(mshr[i].valid);
+    end
+    return used;
+  endfunction
+
+  function automatic int mshr_free_idx();
+    for (int i = 0; i < MSHR_ENTRIES; i++) begin
+      if (!mshr[i].valid) begin
+        return i;
+      end
+    end
+    return 0;
+  endfunction
+
+  task automatic clear_mshr(int i);
+    mshr[i].valid = 1'b0;
+    mshr[i].line = '0;
+    mshr[i].install = 1'b0;
+    mshr[i].has_read = 1'b0;
+    mshr[i].targets = 0;
+    mshr[i].read_uid.delete();
+    mshr[i].fill_sent = 1'b0;
+    mshr[i].fetched = 1'b0;
+    mshr[i].ready_cycle = 0;
+    mshr[i].error = 1'b0;
+    mshr[i].dirty = 1'b0;
+    mshr[i].wmask = '0;
+    mshr[i].buffer = '0;
+    mshr[i].part = '0;
+    mshr[i].bucket = '0;
+    mshr[i].done = 1'b0;
+    mshr[i].free_cycle = 0;
+  endtask
+
+  function automatic logic read_merge_ok(int i);
+    return !mshr[i].fill_sent && mshr[i].targets < MSHR_TARGETS;
+  endfunction
+
+  function automatic logic write_merge_ok(int i);
+    return !mshr[i].fill_sent && !mshr[i].has_read && mshr[i].targets < MSHR_TARGETS;
+  endfunction
+
+  // write-back buffer stand-in
+  typedef struct {
+    logic valid;
+    line_addr_t line;
+    logic data_ready;
+    line_mask_t strobe;
+    line_data_t data;
+    int unsigned order;
+  } wbb_t;
+
+  wbb_t wbb[WBB_ENTRIES];
+  int wbb_cap = WBB_ENTRIES;
+  int unsigned wbb_order = 0;
+  int wbb_take_rate = 50;
+
+  function automatic int wbb_used();
+    int used = 0;
+    for (int i = 0; i < WBB_ENTRIES; i++) begin
+      used += int'(wbb[i].valid);
+    end
+    return used;
+  endfunction
+
+  function automatic logic wbb_holds(line_addr_t line);
+    for (int i = 0; i < WBB_ENTRIES; i++) begin
+      if (wbb[i].valid && wbb[i].line == line) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int wbb_free_idx();
+    for (int i = 0; i < WBB_ENTRIES; i++) begin
+      if (!wbb[i].valid) begin
+        return i;
+      end
+    end
+    return 0;
+  endfunction
+
+  // data array stand-in: in-order queue per bank
+  line_data_t da_store[SETS][NUM_WAYS];
+  da_cmd_t bank_queue[DA_BANKS][$];
+  int ecc_rate = 0;
+  int bank_rate = 60;
+  int read_credit_delay[$];
+  int ack_credit_delay[$];
+
+  // event counts
+  int unsigned hits = 0;
+  int unsigned misses = 0;
+  int unsigned evictions = 0;
+  int unsigned reruns = 0;
+  int unsigned write_throughs = 0;
+  int unsigned fills_kept_out = 0;
+  int unsigned merges = 0;
+
+  // stage 5 observation
+  task automatic observe_outputs();
+    logic f;
+    logic d;
+    logic m;
+    logic w;
+    logic a;
+    logic [NUM_EVENTS-1:0] expect_events;
+    f = fill_if.done_valid;
+    d = da_if.valid;
+    m = mshr_if.valid;
+    w = wbb_if.valid;
+    a = ack_valid;
+    expect_events = '0;
+
+    if (f) begin
+      observe_fill(expect_events);
+    end else if (d) begin
+      observe_hit(expect_events);
+    end else if (m) begin
+      observe_miss(expect_events);
+    end else if (w) begin
+      observe_write_through(expect_events);
+    end else begin
+      expect_true(!a && !retire_valid, "ack or retire without an operation");
+    end
+
+    expect_true(event_pulse[EVT_DIRECT_HIT] == expect_events[EVT_DIRECT_HIT], "hit event");
+    expect_true(event_pulse[EVT_MISS] == expect_events[EVT_MISS], "miss event");
+    expect_true(event_pulse[EVT_EVICT] == expect_events[EVT_EVICT], "evict event");
+  endtask
+
+  task automatic push_bank(da_cmd_t cmd);
+    int bank = int'(cmd.way[0]);
+    expect_true(bank_queue[bank].size() < BANK_DEPTH, "bank queue overrun");
+    bank_queue[bank].push_back(cmd);
+  endtask
+
+  task automatic wbb_take_alloc(wbb_alloc_t alloc);
+    int idx = wbb_free_idx();
+    expect_true(!wbb[idx].valid, "allocation of a busy write-back entry");
+    wbb[idx].valid = 1'b1;
+    wbb[idx].line = alloc.line;
+    wbb[idx].data_ready = alloc.data_valid;
+    wbb[idx].strobe = alloc.strobe;
+    wbb[idx].data = alloc.data;
+    wbb[idx].order = wbb_order++;
+  endtask
+
+  task automatic observe_fill(inout logic [NUM_EVENTS-1:0] expect_events);
+    int idx = int'(fill_if.done_idx);
+    int set;
+    way_mask_t allowed;
+    logic install;
+    int victim;
+    line_addr_t line;
+    if (!mshr[idx].valid || !mshr[idx].fill_sent || mshr[idx].done) begin
+      fail($sformatf("fill done for idle entry %0d", idx));
+      return;
+    end
+    line = mshr[idx].line;
+    set = int'(line[SET_W-1:0]);
+    allowed = seen_mask[mshr[idx].part] & ~locked_ways_seen(set);
+    install = mshr[idx].install && !seen_draining[mshr[idx].bucket] && !mshr[idx].error &&
+        (allowed != '0);
+    expect_true(fill_if.done_installed == install, $sformatf("install decision of line %h", line));
+    expect_true(!mshr_if.valid && !ack_valid, "fill with MSHR command or ack");
+    expect_true(ref_lookup(line) < 0, "fill of a line already present");
+    if (install) begin
+      victim = -1;
+      for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+        if (allowed[w] && !ref_valid[set][w]) begin
+          victim = w;
+        end
+      end
+      if (victim < 0) begin
+        victim = ref_victim(ref_plru[set], allowed);
+      end
+      expect_true(da_if.valid && int'(da_if.cmd.way) == victim && int'(da_if.cmd.set) == set,
+                  $sformatf("victim of line %h: got %0d want %0d", line, da_if.cmd.way, victim));
+      if (ref_valid[set][victim] && ref_dirty[set][victim]) begin
+        expect_true(da_if.cmd.op == DA_EVICT_WRITE, "dirty victim needs DA_EVICT_WRITE");
+        expect_true(
+            wbb_if.valid && wbb_if.alloc.writeback && !wbb_if.alloc.data_valid &&
+                        wbb_if.alloc.line == {ref_tag[set][victim], SET_W'(set)} &&
+                        da_if.cmd.wbb == wbb_if.alloc_idx,
+            "write-back of the dirty victim");
+      end else begin
+        expect_true(da_if.cmd.op == DA_WRITE && !wbb_if.valid, "clean victim is overwritten");
+      end
+      expect_events[EVT_EVICT] = ref_valid[set][victim];
+      evictions += int'(ref_valid[set][victim]);
+      expect_true(da_if.cmd.req.data == mshr[idx].buffer, "fill data");
+      if (wbb_if.valid) begin
+        wbb_take_alloc(wbb_if.alloc);
+      end
+      push_bank(da_if.cmd);
+      ref_valid[set][victim] = 1'b1;
+      ref_dirty[set][victim] = mshr[idx].dirty;
+      ref_tag[set][victim] = line[LINE_ADDR_W-1:SET_W];
+      ref_plru[set] = ref_touch(ref_plru[set], victim);
+    end else begin
+      expect_true(!da_if.valid, "non-installing fill writes the array");
+      fills_kept_out++;
+      if (mshr[idx].error ? (mshr[idx].wmask != '0) : mshr[idx].dirty) begin
+        expect_true(
+            wbb_if.valid && wbb_if.alloc.data_valid && wbb_if.alloc.line == line &&
+                        wbb_if.alloc.strobe == (mshr[idx].error ? mshr[idx].wmask : '1) &&
+                        wbb_if.alloc.data == mshr[idx].buffer,
+            "write-through of a non-installing fill");
+        if (wbb_if.valid) begin
+          wbb_take_alloc(wbb_if.alloc);
+        end
+      end else begin
+        expect_true(!wbb_if.valid, "write-back buffer use of a clean fill");
+      end
+    end
+    mshr[idx].done = 1'b1;
+    mshr[idx].free_cycle = cyc + 2 + mshr[idx].targets;
+    foreach (mshr[idx].read_uid[i]) begin
+      complete_read(mshr[idx].read_uid[i], mshr[idx].buffer, mshr[idx].error, "fill answer");
+    end
+  endtask
+
+  task automatic observe_hit(inout logic [NUM_EVENTS-1:0] expect_events);
+    line_req_t req = da_if.cmd.req;
+    int uid = uid_of(req);
+    int set = int'(req.line[SET_W-1:0]);
+    int way = ref_lookup(req.line);
+    if (!requests.exists(uid)) begin
+      fail($sformatf("array command for unknown request %0d", uid));
+      return;
+    end
+    expect_true(way >= 0 && int'(da_if.cmd.way) == way && int'(da_if.cmd.set) == set, $sformatf(
+                "hit of line %h in way %0d, reference way %0d", req.line, da_if.cmd.way, way));
+    if (way < 0) begin
+      return;
+    end
+    expect_true(!line_locked(req.line), "hit on a locked line");
+    expect_true(mshr_find(req.line) < 0, "hit while an MSHR holds the line");
+    expect_true(!mshr_if.valid && !wbb_if.valid && !fill_if.done_valid, "extra commands on a hit");
+    expect_events[EVT_DIRECT_HIT] = 1'b1;
+    hits++;
+    if (requests[uid].is_read) begin
+      expect_true(da_if.cmd.op == DA_READ && !ack_valid, "read hit command");
+    end else if (&requests[uid].mask) begin
+      expect_true(da_if.cmd.op == DA_WRITE && ack_valid && ack.retire, "full write hit command");
+    end else begin
+      expect_true(
+          da_if.cmd.op == DA_MERGE && da_if.cmd.line_clean == !ref_dirty[set][way] &&
+                      ack_valid && ack.retire == ref_dirty[set][way],
+          "partial write hit command");
+      if (!ref_dirty[set][way]) begin
+        locks.push_back('{req.line, set, way, 1'b0, 0});
+      end
+    end
+    if (!requests[uid].is_read) begin
+      expect_true(ack_valid && ack.rsp.kind == LRSP_WRITE && ack.rsp.txn == req.txn, "write ack");
+      ref_dirty[set][way] = 1'b1;
+      requests.delete(uid);
+      completed++;
+      ack_credit_delay.push_back(1 + $urandom_range(0, 3));
+    end
+    push_bank(da_if.cmd);
+    ref_plru[set] = ref_touch(ref_plru[set], way);
+  endtask
+
+  task automatic observe_miss(inout logic [NUM_EVENTS-1:0] expect_events);
+    mshr_cmd_t cmd = mshr_if.cmd;
+    line_req_t req = cmd.req;
+    int uid = uid_of(req);
+    int entry = mshr_find(req.line);
+    logic is_rerun;
+    logic fetch;
+    int idx;
+    is_rerun = !ack_valid && (req.op != LREQ_READ);
+    expect_true(!da_if.valid && !wbb_if.valid, "extra commands on a miss");
+    if (is_rerun) begin
+      // the failed merge goes to memory as a miss after its way is invalidated
+      int way;
+      int set = int'(req.line[SET_W-1:0]);
+      expect_true(ecc_pending.size() > 0 && ecc_pending[0] == req, "re-run of a failed merge");
+      if (ecc_pending.size() > 0) begin
+        void'(ecc_pending.pop_front());
+      end
+      way = ref_lookup(req.line);
+      expect_true(way >= 0, "failed merge target is present");
+      if (way >= 0) begin
+        ref_valid[set][way] = 1'b0;
+      end
+      drop_lock(req.line);
+      reruns++;
+      expect_true(cmd.alloc && cmd.install && entry < 0 && !no_alloc_seen(req.part, req.bucket),
+                  "re-run allocates");
+    end else begin
+      if (!requests.exists(uid)) begin
+        fail($sformatf("MSHR command for unknown request %0d", uid));
+        return;
+      end
+      expect_true(ref_lookup(req.line) < 0, $sformatf("miss on present line %h", req.line));
+      expect_true(!line_locked(req.line), "miss on a locked line");
+      expect_events[EVT_MISS] = 1'b1;
+      misses++;
+      if (entry >= 0) begin
+        expect_true(!cmd.alloc && int'(cmd.idx) == entry, "merge into the entry of the line");
+        merges++;
+        expect_true(req.op == LREQ_READ ? read_merge_ok(entry) : write_merge_ok(entry),
+                    "merge into an entry that does not take it");
+      end else begin
+        expect_true(cmd.alloc, "allocation for a line without entry");
+        fetch = (req.op == LREQ_READ) || !(&req.mask);
+        expect_true(!(fetch && wbb_holds(req.line)), "fetch while the line waits in the buffer");
+        if (req.op == LREQ_READ) begin
+          expect_true(cmd.install == !no_alloc_seen(req.part, req.bucket), "install flag");
+        end else begin
+          expect_true(cmd.install && !no_alloc_seen(req.part, req.bucket),
+                      "write miss allocates only where it may install");
+        end
+      end
+      if (req.op != LREQ_READ) begin
+        expect_true(ack_valid && !ack.retire && ack.rsp.txn == req.txn, "write miss ack");
+        ack_credit_delay.push_back(1 + $urandom_range(0, 3));
+      end else begin
+        expect_true(!ack_valid, "ack for a read");
+      end
+    end
+
+    if (cmd.alloc) begin
+      expect_true(cmd.idx == mshr_if.alloc_idx, "MSHR allocation index");
+      idx = int'(mshr_if.alloc_idx);
+      expect_true(!mshr[idx].valid, "allocation of a busy MSHR entry");
+      clear_mshr(idx);
+      mshr[idx].valid = 1'b1;
+      mshr[idx].line = req.line;
+      mshr[idx].install = cmd.install;
+      mshr[idx].part = req.part;
+      mshr[idx].bucket = req.bucket;
+      mshr[idx].fetched = (req.op != LREQ_READ) && (&req.mask);
+      mshr[idx].ready_cycle = cyc + $urandom_range(4, 40);
+    end else begin
+      idx = int'(cmd.idx);
+    end
+    if (idx < 0 || idx >= int'(MSHR_ENTRIES) || !mshr[idx].valid) begin
+      return;
+    end
+    mshr[idx].targets++;
+    if (req.op == LREQ_READ) begin
+      mshr[idx].has_read = 1'b1;
+      mshr[idx].read_uid.push_back(uid);
+    end else begin
+      mshr[idx].dirty  = 1'b1;
+      mshr[idx].buffer = merge_bytes(mshr[idx].buffer, req.data, req.mask);
+      mshr[idx].wmask |= req.mask;
+      if (!is_rerun) begin
+        requests.delete(uid);
+        completed++;
+      end
+    end
+    last_progress = cyc;
+  endtask
+
+  task automatic observe_write_through(inout logic [NUM_EVENTS-1:0] expect_events);
+    wbb_alloc_t alloc = wbb_if.alloc;
+    int way;
+    int set = int'(alloc.line[SET_W-1:0]);
+    expect_true(alloc.data_valid && !alloc.writeback, "write-through allocation");
+    way = ref_lookup(alloc.line);
+    if (ack_valid) begin
+      int uid = -1;
+      // the ack names only port and transaction
+      foreach (requests[key]) begin
+        if (uid < 0 && !requests[key].is_read && requests[key].line == alloc.line &&
+            (key >> 12) == int'(ack.rsp.port) && (key % 64) == int'(ack.rsp.txn)) begin
+          uid = key;
+        end
+      end
+      ack_credit_delay.push_back(1 + $urandom_range(0, 3));
+      expect_true(uid >= 0, "write-through of a known write");
+      if (uid < 0) begin
+        return;
+      end
+      expect_true(way < 0 && mshr_find(alloc.line) < 0 && !line_locked(alloc.line),
+                  "write-through of a line held elsewhere");
+      expect_true(no_alloc_seen(requests[uid].part, requests[uid].bucket),
+                  "write-through where the line may allocate");
+      expect_true(
+          alloc.strobe == requests[uid].mask && alloc.data == requests[uid].data &&
+                      ack.retire && !retire_valid,
+          "write-through bytes");
+      expect_events[EVT_MISS] = 1'b1;
+      misses++;
+      write_throughs++;
+      requests.delete(uid);
+      completed++;
+    end else begin
+      expect_true(
+          retire_valid && ecc_pending.size() > 0 &&
+                      ecc_pending[0].line == alloc.line && alloc.strobe == ecc_pending[0].mask,
+          "write-through of a failed merge");
+      if (ecc_pending.size() > 0) begin
+        expect_true(no_alloc_seen(ecc_pending[0].part, ecc_pending[0].bucket),
+                    "re-run written through where it may allocate");
+        void'(ecc_pending.pop_front());
+      end
+      if (way >= 0) begin
+        ref_valid[set][way] = 1'b0;
+      end
+      drop_lock(alloc.line);
+      reruns++;
+    end
+    wbb_take_alloc(alloc);
+    last_progress = cyc;
+  endtask
+
+  // data array execution, at most one command per cycle
+  task automatic run_array();
+    int bank;
+    da_cmd_t cmd;
+    int set;
+    int way;
+    da_if.credit   <= '0;
+    merge_if.valid <= 1'b0;
+    if ($urandom_range(0, 99) >= bank_rate) begin
+      return;
+    end
+    bank = $urandom_range(0, DA_BANKS - 1);
+    if (bank_queue[bank].size() == 0) begin
+      bank = 1 - bank;
+    end
+    if (bank_queue[bank].size() == 0) begin
+      return;
+    end
+    cmd = bank_queue[bank].pop_front();
+    set = int'(cmd.set);
+    way = int'(cmd.way);
+    da_if.credit[bank] <= 1'b1;
+    case (cmd.op)
+      DA_READ: begin
+        complete_read(uid_of(cmd.req), da_store[set][way], 1'b0, "array read");
+        read_credit_delay.push_back($urandom_range(0, 4));
+      end
+      DA_WRITE: da_store[set][way] = cmd.req.data;
+      DA_EVICT_WRITE: begin
+        wbb[cmd.wbb].data = da_store[set][way];
+        wbb[cmd.wbb].data_ready = 1'b1;
+        da_store[set][way] = cmd.req.data;
+      end
+      DA_MERGE: begin
+        da_merge_done_t done;
+        done.set = cmd.set;
+        done.way = cmd.way;
+        done.req = cmd.req;
+        done.replay = cmd.line_clean && ($urandom_range(0, 99) < ecc_rate);
+        done.uncorrectable = done.replay;
+        if (done.replay) begin
+          ecc_pending.push_back(cmd.req);
+        end else begin
+          da_store[set][way] = merge_bytes(da_store[set][way], cmd.req.data, cmd.req.mask);
+        end
+        foreach (locks[i]) begin
+          if (cmd.line_clean && locks[i].line == cmd.req.line && !locks[i].released) begin
+            if (done.replay) begin
+              // the lock stays until the re-run passes
+            end else begin
+              locks[i].released = 1'b1;
+              locks[i].release_cycle = cyc;
+            end
+          end
+        end
+        merge_if.valid <= 1'b1;
+        merge_if.done  <= done;
+      end
+      default:  fail("unexpected array command");
+    endcase
+  endtask
+
+  // the memory port takes write-back entries in allocation order
+  task automatic run_wbb();
+    int oldest = -1;
+    if ($urandom_range(0, 99) >= wbb_take_rate) begin
+      return;
+    end
+    for (int i = 0; i < WBB_ENTRIES; i++) begin
+      if (wbb[i].valid && (oldest < 0 || wbb[i].order < wbb[oldest].order)) begin
+        oldest = i;
+      end
+    end
+    if (oldest < 0 || !wbb[oldest].data_ready) begin
+      return;
+    end
+    mem[wbb[oldest].line] =
+        merge_bytes(mem_read(wbb[oldest].line), wbb[oldest].data, wbb[oldest].strobe);
+    wbb[oldest].valid = 1'b0;
+  endtask
+
+  // fetches, fill presentation and release of answered entries
+  task automatic run_mshr();
+    for (int i = 0; i < MSHR_ENTRIES; i++) begin
+      if (mshr[i].valid && !mshr[i].fetched && cyc >= mshr[i].ready_cycle) begin
+        mshr[i].fetched = 1'b1;
+        mshr[i].error   = ($urandom_range(0, 99) < error_rate);
+        mshr[i].buffer  = merge_bytes(mem_read(mshr[i].line), mshr[i].buffer, mshr[i].wmask);
+      end
+      if (mshr[i].valid && mshr[i].done && cyc >= mshr[i].free_cycle) begin
+        mshr[i].valid = 1'b0;
+      end
+    end
+    if (fill_if.valid && fill_if.ready) begin
+      mshr[fill_idx].fill_sent = 1'b1;
+      fill_idx = -1;
+    end
+    if (fill_idx < 0) begin
+      for (int i = 0; i < MSHR_ENTRIES; i++) begin
+        if (fill_idx < 0 && mshr[i].valid && mshr[i].fetched && !mshr[i].fill_sent &&
+            $urandom_range(
+                0, 3
+            ) != 0) begin
+          fill_idx = i;
+        end
+      end
+    end
+  endtask
+
+  task automatic drive_status();
+    mshr_status_t [MSHR_ENTRIES-1:0] status;
+    line_status_t [WBB_ENTRIES-1:0] wstatus;
+    fill_t fill;
+    for (int i = 0; i < MSHR_ENTRIES; i++) begin
+      status[i].valid = mshr[i].valid;
+      status[i].line = mshr[i].line;
+      status[i].read_merge_ok = mshr[i].valid && read_merge_ok(i);
+      status[i].write_merge_ok = mshr[i].valid && write_merge_ok(i);
+    end
+    for (int i = 0; i < WBB_ENTRIES; i++) begin
+      wstatus[i].valid = wbb[i].valid;
+      wstatus[i].line  = wbb[i].line;
+    end
+    mshr_if.status <= status;
+    mshr_if.free_count <= (MSHR_IDX_W + 1)'((mshr_cap > mshr_used()) ? mshr_cap - mshr_used() : 0);
+    mshr_if.alloc_idx <= MSHR_IDX_W'(mshr_free_idx());
+    wbb_if.status <= wstatus;
+    wbb_if.free_count <= (WBB_IDX_W + 1)'((wbb_cap > wbb_used()) ? wbb_cap - wbb_used() : 0);
+    wbb_if.alloc_idx <= WBB_IDX_W'(wbb_free_idx());
+    fill = '0;
+    if (fill_idx >= 0) begin
+      fill.idx = MSHR_IDX_W'(fill_idx);
+      fill.line = mshr[fill_idx].line;
+      fill.part = mshr[fill_idx].part;
+      fill.bucket = mshr[fill_idx].bucket;
+      fill.dirty = mshr[fill_idx].dirty;
+      fill.error = mshr[fill_idx].error;
+      fill.mask = mshr[fill_idx].wmask;
+      fill.data = mshr[fill_idx].buffer;
+    end
+    fill_if.valid <= (fill_idx >= 0);
+    fill_if.fill  <= fill;
+  endtask
+
+  task automatic return_credits();
+    logic read_return = 1'b0;
+    logic ack_return = 1'b0;
+    if (read_credit_delay.size() > 0) begin
+      if (read_credit_delay[0] == 0) begin
+        void'(read_credit_delay.pop_front());
+        read_return = 1'b1;
+      end else begin
+        read_credit_delay[0]--;
+      end
+    end
+    if (ack_credit_delay.size() > 0) begin
+      if (ack_credit_delay[0] == 0) begin
+        void'(ack_credit_delay.pop_front());
+        ack_return = 1'b1;
+      end else begin
+        ack_credit_delay[0]--;
+      end
+    end
+    read_credit_return <= read_return;
+    ack_credit_return  <= ack_return;
+  endtask
+
+  // request stream
+  line_addr_t tag_pool[TAG_POOL];
+  line_addr_t last_line;
+  int hot_sets = 4;
+  int tag_count = TAG_POOL;
+  int same_line_rate = 25;
+  int write_rate = 50;
+  logic generating = 1'b0;
+  logic mask_phase = 1'b0;
+  logic [SET_W-1:0] readback_set;
+  int readback_way = 0;
+  logic readback = 1'b0;
+  line_addr_t readback_lines[$];
+  line_req_t directed[$];
+
+  function automatic line_req_t make_request();
+    line_req_t req;
+    line_addr_t line;
+    int kind;
+    req = '0;
+    if ($urandom_range(0, 99) < same_line_rate && issued > 0) begin
+      line = last_line;
+    end else begin
+      line = tag_pool[$urandom_range(0, tag_count-1)] << SET_W;
+      line[SET_W-1:0] = SET_W'($urandom_range(0, hot_sets - 1));
+    end
+    kind = $urandom_range(0, 99);
+    req.line = line;
+    req.part = part_t'($urandom_range(0, PARTS - 1));
+    req.bucket = bucket_of(line);
+    if (kind >= write_rate) begin
+      req.op = LREQ_READ;
+    end else begin
+      req.op = LREQ_WRITE;
+      if (kind < write_rate / 4) begin
+        req.mask = '1;
+      end else begin
+        req.mask = {$urandom, $urandom};
+      end
+      for (int i = 0; i < LINE_W / 32; i++) begin
+        req.data[i*32+:32] = $urandom;
+      end
+    end
+    {req.port, req.slot, req.txn} = 15'(next_uid);
+    return req;
+  endfunction
+
+  task automatic accept_request(line_req_t req);
+    request_t r;
+    int uid = uid_of(req);
+    if (requests.exists(uid)) begin
+      fail("request id reused while in flight");
+    end
+    r.is_read = (req.op == LREQ_READ);
+    r.line = req.line;
+    r.mask = req.mask;
+    r.data = req.data;
+    r.bucket = req.bucket;
+    r.part = req.part;
+    if (!r.is_read) begin
+      golden[req.line] = merge_bytes(golden_read(req.line), req.data, req.mask);
+    end
+    r.expect_data = golden_read(req.line);
+    requests[uid] = r;
+    last_line = req.line;
+    issued++;
+    next_uid++;
+  endtask
+
+  // walker stand-in: tag initialization slots
+  int init_set = 0;
+
+  always @(posedge clk) begin
+    cyc++;
+    if (!rst_n) begin
+      req_if.valid <= 1'b0;
+      walk_if.valid <= 1'b0;
+      fill_if.valid <= 1'b0;
+      merge_if.valid <= 1'b0;
+      da_if.credit <= '0;
+      read_credit_return <= 1'b0;
+      ack_credit_return <= 1'b0;
+    end else begin
+      observe_outputs();
+      seen_mask = cfg_mask;
+      seen_draining = cfg_draining;
+      for (int i = locks.size() - 1; i >= 0; i--) begin
+        if (locks[i].released && locks[i].release_cycle + 3 <= cyc) begin
+          locks.delete(i);
+        end
+      end
+
+      // walker
+      if (walk_if.valid && walk_if.ready) begin
+        init_set++;
+      end
+      walk_if.valid <= (init_set < int'(SETS));
+      walk_if.slot <= '{
+          op: WALK_INIT,
+          set: set_idx_t'(init_set),
+          rsv_row: 1'b0,
+          filter: WFILT_ALL
+      };
+
+      // new requests
+      if (req_if.valid && req_if.ready) begin
+        accept_request(req_if.req);
+        req_if.valid <= 1'b0;
+      end
+      if ((!req_if.valid || req_if.ready) && init_set >= int'(SETS)) begin
+        if (directed.size() > 0) begin
+          automatic line_req_t req = directed.pop_front();
+          {req.port, req.slot, req.txn} = 15'(next_uid);
+          req_if.valid <= 1'b1;
+          req_if.req   <= req;
+        end else if (generating && $urandom_range(0, 99) < 80) begin
+          req_if.valid <= 1'b1;
+          req_if.req   <= make_request();
+        end else if (readback && readback_lines.size() > 0 && requests.size() < 8) begin
+          automatic line_req_t req = '0;
+          req.op = LREQ_READ;
+          req.line = readback_lines.pop_front();
+          req.bucket = bucket_of(req.line);
+          {req.port, req.slot, req.txn} = 15'(next_uid);
+          req_if.valid <= 1'b1;
+          req_if.req   <= req;
+        end
+      end
+
+      run_array();
+      run_wbb();
+      run_mshr();
+      return_credits();
+      drive_status();
+    end
+  end
+
+  // configuration changes during the run
+  task automatic random_masks(int empty_rate);
+    for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      if ($urandom_range(0, 99) < empty_rate) begin
+        cfg_mask[p] = '0;
+      end else begin
+        cfg_mask[p] = way_mask_t'($urandom) | way_mask_t'(1 << $urandom_range(0, NUM_WAYS - 1));
+      end
+    end
+  endtask
+
+  task automatic wait_quiet();
+    int unsigned start = cyc;
+    while (requests.size() != 0 || mshr_used() != 0 || wbb_used() != 0 || busy ||
+           bank_queue[0].size() != 0 || bank_queue[1].size() != 0 || fill_idx >= 0 ||
+           ecc_pending.size() != 0) begin
+      @(posedge clk);
+      if (cyc - start > WATCHDOG) begin
+        fail("no quiet state");
+        break;
+      end
+    end
+  endtask
+
+  task automatic dump_state();
+    $display("table %0d busy %0d fill_idx %0d req valid %0d ready %0d", dut.table_count, busy,
+             fill_idx, req_if.valid, req_if.ready);
+    $display("mshr free %0d wbb free %0d credits %0d %0d read %0d ack %0d", mshr_if.free_count,
+             wbb_if.free_count, dut.bank_credit[0], dut.bank_credit[1], dut.read_credit,
+             dut.ack_credit);
+    for (int i = 0; i < MSHR_ENTRIES; i++) begin
+      if (mshr[i].valid) begin
+        $display("mshr %0d line %h fetched %0d sent %0d done %0d targets %0d", i, mshr[i].line,
+                 mshr[i].fetched, mshr[i].fill_sent, mshr[i].done, mshr[i].targets);
+      end
+    end
+    for (int i = 0; i < WBB_ENTRIES; i++) begin
+      if (wbb[i].valid) begin
+        $display("wbb %0d line %h ready %0d", i, wbb[i].line, wbb[i].data_ready);
+      end
+    end
+    foreach (requests[uid]) begin
+      $display("request %0d line %h read %0d", uid, requests[uid].line, requests[uid].is_read);
+    end
+    for (int i = 0; i < 8; i++) begin
+      $display("replay %0d valid %0d pending %0d line %h", i, dut.u_replay.valid[i],
+               dut.u_replay.pending[i], dut.u_replay.entry_req[i].line);
+    end
+  endtask
+
+  task automatic run_phase(string name, int count);
+    int unsigned target = issued + count;
+    $display("phase %s", name);
+    generating = 1'b1;
+    while (issued < target) begin
+      @(posedge clk);
+      if (cyc - last_progress > WATCHDOG) begin
+        fail($sformatf("watchdog in phase %s", name));
+        dump_state();
+        $finish;
+      end
+    end
+    generating = 1'b0;
+  endtask
+
+  // final state against the reference
+  task automatic check_final();
+    typedef struct packed {
+      logic valid;
+      logic dirty;
+      logic [TAG_W-1:0] tag;
+    } entry_t;
+    typedef struct packed {
+      entry_t [NUM_WAYS-1:0] way;
+      logic [PLRU_W-1:0] plru;
+    } row_t;
+    row_t row;
+    for (int s = 0; s < int'(SETS); s++) begin
+      row = row_t'(dut.u_tag_ram.store[s]);
+      expect_true(row.plru == ref_plru[s], $sformatf("PLRU bits of set %0d", s));
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        expect_true(
+            row.way[w].valid == ref_valid[s][w] &&
+                        (!ref_valid[s][w] || (row.way[w].dirty == ref_dirty[s][w] &&
+                                              row.way[w].tag == ref_tag[s][w])),
+            $sformatf("tag entry set %0d way %0d", s, w));
+      end
+    end
+    foreach (golden[line]) begin
+      int way = ref_lookup(line);
+      int set = int'(line[SET_W-1:0]);
+      if (way >= 0 && ref_dirty[set][way]) begin
+        expect_true(da_store[set][way] == golden[line], $sformatf("cached line %h", line));
+      end else begin
+        expect_true(mem_read(line) == golden[line], $sformatf("memory line %h", line));
+      end
+    end
+  endtask
+
+  initial begin
+    for (int i = 0; i < int'(TAG_POOL); i++) begin
+      tag_pool[i] = line_addr_t'({$urandom, $urandom}) >> SET_W;
+    end
+    for (int i = 0; i < MSHR_ENTRIES; i++) begin
+      clear_mshr(i);
+    end
+    for (int i = 0; i < WBB_ENTRIES; i++) begin
+      wbb[i] = '{default: '0};
+    end
+    for (int s = 0; s < int'(SETS); s++) begin
+      ref_plru[s] = '0;
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        ref_valid[s][w] = 1'b0;
+        ref_dirty[s][w] = 1'b0;
+        ref_tag[s][w]   = '0;
+      end
+    end
+    for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      cfg_mask[p] = '1;
+    end
+    cfg_draining = '0;
+    seen_mask = cfg_mask;
+    seen_draining = cfg_draining;
+
+    drive_status();
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    wait (init_set >= int'(SETS));
+    repeat (10) @(posedge clk);
+
+    run_phase("single ops", 400);
+    wait_quiet();
+
+    // same-line writes and reads behind a full MSHR file keep their order
+    $display("phase ordered replays");
+    @(negedge clk);
+    mshr_cap = 0;
+    for (int i = 0; i < 6; i++) begin
+      automatic line_req_t req = '0;
+      req.line = (tag_pool[3] << SET_W) | line_addr_t'(5);
+      req.bucket = bucket_of(req.line);
+      req.part = part_t'(i % PARTS);
+      req.op = (i % 3 == 2) ? LREQ_READ : LREQ_WRITE;
+      req.mask = (i == 3) ? '1 : line_mask_t'(64'hFF) << (8 * i);
+      for (int w = 0; w < LINE_W / 32; w++) begin
+        req.data[w*32+:32] = $urandom;
+      end
+      directed.push_back(req);
+    end
+    repeat (200) @(posedge clk);
+    expect_true(requests.size() == 6, "requests wait while no MSHR is free");
+    @(negedge clk);
+    mshr_cap = MSHR_ENTRIES;
+    wait_quiet();
+
+    hot_sets = 2;
+    same_line_rate = 50;
+    run_phase("same set and line", 1000);
+
+    @(negedge clk);
+    mshr_cap = 2;
+    wbb_cap = 2;
+    wbb_take_rate = 10;
+    run_phase("full MSHR and write-back buffer", 800);
+    @(negedge clk);
+    mshr_cap = MSHR_ENTRIES;
+    wbb_cap = WBB_ENTRIES;
+    wbb_take_rate = 50;
+    wait_quiet();
+
+    hot_sets = 4;
+    same_line_rate = 25;
+    ecc_rate = 30;
+    error_rate = 10;
+    run_phase("ECC replays and fill errors", 1000);
+    ecc_rate   = 0;
+    error_rate = 0;
+    wait_quiet();
+
+    mask_phase = 1'b1;
+    fork
+      begin
+        run_phase("partition masks", 1400);
+        mask_phase = 1'b0;
+      end
+      begin
+        while (mask_phase) begin
+          repeat ($urandom_range(5, 60)) @(posedge clk);
+          @(negedge clk);
+          random_masks(20);
+          cfg_draining = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
+                          $urandom} & {8{$urandom}};
+        end
+      end
+    join
+    @(negedge clk);
+    for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      cfg_mask[p] = '1;
+    end
+    cfg_draining = '0;
+    wait_quiet();
+
+    // one or two allowed ways over a few lines: victims are lines still in use
+    hot_sets = 1;
+    tag_count = 4;
+    same_line_rate = 0;
+    @(negedge clk);
+    for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      cfg_mask[p] = (p % 2 == 0) ? 12'h001 : 12'h300;
+    end
+    run_phase("thrash", 1200);
+    @(negedge clk);
+    for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      cfg_mask[p] = '1;
+    end
+    tag_count = TAG_POOL;
+    wait_quiet();
+
+    hot_sets = int'(SETS);
+    same_line_rate = 10;
+    bank_rate = 30;
+    run_phase("random", 1400);
+    bank_rate = 60;
+    wait_quiet();
+
+    // read every written line back through the pipe
+    foreach (golden[line]) begin
+      readback_lines.push_back(line);
+    end
+    readback = 1'b1;
+    while (readback_lines.size() > 0) begin
+      @(posedge clk);
+      if (cyc - last_progress > WATCHDOG) begin
+        fail("watchdog in read-back");
+        break;
+      end
+    end
+    wait_quiet();
+    readback = 1'b0;
+    repeat (10) @(posedge clk);
+    check_final();
+
+    expect_true(
+        hits > 100 && misses > 100 && evictions > 50 && reruns > 5 &&
+                    write_throughs > 5 && fills_kept_out > 5 && merges > 50,
+        "traffic mix");
+    $display("issued %0d completed %0d hits %0d misses %0d evictions %0d", issued, completed, hits,
+             misses, evictions);
+    $display("merges %0d re-runs %0d write-throughs %0d fills not installed %0d", merges, reruns,
+             write_throughs, fills_kept_out);
+    if (errors == 0) begin
+      $display("PASS %0d checks", checks);
+    end else begin
+      $error("FAIL %0d errors in %0d checks", errors, checks);
+    end
+    $finish;
+  end
+
+  initial begin
+    #(10 * 2000000);
+    $error("cycle limit reached");
+    $finish;
+  end
+
+endmodule

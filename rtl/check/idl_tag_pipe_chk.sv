@@ -1,0 +1,87 @@
+module idl_tag_pipe_chk
+  import idl_pkg::*;
+  import idl_tag_pipe_pkg::*;
+#(
+    parameter int unsigned REPLAY_ENTRIES = 8,
+    localparam int unsigned TableCountW = $clog2(REPLAY_ENTRIES + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic s4_valid,
+    // the properties read a few fields of the op and its outcome
+    /* verilator lint_off UNUSEDSIGNAL */
+    input pipe_op_t s4_op,
+    input pipe_decision_t s4_dec,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [TableCountW-1:0] table_count,
+    input logic lock_full,
+    input logic ecc_push,
+    input logic ecc_full,
+    input logic ecc_pop,
+    input logic [DA_BANKS-1:0] bank_credit_ok,
+    input logic s3_valid,
+    input logic s3_mshr_multi,
+    input logic fill_valid,
+    input logic fill_ready,
+    input logic req_valid,
+    input logic req_ready,
+    input logic walk_valid,
+    input logic walk_ready
+);
+
+  // fills, re-runs and walker slots are admitted with their resources reserved
+  only_requests_replay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (s4_valid && s4_dec.replay) |-> ((s4_op.src == PSRC_NEW) || (s4_op.src == PSRC_REPLAY)));
+
+  table_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (s4_valid && s4_dec.replay && (s4_op.src == PSRC_NEW)) |->
+    (table_count < TableCountW'(REPLAY_ENTRIES)));
+
+  lock_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (s4_valid && s4_dec.lock_alloc) |-> !lock_full);
+
+  ecc_queue_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) ecc_push |-> (!ecc_full || ecc_pop));
+
+  bank_credit_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (s4_valid && s4_dec.take_bank_credit) |-> bank_credit_ok[s4_dec.da_way[0]]);
+
+  pass_or_replay :
+  assert property (@(posedge clk) disable iff (!rst_n) s4_valid |-> (s4_dec.pass != s4_dec.replay));
+
+  one_mshr_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_valid |-> !s3_mshr_multi);
+
+  no_grant_without_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!fill_valid |-> !fill_ready) and (!req_valid |-> !req_ready) and (!walk_valid |-> !walk_ready));
+
+endmodule
+
+bind idl_tag_pipe idl_tag_pipe_chk #(
+    .REPLAY_ENTRIES(REPLAY_ENTRIES)
+) u_tag_pipe_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s4_valid      (s4_valid),
+    .s4_op         (s4_op),
+    .s4_dec        (s4_dec),
+    .table_count   (table_count),
+    .lock_full     (lock_full),
+    .ecc_push      (ecc_push),
+    .ecc_full      (ecc_full),
+    .ecc_pop       (ecc_pop),
+    .bank_credit_ok(bank_credit_ok),
+    .s3_valid      (s3_valid),
+    .s3_mshr_multi (s3_mshr_multi),
+    .fill_valid    (fill.valid),
+    .fill_ready    (fill.ready),
+    .req_valid     (req_in.valid),
+    .req_ready     (req_in.ready),
+    .walk_valid    (walk.valid),
+    .walk_ready    (walk.ready)
+);

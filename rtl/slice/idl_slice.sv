@@ -1,0 +1,307 @@
+module idl_slice
+  import idl_pkg::*;
+#(
+    parameter int unsigned SETS = 1024,
+    // names the instance only, because every slice is built alike
+    /* verilator lint_off UNUSEDPARAM */
+    parameter int unsigned SLICE_INDEX = 0,
+    /* verilator lint_on UNUSEDPARAM */
+    parameter int unsigned INPUT_DEPTH = 2
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic powered,
+
+    idl_line_req_if.dst      line_req,
+    idl_line_rsp_if.src      line_rsp,
+    idl_retire_if.src        retire_report,
+    idl_mem_req_if.src       mem_req      [NUM_MEM_PORTS],
+    idl_mem_rsp_if.dst       mem_rsp,
+    idl_cfg_if.dst           cfg,
+    idl_event_if.src         events,
+    idl_walker_ctl_if.walker walk_ctl,
+
+    output logic tags_ready,
+    output logic usage_access
+);
+
+  localparam int unsigned ResetStages = 2;
+  localparam int unsigned RetireSources = 4;
+  localparam int unsigned RetireRsp = 0;
+  localparam int unsigned RetireMshr = 1;
+  localparam int unsigned RetirePipe = 2;
+  localparam int unsigned RetireMerge = 3;
+
+  // power isolation
+  // The slice reset is released two cycles after the supply returns, so its flops
+  // see reset edges on the restarted clock before any traffic.
+  logic [ResetStages-1:0] reset_chain;
+  logic slice_rst_n;
+  logic gated_clk;
+  logic alive;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !powered) begin
+      reset_chain <= '0;
+    end else begin
+      reset_chain <= {reset_chain[ResetStages-2:0], 1'b1};
+    end
+  end
+
+  assign slice_rst_n = reset_chain[ResetStages-1];
+  assign alive = powered && slice_rst_n;
+
+  idl_clock_gate u_clock_gate (
+      .clk        (clk),
+      .enable     (powered),
+      .test_enable(1'b0),
+      .gated_clk  (gated_clk)
+  );
+
+  // unit interfaces
+  idl_line_req_if pipe_req ();
+  idl_fill_if fill_link ();
+  idl_walk_slot_if walk_slot ();
+  idl_da_cmd_if da_cmd ();
+  idl_da_merge_if da_merge ();
+  idl_mshr_cmd_if mshr_cmd ();
+  idl_wbb_alloc_if wbb_alloc ();
+  idl_wbb_data_if wbb_data ();
+  idl_slice_rsp_if da_rsp ();
+  idl_slice_rsp_if mshr_rsp ();
+  idl_mem_req_if mshr_mem[NUM_MEM_PORTS] ();
+  idl_mem_req_if wbb_mem[NUM_MEM_PORTS] ();
+  idl_mem_req_if mux_mem[NUM_MEM_PORTS] ();
+  idl_mem_rsp_if fill_rsp ();
+  idl_line_rsp_if rsp_out ();
+  idl_retire_if retire_out ();
+
+  // input queue
+  logic walker_done;
+  logic input_full;
+  logic input_empty;
+  logic input_push;
+  line_req_t input_head;
+  // occupancy is checked on the queue itself
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(INPUT_DEPTH+1)-1:0] input_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign tags_ready = alive && walker_done;
+  assign line_req.ready = tags_ready && !input_full;
+  assign input_push = line_req.valid && line_req.ready;
+  assign usage_access = input_push;
+
+  idl_fifo #(
+      .WIDTH($bits(line_req_t)),
+      .DEPTH(INPUT_DEPTH)
+  ) u_input (
+      .clk      (gated_clk),
+      .rst_n    (slice_rst_n),
+      .push     (input_push),
+      .push_data(line_req.req),
+      .full     (input_full),
+      .pop      (pipe_req.valid && pipe_req.ready),
+      .pop_data (input_head),
+      .empty    (input_empty),
+      .count    (input_count)
+  );
+
+  assign pipe_req.valid = !input_empty;
+  assign pipe_req.req   = input_head;
+
+  // tag pipeline
+  logic ack_valid;
+  slice_rsp_t ack;
+  logic read_credit_return;
+  logic ack_credit_return;
+  logic pipe_retire_valid;
+  bucket_t pipe_retire_bucket;
+  logic merge_retire_valid;
+  bucket_t merge_retire_bucket;
+  logic [NUM_EVENTS-1:0] pipe_events;
+  // the pipe drains on its own and reports idle for the later power sequencer
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic pipe_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  idl_tag_pipe #(
+      .SETS(SETS)
+  ) u_tag_pipe (
+      .clk                (gated_clk),
+      .rst_n              (slice_rst_n),
+      .powered            (powered),
+      .req_in             (pipe_req.dst),
+      .fill               (fill_link.pipe),
+      .walk               (walk_slot.pipe),
+      .da_cmd             (da_cmd.pipe),
+      .da_merge           (da_merge.pipe),
+      .mshr_cmd           (mshr_cmd.pipe),
+      .wbb_alloc          (wbb_alloc.pipe),
+      .cfg                (cfg),
+      .ack_valid          (ack_valid),
+      .ack                (ack),
+      .read_credit_return (read_credit_return),
+      .ack_credit_return  (ack_credit_return),
+      .retire_valid       (pipe_retire_valid),
+      .retire_bucket      (pipe_retire_bucket),
+      .merge_retire_valid (merge_retire_valid),
+      .merge_retire_bucket(merge_retire_bucket),
+      .event_pulse        (pipe_events),
+      .busy               (pipe_busy)
+  );
+
+  // MSHR file
+  logic mshr_retire_valid;
+  bucket_t mshr_retire_bucket;
+  // the pipe keeps its own install flag per entry from the allocation
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic fill_install;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign fill_rsp.valid = alive && mem_rsp.valid;
+  assign fill_rsp.rsp   = mem_rsp.rsp;
+
+  idl_mshr u_mshr (
+      .clk          (gated_clk),
+      .rst_n        (slice_rst_n),
+      .powered      (powered),
+      .cmd_if       (mshr_cmd.mshr),
+      .fill_if      (fill_link.mshr),
+      .fill_install (fill_install),
+      .wbb_status   (wbb_alloc.status),
+      .mem_req_if   (mshr_mem),
+      .mem_rsp_if   (fill_rsp.dst),
+      .rsp_if       (mshr_rsp.src),
+      .retire_valid (mshr_retire_valid),
+      .retire_bucket(mshr_retire_bucket)
+  );
+
+  // write-back buffer
+  logic writeback_event;
+
+  idl_wbb u_wbb (
+      .clk            (gated_clk),
+      .rst_n          (slice_rst_n),
+      .powered        (powered),
+      .alloc_if       (wbb_alloc.wbb),
+      .data_if        (wbb_data.dst),
+      .mem_req_if     (wbb_mem),
+      .writeback_event(writeback_event)
+  );
+
+  // data array
+  logic ecc_corrected;
+  logic ecc_uncorrectable;
+  line_addr_t ecc_line;
+
+  idl_data_array #(
+      .SETS(SETS)
+  ) u_data_array (
+      .clk              (gated_clk),
+      .rst_n            (slice_rst_n),
+      .powered          (powered),
+      .cmd_if           (da_cmd.array),
+      .rsp_if           (da_rsp.src),
+      .wbb_if           (wbb_data.src),
+      .merge_if         (da_merge.array),
+      .ecc_corrected    (ecc_corrected),
+      .ecc_uncorrectable(ecc_uncorrectable),
+      .ecc_line         (ecc_line)
+  );
+
+  // maintenance walker
+  idl_walker #(
+      .SETS(SETS)
+  ) u_walker (
+      .clk       (gated_clk),
+      .rst_n     (slice_rst_n),
+      .slot_if   (walk_slot.walker),
+      .ctl_if    (walk_ctl),
+      .tags_ready(walker_done)
+  );
+
+  // responses
+  logic rsp_retire_valid;
+  bucket_t rsp_retire_bucket;
+  logic [RetireSources-1:0] retire_ready;
+
+  idl_slice_rsp u_rsp (
+      .clk               (gated_clk),
+      .rst_n             (slice_rst_n),
+      .da_rsp            (da_rsp.dst),
+      .ack_valid         (ack_valid),
+      .ack               (ack),
+      .mshr_rsp          (mshr_rsp.dst),
+      .out               (rsp_out.src),
+      .read_credit_return(read_credit_return),
+      .ack_credit_return (ack_credit_return),
+      .retire_valid      (rsp_retire_valid),
+      .retire_bucket     (rsp_retire_bucket),
+      .retire_ready      (retire_ready[RetireRsp])
+  );
+
+  assign line_rsp.valid = alive && rsp_out.valid;
+  assign line_rsp.rsp   = rsp_out.rsp;
+  assign rsp_out.ready  = alive && line_rsp.ready;
+
+  // retirements
+  logic [RetireSources-1:0] retire_valid;
+  bucket_t [RetireSources-1:0] retire_bucket;
+
+  always_comb begin
+    retire_valid[RetireRsp] = rsp_retire_valid;
+    retire_bucket[RetireRsp] = rsp_retire_bucket;
+    retire_valid[RetireMshr] = mshr_retire_valid;
+    retire_bucket[RetireMshr] = mshr_retire_bucket;
+    retire_valid[RetirePipe] = pipe_retire_valid;
+    retire_bucket[RetirePipe] = pipe_retire_bucket;
+    retire_valid[RetireMerge] = merge_retire_valid;
+    retire_bucket[RetireMerge] = merge_retire_bucket;
+  end
+
+  idl_slice_retire #(
+      .SOURCES(RetireSources)
+  ) u_retire (
+      .clk         (gated_clk),
+      .rst_n       (slice_rst_n),
+      .event_valid (retire_valid),
+      .event_bucket(retire_bucket),
+      .event_ready (retire_ready),
+      .out         (retire_out.src)
+  );
+
+  assign retire_report.valid  = alive && retire_out.valid;
+  assign retire_report.retire = retire_out.retire;
+
+  // downstream requests
+  for (genvar p = 0; p < NUM_MEM_PORTS; p++) begin : g_mem_port
+    idl_slice_memmux u_memmux (
+        .clk  (gated_clk),
+        .rst_n(slice_rst_n),
+        .fetch(mshr_mem[p]),
+        .write(wbb_mem[p]),
+        .out  (mux_mem[p])
+    );
+
+    assign mem_req[p].valid = alive && mux_mem[p].valid;
+    assign mem_req[p].req   = mux_mem[p].req;
+    assign mux_mem[p].ready = alive && mem_req[p].ready;
+  end
+
+  // events
+  always_comb begin
+    events.pulse = '0;
+    if (alive) begin
+      events.pulse = pipe_events;
+      events.pulse[EVT_ACCESS] = usage_access;
+      events.pulse[EVT_WRITEBACK] = writeback_event;
+      events.pulse[EVT_ECC_CORR] = ecc_corrected;
+      events.pulse[EVT_ECC_UNCORR] = ecc_uncorrectable;
+    end
+    events.ecc_valid = alive && (ecc_corrected || ecc_uncorrectable);
+    events.ecc_uncorrectable = ecc_uncorrectable;
+    events.ecc_line = ecc_line;
+  end
+
+endmodule

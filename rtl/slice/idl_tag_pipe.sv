@@ -1,0 +1,581 @@
+module idl_tag_pipe
+  import idl_pkg::*;
+  import idl_tag_pipe_pkg::*;
+#(
+    parameter int unsigned SETS = 1024,
+    parameter int unsigned REPLAY_ENTRIES = 8,
+    parameter int unsigned LOCK_ENTRIES = 4,
+    parameter int unsigned REPLAY_DELAY = 4,
+    parameter int unsigned READ_CREDITS = 8,
+    parameter int unsigned ACK_CREDITS = 4,
+    parameter int unsigned NEW_SHARE = 8
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic powered,
+
+    idl_line_req_if.dst   req_in,
+    idl_fill_if.pipe      fill,
+    idl_walk_slot_if.pipe walk,
+    idl_da_cmd_if.pipe    da_cmd,
+    idl_da_merge_if.pipe  da_merge,
+    idl_mshr_cmd_if.pipe  mshr_cmd,
+    idl_wbb_alloc_if.pipe wbb_alloc,
+    idl_cfg_if.dst        cfg,
+
+    // write acknowledgements into the response arbiter
+    output logic       ack_valid,
+    output slice_rsp_t ack,
+    input  logic       read_credit_return,
+    input  logic       ack_credit_return,
+
+    // retirements that no response carries
+    output logic    retire_valid,
+    output bucket_t retire_bucket,
+    output logic    merge_retire_valid,
+    output bucket_t merge_retire_bucket,
+
+    output logic [NUM_EVENTS-1:0] event_pulse,
+    output logic                  busy
+);
+
+  localparam int unsigned SetW = $clog2(SETS);
+  localparam int unsigned TagW = LINE_ADDR_W - SetW;
+  localparam int unsigned RowW = NUM_WAYS * (TagW + 2) + PLRU_W;
+  localparam int unsigned TableCountW = $clog2(REPLAY_ENTRIES + 1);
+  localparam int unsigned BankCreditW = $clog2(DA_QUEUE_DEPTH + 1);
+  localparam int unsigned ReadCreditW = $clog2(READ_CREDITS + 1);
+  localparam int unsigned AckCreditW = $clog2(ACK_CREDITS + 1);
+  localparam int unsigned ShareW = $clog2(NEW_SHARE + 1);
+  localparam int unsigned InflightW = 3;
+
+  typedef struct packed {
+    logic valid;
+    logic dirty;
+    logic [TagW-1:0] tag;
+  } tag_entry_t;
+
+  typedef struct packed {
+    tag_entry_t [NUM_WAYS-1:0] way;
+    logic [PLRU_W-1:0] plru;
+  } tag_row_t;
+
+  typedef struct packed {
+    line_req_t req;
+    way_t way;
+    logic [LOCK_IDX_W-1:0] lock_idx;
+  } ecc_entry_t;
+
+  // stage registers
+  logic s2_valid;
+  pipe_op_t s2_op;
+  set_idx_t s2_set;
+  logic s2_override;
+  tag_row_t s2_override_row;
+
+  logic s3_valid;
+  pipe_op_t s3_op;
+  set_idx_t s3_set;
+  tag_row_t s3_row;
+
+  logic s4_valid;
+  pipe_op_t s4_op;
+  set_idx_t s4_set;
+  tag_row_t s4_row;
+  way_mask_t s4_hit_vec;
+  logic s4_order_block;
+  logic s4_mshr_match;
+  mshr_idx_t s4_mshr_idx;
+  logic s4_mshr_read_ok;
+  logic s4_mshr_write_ok;
+  logic s4_wbb_match;
+
+  logic s5_valid;
+  set_idx_t s5_set;
+  // stage 5 reads only the fields that it issues
+  /* verilator lint_off UNUSEDSIGNAL */
+  pipe_op_t s5_op;
+  pipe_decision_t s5_dec;
+  /* verilator lint_on UNUSEDSIGNAL */
+  tag_row_t s5_row;
+
+  logic s5_row_write;
+
+  // resource counters
+  logic [BankCreditW-1:0] bank_credit[DA_BANKS];
+  logic [ReadCreditW-1:0] read_credit;
+  logic [AckCreditW-1:0] ack_credit;
+  logic [ShareW-1:0] new_wait;
+  logic [MSHR_ENTRIES-1:0] install_flag;
+
+  // in-flight counts for admission
+  logic [InflightW-1:0] inflight_s2_s4;
+  logic [InflightW-1:0] inflight_s2_s5;
+  logic [InflightW-1:0] new_s2_s4;
+
+  assign s5_row_write = s5_valid && s5_dec.row_write;
+
+  always_comb begin
+    inflight_s2_s4 = InflightW'(s2_valid) + InflightW'(s3_valid) + InflightW'(s4_valid);
+    inflight_s2_s5 = inflight_s2_s4 + InflightW'(s5_valid);
+    new_s2_s4 = InflightW'(s2_valid && (s2_op.src == PSRC_NEW)) +
+        InflightW'(s3_valid && (s3_op.src == PSRC_NEW)) +
+        InflightW'(s4_valid && (s4_op.src == PSRC_NEW));
+  end
+
+  // failed merges waiting to run again
+  ecc_entry_t ecc_head;
+  ecc_entry_t ecc_push_data;
+  logic ecc_empty;
+  logic ecc_push;
+  logic ecc_pop;
+  // the lock table bounds the queue, which the checker confirms
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic ecc_full;
+  logic [$clog2(LOCK_ENTRIES+1)-1:0] ecc_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic lock_merge_match;
+  logic [LOCK_IDX_W-1:0] lock_merge_idx;
+
+  assign ecc_push = lock_merge_match && da_merge.done.replay;
+  assign ecc_push_data = '{
+          req: da_merge.done.req,
+          way: da_merge.done.way,
+          lock_idx: lock_merge_idx
+      };
+
+  idl_fifo #(
+      .WIDTH($bits(ecc_entry_t)),
+      .DEPTH(LOCK_ENTRIES)
+  ) u_ecc_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (ecc_push),
+      .push_data(ecc_push_data),
+      .full     (ecc_full),
+      .pop      (ecc_pop),
+      .pop_data (ecc_head),
+      .empty    (ecc_empty),
+      .count    (ecc_count)
+  );
+
+  // replay table
+  logic table_issue_valid;
+  line_req_t table_issue_req;
+  logic [REPLAY_IDX_W-1:0] table_issue_idx;
+  logic [TableCountW-1:0] table_count;
+  logic table_empty;
+  logic table_search_hit;
+  pipe_decision_t s4_dec;
+  tag_row_t s4_new_row;
+
+  logic grant_ecc;
+  logic grant_fill;
+  logic grant_table;
+  logic grant_walk;
+  logic grant_new;
+
+  idl_tag_pipe_replay #(
+      .ENTRIES(REPLAY_ENTRIES),
+      .DELAY  (REPLAY_DELAY)
+  ) u_replay (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .search_line      (s3_op.req.line),
+      .search_from_table(s3_op.src == PSRC_REPLAY),
+      .search_idx       (s3_op.replay_idx),
+      .search_hit       (table_search_hit),
+      .insert           (s4_valid && s4_dec.replay && (s4_op.src == PSRC_NEW)),
+      .insert_req       (s4_op.req),
+      .requeue          (s4_valid && s4_dec.replay && (s4_op.src == PSRC_REPLAY)),
+      .requeue_idx      (s4_op.replay_idx),
+      .release_entry    (s4_valid && s4_dec.pass && (s4_op.src == PSRC_REPLAY)),
+      .release_idx      (s4_op.replay_idx),
+      .issue_valid      (table_issue_valid),
+      .issue_req        (table_issue_req),
+      .issue_idx        (table_issue_idx),
+      .issue_take       (grant_table),
+      .count            (table_count),
+      .empty            (table_empty)
+  );
+
+  // lock table
+  logic lock_search_hit;
+  way_mask_t lock_ways;
+  logic lock_full;
+
+  idl_tag_pipe_lock #(
+      .ENTRIES(LOCK_ENTRIES)
+  ) u_lock (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .search_line  (s3_op.req.line),
+      .search_hit   (lock_search_hit),
+      .filter_set   (s4_set),
+      .locked_ways  (lock_ways),
+      .full         (lock_full),
+      .alloc        (s4_valid && s4_dec.lock_alloc),
+      .alloc_line   (s4_op.req.line),
+      .alloc_set    (s4_set),
+      .alloc_way    (s4_dec.da_way),
+      .merge_valid  (da_merge.valid),
+      .merge_line   (da_merge.done.req.line),
+      .merge_set    (da_merge.done.set),
+      .merge_way    (da_merge.done.way),
+      .merge_replay (da_merge.done.replay),
+      .merge_match  (lock_merge_match),
+      .merge_idx    (lock_merge_idx),
+      .release_entry(s4_valid && s4_dec.lock_release),
+      .release_idx  (s4_op.lock_idx)
+  );
+
+  // stage 1: admission and arbitration
+  logic ecc_ok;
+  logic fill_ok;
+  logic fill_line_busy;
+  logic new_ok;
+  logic lower_open;
+  logic new_first;
+  logic issue;
+  pipe_op_t s1_op;
+  set_idx_t s1_set;
+
+  // A fill waits while an op on its line is in stages 3 to 5, because that op may
+  // still merge into the entry after the fill has copied the fill buffer.
+  assign fill_line_busy = (s3_valid && (s3_op.req.line == fill.fill.line)) ||
+      (s4_valid && (s4_op.req.line == fill.fill.line)) ||
+      (s5_valid && (s5_op.req.line == fill.fill.line));
+
+  // ECC re-runs and fills never replay, so they enter only when every op ahead of
+  // them could take its share of the write-back buffer, MSHRs and bank queues.
+  // While one waits, the lower sources stay out so that the pipe drains for it.
+  always_comb begin
+    ecc_ok = !ecc_empty && (mshr_cmd.free_count > (MSHR_IDX_W + 1)'(inflight_s2_s5)) &&
+        (wbb_alloc.free_count > (WBB_IDX_W + 1)'(inflight_s2_s5));
+    fill_ok = fill.valid && !fill_line_busy &&
+        (wbb_alloc.free_count > (WBB_IDX_W + 1)'(inflight_s2_s5));
+    for (int b = 0; b < DA_BANKS; b++) begin
+      if (bank_credit[b] <= BankCreditW'(inflight_s2_s4)) begin
+        fill_ok = 1'b0;
+      end
+    end
+  end
+
+  assign new_ok = req_in.valid &&
+      ((TableCountW + 1)'(table_count) + (TableCountW + 1)'(new_s2_s4) <
+       (TableCountW + 1)'(REPLAY_ENTRIES));
+  assign new_first = (new_wait >= ShareW'(NEW_SHARE - 1));
+
+  always_comb begin
+    grant_ecc = ecc_ok;
+    grant_fill = !grant_ecc && fill_ok;
+    lower_open = !grant_ecc && !grant_fill && !fill.valid && ecc_empty;
+    grant_new = lower_open && new_ok && (new_first || (!table_issue_valid && !walk.valid));
+    grant_table = lower_open && !grant_new && table_issue_valid;
+    grant_walk = lower_open && !grant_new && !table_issue_valid && walk.valid;
+    issue = grant_ecc || grant_fill || grant_table || grant_walk || grant_new;
+  end
+
+  assign ecc_pop = grant_ecc;
+  assign fill.ready = grant_fill;
+  assign walk.ready = grant_walk;
+  assign req_in.ready = grant_new;
+
+  always_comb begin
+    s1_op = '0;
+    if (grant_ecc) begin
+      s1_op.src = PSRC_ECC;
+      s1_op.req = ecc_head.req;
+      s1_op.ecc_way = ecc_head.way;
+      s1_op.lock_idx = ecc_head.lock_idx;
+    end else if (grant_fill) begin
+      s1_op.src = PSRC_FILL;
+      s1_op.req.op = LREQ_WRITE;
+      s1_op.req.line = fill.fill.line;
+      s1_op.req.part = fill.fill.part;
+      s1_op.req.bucket = fill.fill.bucket;
+      s1_op.req.mask = fill.fill.mask;
+      s1_op.req.data = fill.fill.data;
+      s1_op.fill_idx = fill.fill.idx;
+      s1_op.fill_dirty = fill.fill.dirty;
+      s1_op.fill_error = fill.fill.error;
+    end else if (grant_table) begin
+      s1_op.src = PSRC_REPLAY;
+      s1_op.req = table_issue_req;
+      s1_op.replay_idx = table_issue_idx;
+    end else if (grant_walk) begin
+      s1_op.src = PSRC_WALK;
+      s1_op.walk = walk.slot;
+      s1_op.req.line = LINE_ADDR_W'(walk.slot.set);
+    end else begin
+      s1_op.src = PSRC_NEW;
+      s1_op.req = req_in.req;
+    end
+    s1_set = set_idx_t'(s1_op.req.line[SetW-1:0]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      new_wait <= '0;
+    end else if (grant_new || !req_in.valid) begin
+      new_wait <= '0;
+    end else if (!new_first) begin
+      new_wait <= new_wait + 1'b1;
+    end
+  end
+
+  // normal tag rows
+  logic [RowW-1:0] ram_rdata;
+
+  idl_ram_1r1w #(
+      .WIDTH(RowW),
+      .DEPTH(SETS)
+  ) u_tag_ram (
+      .clk    (clk),
+      .powered(powered),
+      .ren    (issue),
+      .raddr  (s1_set[SetW-1:0]),
+      .rdata  (ram_rdata),
+      .wen    (s5_row_write),
+      .waddr  (s5_set[SetW-1:0]),
+      .wdata  (RowW'(s5_row))
+  );
+
+  // stage 2: tag row read
+  // the reserve tag row of the group is read here too once reserve storage exists
+  tag_row_t s2_row;
+
+  assign s2_row = s2_override ? s2_override_row : tag_row_t'(ram_rdata);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid <= 1'b0;
+      s3_valid <= 1'b0;
+      s4_valid <= 1'b0;
+      s5_valid <= 1'b0;
+    end else begin
+      s2_valid <= issue;
+      s3_valid <= s2_valid;
+      s4_valid <= s3_valid;
+      s5_valid <= s4_valid;
+    end
+  end
+
+  // the RAM returns the old row for a read in the cycle of its write
+  always_ff @(posedge clk) begin
+    s2_op <= s1_op;
+    s2_set <= s1_set;
+    s2_override <= s5_row_write && (s5_set == s1_set);
+    s2_override_row <= s5_row;
+  end
+
+  always_ff @(posedge clk) begin
+    s3_op  <= s2_op;
+    s3_set <= s2_set;
+    s3_row <= (s5_row_write && (s5_set == s2_set)) ? s5_row : s2_row;
+  end
+
+  // stage 3: compare and hazard check
+  // the reserve row compare (16 entries, tag and member) sits beside the normal one
+  tag_row_t s3_row_fwd;
+  way_mask_t s3_hit_vec;
+  logic s3_mshr_match;
+  mshr_idx_t s3_mshr_idx;
+  logic s3_mshr_read_ok;
+  logic s3_mshr_write_ok;
+  logic s3_wbb_match;
+  logic s3_older_block;
+  // read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic s3_mshr_multi;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign s3_row_fwd = (s5_row_write && (s5_set == s3_set)) ? s5_row : s3_row;
+
+  always_comb begin
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      s3_hit_vec[w] = s3_row_fwd.way[w].valid &&
+          (s3_row_fwd.way[w].tag == s3_op.req.line[LINE_ADDR_W-1:SetW]);
+    end
+  end
+
+  idl_tag_pipe_hazard u_hazard (
+      .line         (s3_op.req.line),
+      .mshr_status  (mshr_cmd.status),
+      .wbb_status   (wbb_alloc.status),
+      .mshr_match   (s3_mshr_match),
+      .mshr_idx     (s3_mshr_idx),
+      .mshr_read_ok (s3_mshr_read_ok),
+      .mshr_write_ok(s3_mshr_write_ok),
+      .wbb_match    (s3_wbb_match),
+      .mshr_multi   (s3_mshr_multi)
+  );
+
+  // the op in stage 5 has issued, but the status vectors show it only next cycle
+  assign s3_older_block = s5_valid &&
+      ((s5_dec.line_effect && (s5_op.req.line == s3_op.req.line)) ||
+       (s5_dec.victim_valid && (s5_dec.victim_line == s3_op.req.line)));
+
+  always_ff @(posedge clk) begin
+    s4_op <= s3_op;
+    s4_set <= s3_set;
+    s4_row <= s3_row_fwd;
+    s4_hit_vec <= s3_hit_vec;
+    s4_order_block <= table_search_hit || lock_search_hit || s3_older_block;
+    s4_mshr_match <= s3_mshr_match;
+    s4_mshr_idx <= s3_mshr_idx;
+    s4_mshr_read_ok <= s3_mshr_read_ok;
+    s4_mshr_write_ok <= s3_mshr_write_ok;
+    s4_wbb_match <= s3_wbb_match;
+  end
+
+  // stage 4: decide and reserve
+  tag_row_t s4_row_fwd;
+  logic s4_s5_block;
+  logic [DA_BANKS-1:0] bank_credit_ok;
+  logic [RowW-1:0] s4_new_row_bits;
+
+  assign s4_row_fwd = (s5_row_write && (s5_set == s4_set)) ? s5_row : s4_row;
+
+  // An op in stage 5 changed tags that this op compared in stage 3. A fill or a
+  // re-run changes only its own line and its victim, but a walker slot rewrites the
+  // whole row, so the op replays rather than acting on a stale hit.
+  assign s4_s5_block = s5_valid &&
+      ((s5_dec.tag_change && (s5_set == s4_set)) ||
+       (s5_dec.line_effect && (s5_op.req.line == s4_op.req.line)) ||
+       (s5_dec.victim_valid && (s5_dec.victim_line == s4_op.req.line)));
+
+  always_comb begin
+    for (int b = 0; b < DA_BANKS; b++) begin
+      bank_credit_ok[b] = (bank_credit[b] != '0);
+    end
+  end
+
+  idl_tag_pipe_decide #(
+      .SETS(SETS)
+  ) u_decide (
+      .op_valid(s4_valid),
+      .op(s4_op),
+      .row(RowW'(s4_row_fwd)),
+      .hit_vec(s4_hit_vec),
+      .order_block(s4_order_block),
+      .s5_block(s4_s5_block),
+      .mshr_match(s4_mshr_match),
+      .mshr_idx(s4_mshr_idx),
+      .mshr_read_ok(s4_mshr_read_ok),
+      .mshr_write_ok(s4_mshr_write_ok),
+      .wbb_match(s4_wbb_match),
+      .locked_ways(lock_ways),
+      .lock_full(lock_full),
+      .alloc_mask(cfg.alloc_mask[s4_op.req.part]),
+      .draining(cfg.draining[s4_op.req.bucket]),
+      .entry_install(install_flag[s4_op.fill_idx]),
+      .mshr_avail    (mshr_cmd.free_count >
+                      (MSHR_IDX_W + 1)'(s5_valid && s5_dec.mshr_valid && s5_dec.mshr_alloc)),
+      .wbb_avail(wbb_alloc.free_count > (WBB_IDX_W + 1)'(s5_valid && s5_dec.wbb_valid)),
+      .bank_credit_ok(bank_credit_ok),
+      .read_credit_ok(read_credit != '0),
+      .ack_credit_ok(ack_credit != '0),
+      .decision(s4_dec),
+      .new_row(s4_new_row_bits)
+  );
+
+  assign s4_new_row = tag_row_t'(s4_new_row_bits);
+
+  // credits
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int b = 0; b < DA_BANKS; b++) begin
+        bank_credit[b] <= BankCreditW'(DA_QUEUE_DEPTH);
+      end
+      read_credit <= ReadCreditW'(READ_CREDITS);
+      ack_credit  <= AckCreditW'(ACK_CREDITS);
+    end else begin
+      for (int b = 0; b < DA_BANKS; b++) begin
+        bank_credit[b] <= bank_credit[b] + BankCreditW'(da_cmd.credit[b]) -
+            BankCreditW'(s4_valid && s4_dec.take_bank_credit && (s4_dec.da_way[0] == 1'(b)));
+      end
+      read_credit <= read_credit + ReadCreditW'(read_credit_return) -
+          ReadCreditW'(s4_valid && s4_dec.take_read_credit);
+      ack_credit <= ack_credit + AckCreditW'(ack_credit_return) -
+          AckCreditW'(s4_valid && s4_dec.take_ack_credit);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s5_op  <= s4_op;
+    s5_set <= s4_set;
+    s5_dec <= s4_dec;
+    s5_row <= s4_new_row;
+  end
+
+  // stage 5: write the row and issue
+  always_comb begin
+    da_cmd.valid = s5_valid && s5_dec.da_valid;
+    da_cmd.cmd = '0;
+    da_cmd.cmd.op = s5_dec.da_op;
+    da_cmd.cmd.set = s5_set;
+    da_cmd.cmd.way = s5_dec.da_way;
+    da_cmd.cmd.line_clean = s5_dec.da_line_clean;
+    da_cmd.cmd.wbb = wbb_alloc.alloc_idx;
+    da_cmd.cmd.req = s5_op.req;
+
+    mshr_cmd.valid = s5_valid && s5_dec.mshr_valid;
+    mshr_cmd.cmd.alloc = s5_dec.mshr_alloc;
+    mshr_cmd.cmd.idx = s5_dec.mshr_alloc ? mshr_cmd.alloc_idx : s5_dec.mshr_idx;
+    mshr_cmd.cmd.install = s5_dec.mshr_install;
+    mshr_cmd.cmd.req = s5_op.req;
+
+    wbb_alloc.valid = s5_valid && s5_dec.wbb_valid;
+    wbb_alloc.alloc.line = s5_dec.wbb_line;
+    wbb_alloc.alloc.data_valid = s5_dec.wbb_data_valid;
+    wbb_alloc.alloc.poison = 1'b0;
+    wbb_alloc.alloc.writeback = s5_dec.wbb_writeback;
+    wbb_alloc.alloc.strobe = s5_dec.wbb_strobe;
+    wbb_alloc.alloc.data = s5_op.req.data;
+
+    fill.done_valid = s5_valid && s5_dec.fill_done;
+    fill.done_idx = s5_op.fill_idx;
+    fill.done_installed = s5_dec.fill_installed;
+
+    ack_valid = s5_valid && s5_dec.ack_valid;
+    ack = '0;
+    ack.rsp.kind = LRSP_WRITE;
+    ack.rsp.port = s5_op.req.port;
+    ack.rsp.txn = s5_op.req.txn;
+    ack.bucket = s5_op.req.bucket;
+    ack.retire = s5_dec.ack_retire;
+
+    event_pulse = '0;
+    event_pulse[EVT_DIRECT_HIT] = s5_valid && s5_dec.event_hit;
+    event_pulse[EVT_MISS] = s5_valid && s5_dec.event_miss;
+    event_pulse[EVT_EVICT] = s5_valid && s5_dec.event_evict;
+  end
+
+  assign retire_valid  = s5_valid && s5_dec.retire_valid;
+  assign retire_bucket = s5_op.req.bucket;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      merge_retire_valid <= 1'b0;
+    end else begin
+      merge_retire_valid <= lock_merge_match && !da_merge.done.replay;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    merge_retire_bucket <= da_merge.done.req.bucket;
+  end
+
+  // install flag of every MSHR entry, kept from its allocation
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      install_flag <= '0;
+    end else if (mshr_cmd.valid && s5_dec.mshr_alloc) begin
+      install_flag[mshr_cmd.alloc_idx] <= s5_dec.mshr_install;
+    end
+  end
+
+  assign busy = s2_valid || s3_valid || s4_valid || s5_valid || !table_empty || !ecc_empty;
+
+endmodule

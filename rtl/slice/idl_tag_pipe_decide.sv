@@ -1,0 +1,268 @@
+module idl_tag_pipe_decide
+  import idl_pkg::*;
+  import idl_tag_pipe_pkg::*;
+#(
+    parameter  int unsigned SETS = 1024,
+    localparam int unsigned SetW = $clog2(SETS),
+    localparam int unsigned TagW = LINE_ADDR_W - SetW,
+    localparam int unsigned RowW = NUM_WAYS * (TagW + 2) + PLRU_W
+) (
+    input logic                 op_valid,
+    // the fields of the earlier stages pass through unread
+    /* verilator lint_off UNUSEDSIGNAL */
+    input pipe_op_t             op,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic      [RowW-1:0] row,
+    input way_mask_t            hit_vec,
+
+    // hazards
+    input logic order_block,
+    input logic s5_block,
+    input logic mshr_match,
+    input mshr_idx_t mshr_idx,
+    input logic mshr_read_ok,
+    input logic mshr_write_ok,
+    input logic wbb_match,
+    input way_mask_t locked_ways,
+    input logic lock_full,
+
+    // configuration
+    input way_mask_t alloc_mask,
+    input logic      draining,
+    input logic      entry_install,
+
+    // resources
+    input logic mshr_avail,
+    input logic wbb_avail,
+    input logic [DA_BANKS-1:0] bank_credit_ok,
+    input logic read_credit_ok,
+    input logic ack_credit_ok,
+
+    output pipe_decision_t            decision,
+    output logic           [RowW-1:0] new_row
+);
+
+  typedef struct packed {
+    logic valid;
+    logic dirty;
+    logic [TagW-1:0] tag;
+  } tag_entry_t;
+
+  typedef struct packed {
+    tag_entry_t [NUM_WAYS-1:0] way;
+    logic [PLRU_W-1:0] plru;
+  } tag_row_t;
+
+  tag_row_t row_in;
+  tag_row_t row_out;
+
+  logic is_request;
+  logic is_read;
+  logic full_write;
+  logic hit_any;
+  way_t hit_way;
+  logic hit_dirty;
+  logic no_alloc;
+  logic fetch;
+  logic [TagW-1:0] op_tag;
+
+  way_mask_t fill_allowed;
+  way_mask_t invalid_allowed;
+  way_t victim_way;
+  logic victim_valid;
+  logic victim_dirty;
+  logic fill_install;
+
+  assign row_in = tag_row_t'(row);
+  assign new_row = RowW'(row_out);
+  assign op_tag = op.req.line[LINE_ADDR_W-1:SetW];
+
+  assign is_request = (op.src == PSRC_NEW) || (op.src == PSRC_REPLAY);
+  assign is_read = (op.req.op == LREQ_READ);
+  assign full_write = (op.req.op == LREQ_WRITE) && (&op.req.mask);
+  assign no_alloc = (alloc_mask == '0) || draining;
+  assign fetch = is_read || !full_write;
+  assign hit_any = |hit_vec;
+
+  always_comb begin
+    hit_way = '0;
+    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+      if (hit_vec[w]) begin
+        hit_way = WAY_W'(w);
+      end
+    end
+  end
+
+  assign hit_dirty = row_in.way[hit_way].dirty;
+
+  // victim of a fill
+  always_comb begin
+    fill_allowed = alloc_mask & ~locked_ways;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      invalid_allowed[w] = fill_allowed[w] && !row_in.way[w].valid;
+    end
+    victim_way = WAY_W'(plru_victim(row_in.plru, fill_allowed));
+    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+      if (invalid_allowed[w]) begin
+        victim_way = WAY_W'(w);
+      end
+    end
+  end
+
+  assign victim_valid = row_in.way[victim_way].valid;
+  assign victim_dirty = row_in.way[victim_way].dirty;
+  assign fill_install = entry_install && !draining && !op.fill_error && (fill_allowed != '0);
+
+  always_comb begin
+    decision = '0;
+    row_out  = row_in;
+
+    priority case (1'b1)
+      !op_valid: begin
+      end
+
+      // new requests and replays
+      is_request: begin
+        if (order_block || s5_block) begin
+          decision.replay = 1'b1;
+        end else if (mshr_match) begin
+          if (is_read ? mshr_read_ok : (mshr_write_ok && ack_credit_ok)) begin
+            decision.pass = 1'b1;
+            decision.mshr_valid = 1'b1;
+            decision.mshr_idx = mshr_idx;
+            decision.ack_valid = !is_read;
+            decision.take_ack_credit = !is_read;
+            decision.event_miss = 1'b1;
+          end else begin
+            decision.replay = 1'b1;
+          end
+        end else if (hit_any) begin
+          if (!bank_credit_ok[hit_way[0]] || (is_read ? !read_credit_ok : !ack_credit_ok) ||
+              (!is_read && !full_write && !hit_dirty && lock_full)) begin
+            decision.replay = 1'b1;
+          end else begin
+            decision.pass = 1'b1;
+            decision.event_hit = 1'b1;
+            decision.da_valid = 1'b1;
+            decision.da_way = hit_way;
+            decision.take_bank_credit = 1'b1;
+            decision.row_write = 1'b1;
+            row_out.plru = plru_touch(row_in.plru, hit_way);
+            if (is_read) begin
+              decision.da_op = DA_READ;
+              decision.take_read_credit = 1'b1;
+            end else begin
+              decision.da_op = full_write ? DA_WRITE : DA_MERGE;
+              decision.da_line_clean = !hit_dirty;
+              decision.ack_valid = 1'b1;
+              decision.take_ack_credit = 1'b1;
+              decision.ack_retire = full_write || hit_dirty;
+              decision.lock_alloc = !full_write && !hit_dirty;
+              row_out.way[hit_way].dirty = 1'b1;
+            end
+          end
+        end else if (no_alloc) begin
+          if (is_read) begin
+            if (wbb_match || !mshr_avail) begin
+              decision.replay = 1'b1;
+            end else begin
+              decision.pass = 1'b1;
+              decision.mshr_valid = 1'b1;
+              decision.mshr_alloc = 1'b1;
+              decision.event_miss = 1'b1;
+            end
+          end else if (!wbb_avail || !ack_credit_ok) begin
+            decision.replay = 1'b1;
+          end else begin
+            decision.pass = 1'b1;
+            decision.wbb_valid = 1'b1;
+            decision.wbb_data_valid = 1'b1;
+            decision.wbb_line = op.req.line;
+            decision.wbb_strobe = op.req.mask;
+            decision.ack_valid = 1'b1;
+            decision.take_ack_credit = 1'b1;
+            decision.ack_retire = 1'b1;
+            decision.event_miss = 1'b1;
+          end
+        end else if ((fetch && wbb_match) || !mshr_avail || (!is_read && !ack_credit_ok)) begin
+          decision.replay = 1'b1;
+        end else begin
+          decision.pass = 1'b1;
+          decision.mshr_valid = 1'b1;
+          decision.mshr_alloc = 1'b1;
+          decision.mshr_install = 1'b1;
+          decision.ack_valid = !is_read;
+          decision.take_ack_credit = !is_read;
+          decision.event_miss = 1'b1;
+        end
+        decision.line_effect = decision.replay || decision.lock_alloc || mshr_match || !hit_any;
+      end
+
+      // a merge that met an uncorrectable word in a clean line runs again as a miss
+      op.src == PSRC_ECC: begin
+        decision.pass = 1'b1;
+        decision.lock_release = 1'b1;
+        decision.line_effect = 1'b1;
+        decision.row_write = 1'b1;
+        row_out.way[op.ecc_way].valid = 1'b0;
+        if (no_alloc) begin
+          decision.wbb_valid = 1'b1;
+          decision.wbb_data_valid = 1'b1;
+          decision.wbb_line = op.req.line;
+          decision.wbb_strobe = op.req.mask;
+          decision.retire_valid = 1'b1;
+        end else begin
+          decision.mshr_valid   = 1'b1;
+          decision.mshr_alloc   = 1'b1;
+          decision.mshr_install = 1'b1;
+        end
+      end
+
+      op.src == PSRC_FILL: begin
+        decision.pass = 1'b1;
+        decision.fill_done = 1'b1;
+        decision.line_effect = 1'b1;
+        if (fill_install) begin
+          decision.fill_installed = 1'b1;
+          decision.row_write = 1'b1;
+          decision.da_valid = 1'b1;
+          decision.da_way = victim_way;
+          decision.take_bank_credit = 1'b1;
+          decision.victim_valid = victim_valid;
+          decision.victim_line = {row_in.way[victim_way].tag, op.req.line[SetW-1:0]};
+          decision.event_evict = victim_valid;
+          if (victim_valid && victim_dirty) begin
+            decision.da_op = DA_EVICT_WRITE;
+            decision.wbb_valid = 1'b1;
+            decision.wbb_writeback = 1'b1;
+            decision.wbb_line = decision.victim_line;
+            decision.wbb_strobe = '1;
+          end else begin
+            decision.da_op = DA_WRITE;
+          end
+          row_out.way[victim_way].valid = 1'b1;
+          row_out.way[victim_way].dirty = op.fill_dirty;
+          row_out.way[victim_way].tag = op_tag;
+          row_out.plru = plru_touch(row_in.plru, victim_way);
+        end else if (op.fill_error ? (op.req.mask != '0) : op.fill_dirty) begin
+          decision.wbb_valid = 1'b1;
+          decision.wbb_data_valid = 1'b1;
+          decision.wbb_line = op.req.line;
+          decision.wbb_strobe = op.fill_error ? op.req.mask : '1;
+        end
+      end
+
+      // walker slots: only the tag initialization writes rows for now
+      // A walker row write names no line, so younger ops of the set replay on it.
+      default: begin
+        decision.pass = 1'b1;
+        if (op.walk.op == WALK_INIT && !op.walk.rsv_row) begin
+          decision.row_write = 1'b1;
+          decision.tag_change = 1'b1;
+          row_out = '0;
+        end
+      end
+    endcase
+  end
+
+endmodule

@@ -1,0 +1,106 @@
+module idl_tag_pipe_lock
+  import idl_pkg::*;
+  import idl_tag_pipe_pkg::*;
+#(
+    parameter int unsigned ENTRIES = 4,
+    localparam int unsigned IdxW = LOCK_IDX_W
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // stage 3 search by line
+    input  line_addr_t search_line,
+    output logic       search_hit,
+
+    // stage 4 victim filter by set
+    input  set_idx_t  filter_set,
+    output way_mask_t locked_ways,
+    output logic      full,
+
+    // stage 4 lock of a clean line under a partial write
+    input logic       alloc,
+    input line_addr_t alloc_line,
+    input set_idx_t   alloc_set,
+    input way_t       alloc_way,
+
+    // merge report from the data array
+    input  logic                  merge_valid,
+    input  line_addr_t            merge_line,
+    input  set_idx_t              merge_set,
+    input  way_t                  merge_way,
+    input  logic                  merge_replay,
+    output logic                  merge_match,
+    output logic       [IdxW-1:0] merge_idx,
+
+    // the re-run of a failed merge has passed stage 4
+    input logic            release_entry,
+    input logic [IdxW-1:0] release_idx
+);
+
+  logic [ENTRIES-1:0] valid;
+  logic [ENTRIES-1:0] waiting_rerun;
+  line_addr_t entry_line[ENTRIES];
+  set_idx_t entry_set[ENTRIES];
+  way_t entry_way[ENTRIES];
+  logic [IdxW-1:0] free_idx;
+
+  always_comb begin
+    search_hit = 1'b0;
+    locked_ways = '0;
+    merge_match = 1'b0;
+    merge_idx = '0;
+    free_idx = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (valid[i] && (entry_line[i] == search_line)) begin
+        search_hit = 1'b1;
+      end
+      if (valid[i] && (entry_set[i] == filter_set) && (entry_way[i] < WAY_W'(NUM_WAYS))) begin
+        locked_ways[entry_way[i]] = 1'b1;
+      end
+      if (valid[i] && !waiting_rerun[i] && (entry_line[i] == merge_line) &&
+          (entry_set[i] == merge_set) && (entry_way[i] == merge_way)) begin
+        merge_match = merge_valid;
+        merge_idx   = IdxW'(i);
+      end
+    end
+    for (int i = ENTRIES - 1; i >= 0; i--) begin
+      if (!valid[i]) begin
+        free_idx = IdxW'(i);
+      end
+    end
+  end
+
+  assign full = &valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid <= '0;
+      waiting_rerun <= '0;
+    end else begin
+      if (merge_match) begin
+        if (merge_replay) begin
+          waiting_rerun[merge_idx] <= 1'b1;
+        end else begin
+          valid[merge_idx] <= 1'b0;
+        end
+      end
+      if (release_entry) begin
+        valid[release_idx] <= 1'b0;
+        waiting_rerun[release_idx] <= 1'b0;
+      end
+      if (alloc && !full) begin
+        valid[free_idx] <= 1'b1;
+        waiting_rerun[free_idx] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc && !full) begin
+      entry_line[free_idx] <= alloc_line;
+      entry_set[free_idx]  <= alloc_set;
+      entry_way[free_idx]  <= alloc_way;
+    end
+  end
+
+endmodule

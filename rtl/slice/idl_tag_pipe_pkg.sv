@@ -1,0 +1,57 @@
+package idl_tag_pipe_pkg;
+  import idl_pkg::*;
+
+  localparam int unsigned REPLAY_IDX_W = 3;
+  localparam int unsigned LOCK_IDX_W = 2;
+
+  // one operation travelling down the tag pipeline
+  typedef struct packed {
+    pipe_src_e src;
+    logic [REPLAY_IDX_W-1:0] replay_idx;
+    logic [LOCK_IDX_W-1:0] lock_idx;
+    way_t ecc_way;
+    mshr_idx_t fill_idx;
+    logic fill_dirty;
+    logic fill_error;
+    walk_slot_t walk;
+    line_req_t req;
+  } pipe_op_t;
+
+  // outcome of stage 4, carried in the stage 5 register
+  typedef struct packed {
+    logic pass;
+    logic replay;
+    logic row_write;
+    logic da_valid;
+    da_op_e da_op;
+    way_t da_way;
+    logic da_line_clean;
+    logic mshr_valid;
+    logic mshr_alloc;
+    mshr_idx_t mshr_idx;
+    logic mshr_install;
+    logic wbb_valid;
+    logic wbb_data_valid;
+    logic wbb_writeback;
+    line_addr_t wbb_line;
+    line_mask_t wbb_strobe;
+    logic ack_valid;
+    logic ack_retire;
+    logic retire_valid;
+    logic fill_done;
+    logic fill_installed;
+    logic lock_alloc;
+    logic lock_release;
+    logic event_hit;
+    logic event_miss;
+    logic event_evict;
+    logic line_effect;
+    logic tag_change;
+    logic victim_valid;
+    line_addr_t victim_line;
+    logic take_read_credit;
+    logic take_ack_credit;
+    logic take_bank_credit;
+  } pipe_decision_t;
+
+endpackage

@@ -1,0 +1,180 @@
+module idl_tag_pipe_replay
+  import idl_pkg::*;
+  import idl_tag_pipe_pkg::*;
+#(
+    parameter int unsigned ENTRIES = 8,
+    parameter int unsigned DELAY = 4,
+    localparam int unsigned IdxW = REPLAY_IDX_W,
+    localparam int unsigned CountW = $clog2(ENTRIES + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // stage 3 search
+    input  line_addr_t            search_line,
+    input  logic                  search_from_table,
+    input  logic       [IdxW-1:0] search_idx,
+    output logic                  search_hit,
+
+    // stage 4 outcome
+    input logic                 insert,
+    input line_req_t            insert_req,
+    input logic                 requeue,
+    input logic      [IdxW-1:0] requeue_idx,
+    input logic                 release_entry,
+    input logic      [IdxW-1:0] release_idx,
+
+    // stage 1 issue
+    output logic                   issue_valid,
+    output line_req_t              issue_req,
+    output logic      [  IdxW-1:0] issue_idx,
+    input  logic                   issue_take,
+    output logic      [CountW-1:0] count,
+    output logic                   empty
+);
+
+  localparam int unsigned DelayW = $clog2(DELAY + 1);
+
+  logic [ENTRIES-1:0] valid;
+  logic [ENTRIES-1:0] pending;
+  logic [DelayW-1:0] cooldown[ENTRIES];
+  line_req_t entry_req[ENTRIES];
+
+  // older[i][j]: entry i was inserted before entry j
+  // same[i][j]: entries i and j hold the same line
+  logic [ENTRIES-1:0] older[ENTRIES];
+  logic [ENTRIES-1:0] same[ENTRIES];
+
+  logic [ENTRIES-1:0] search_match;
+  logic [ENTRIES-1:0] insert_match;
+  logic [ENTRIES-1:0] eligible;
+  logic [ENTRIES-1:0] oldest;
+  logic [IdxW-1:0] free_idx;
+  logic free_any;
+
+  // line compares
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      search_match[i] = valid[i] && (entry_req[i].line == search_line);
+      insert_match[i] = valid[i] && (entry_req[i].line == insert_req.line);
+    end
+  end
+
+  always_comb begin
+    search_hit = 1'b0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (search_match[i] && (!search_from_table || older[i][search_idx])) begin
+        search_hit = 1'b1;
+      end
+    end
+  end
+
+  // an entry issues only when no older entry of its line is left
+  always_comb begin
+    for (int j = 0; j < ENTRIES; j++) begin
+      eligible[j] = valid[j] && pending[j] && (cooldown[j] == '0);
+      for (int i = 0; i < ENTRIES; i++) begin
+        if (valid[i] && older[i][j] && same[i][j]) begin
+          eligible[j] = 1'b0;
+        end
+      end
+    end
+    for (int j = 0; j < ENTRIES; j++) begin
+      oldest[j] = eligible[j];
+      for (int i = 0; i < ENTRIES; i++) begin
+        if (eligible[i] && older[i][j]) begin
+          oldest[j] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    issue_idx = '0;
+    for (int j = ENTRIES - 1; j >= 0; j--) begin
+      if (oldest[j]) begin
+        issue_idx = IdxW'(j);
+      end
+    end
+    issue_valid = |oldest;
+    issue_req   = entry_req[issue_idx];
+  end
+
+  always_comb begin
+    free_idx = '0;
+    free_any = 1'b0;
+    for (int j = ENTRIES - 1; j >= 0; j--) begin
+      if (!valid[j]) begin
+        free_idx = IdxW'(j);
+        free_any = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    count = '0;
+    for (int j = 0; j < ENTRIES; j++) begin
+      count += CountW'(valid[j]);
+    end
+  end
+
+  assign empty = ~|valid;
+
+  // entry state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid   <= '0;
+      pending <= '0;
+      for (int j = 0; j < ENTRIES; j++) begin
+        cooldown[j] <= '0;
+        older[j] <= '0;
+        same[j] <= '0;
+      end
+    end else begin
+      for (int j = 0; j < ENTRIES; j++) begin
+        if (cooldown[j] != '0) begin
+          cooldown[j] <= cooldown[j] - 1'b1;
+        end
+      end
+
+      if (issue_take && issue_valid) begin
+        pending[issue_idx] <= 1'b0;
+      end
+
+      if (requeue) begin
+        pending[requeue_idx]  <= 1'b1;
+        cooldown[requeue_idx] <= DelayW'(DELAY);
+      end
+
+      if (release_entry) begin
+        valid[release_idx]   <= 1'b0;
+        pending[release_idx] <= 1'b0;
+        for (int i = 0; i < ENTRIES; i++) begin
+          older[i][release_idx] <= 1'b0;
+          same[i][release_idx]  <= 1'b0;
+        end
+        older[release_idx] <= '0;
+        same[release_idx]  <= '0;
+      end
+
+      if (insert && free_any) begin
+        valid[free_idx] <= 1'b1;
+        pending[free_idx] <= 1'b1;
+        cooldown[free_idx] <= DelayW'(DELAY);
+        for (int i = 0; i < ENTRIES; i++) begin
+          older[i][free_idx] <= valid[i];
+          same[i][free_idx]  <= insert_match[i];
+        end
+        older[free_idx] <= '0;
+        same[free_idx]  <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (insert && free_any) begin
+      entry_req[free_idx] <= insert_req;
+    end
+  end
+
+endmodule

@@ -1,0 +1,4 @@
+rtl/check/idl_tag_pipe_chk.sv
+rtl/check/idl_slice_rsp_chk.sv
+rtl/check/idl_slice_retire_chk.sv
+rtl/check/idl_slice_memmux_chk.sv

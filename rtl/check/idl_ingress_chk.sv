@@ -1,0 +1,115 @@
+module idl_ingress_chk
+  import idl_pkg::*;
+#(
+    parameter int unsigned PORT_INDEX = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic arready,
+    input logic awready,
+    input logic wready,
+    input logic rsp_ready,
+    input logic rsp_valid,
+    input lrsp_kind_e rsp_kind,
+    input port_idx_t rsp_port,
+
+    input logic rvalid,
+    input logic rready,
+    input axi_id_t rid,
+    input logic [UP_DATA_W-1:0] rdata,
+    input logic [AXI_RESP_W-1:0] rresp,
+    input logic rlast,
+
+    input logic bvalid,
+    input logic bready,
+    input axi_id_t bid,
+    input logic [AXI_RESP_W-1:0] bresp,
+
+    input logic req_valid,
+    input logic req_ready,
+    input line_req_t req
+);
+
+  // nothing is accepted while in reset
+  no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !arready && !awready && !wready && !rsp_ready);
+
+  no_valid_in_reset :
+  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !rvalid && !bvalid && !req_valid);
+
+  // responses always have a place
+  rsp_always_ready :
+  assert property (@(posedge clk) rst_n |-> rsp_ready);
+
+  rsp_kind_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rsp_valid |-> (rsp_kind == LRSP_READ) || (rsp_kind == LRSP_WRITE));
+
+  rsp_port_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rsp_valid |-> rsp_port == port_idx_t'(PORT_INDEX));
+
+  // channel stability under backpressure
+  r_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid && !rready |=> rvalid && $stable(
+      rid
+  ) && $stable(
+      rdata
+  ) && $stable(
+      rresp
+  ) && $stable(
+      rlast
+  ));
+
+  b_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> bvalid && $stable(
+      bid
+  ) && $stable(
+      bresp
+  ));
+
+  req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid && !req_ready |=> req_valid && $stable(
+      req
+  ));
+
+  req_port_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid |-> req.port == port_idx_t'(PORT_INDEX) && req.bucket == bucket_of(
+      req.line
+  ));
+
+  req_op_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid |-> (req.op == LREQ_READ) || (req.op == LREQ_WRITE));
+
+endmodule
+
+bind idl_ingress idl_ingress_chk #(
+    .PORT_INDEX(PORT_INDEX)
+) u_ingress_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .arready  (s_axi_arready),
+    .awready  (s_axi_awready),
+    .wready   (s_axi_wready),
+    .rsp_ready(line_rsp.ready),
+    .rsp_valid(line_rsp.valid),
+    .rsp_kind (line_rsp.rsp.kind),
+    .rsp_port (line_rsp.rsp.port),
+    .rvalid   (s_axi_rvalid),
+    .rready   (s_axi_rready),
+    .rid      (s_axi_rid),
+    .rdata    (s_axi_rdata),
+    .rresp    (s_axi_rresp),
+    .rlast    (s_axi_rlast),
+    .bvalid   (s_axi_bvalid),
+    .bready   (s_axi_bready),
+    .bid      (s_axi_bid),
+    .bresp    (s_axi_bresp),
+    .req_valid(line_req.valid),
+    .req_ready(line_req.ready),
+    .req      (line_req.req)
+);

@@ -1,0 +1,34 @@
+module idl_ingress_wr_gather_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic beat,
+    input logic last_beat,
+    input logic wlast,
+    input logic atomic_push,
+    input logic atomic_full,
+    input logic line_done,
+    input logic line_full
+);
+
+  wlast_matches_len :
+  assert property (@(posedge clk) disable iff (!rst_n) beat |-> (wlast == last_beat));
+
+  line_room :
+  assert property (@(posedge clk) disable iff (!rst_n) line_done |-> !line_full);
+
+  atomic_room :
+  assert property (@(posedge clk) disable iff (!rst_n) atomic_push |-> !atomic_full);
+
+endmodule
+
+bind idl_ingress_wr_gather idl_ingress_wr_gather_chk u_wr_gather_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .beat       (beat),
+    .last_beat  (last_beat),
+    .wlast      (wlast),
+    .atomic_push(atomic_push),
+    .atomic_full(atomic_full),
+    .line_done  (line_done),
+    .line_full  (line_full)
+);

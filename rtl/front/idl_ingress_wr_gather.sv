@@ -1,0 +1,316 @@
+module idl_ingress_wr_gather
+  import idl_pkg::*;
+#(
+    parameter int unsigned AW_QUEUE_DEPTH = 16,
+    parameter int unsigned WRITE_QUEUE_DEPTH = 4,
+    localparam int unsigned WrapOffsW = 9
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // write address channel
+    input  logic                      awvalid,
+    output logic                      awready,
+    input  axi_id_t                   awid,
+    input  logic    [     ADDR_W-1:0] awaddr,
+    input  logic    [  AXI_LEN_W-1:0] awlen,
+    input  logic    [ AXI_SIZE_W-1:0] awsize,
+    input  logic    [AXI_BURST_W-1:0] awburst,
+    input  part_t                     awuser,
+    input  logic    [ AXI_ATOP_W-1:0] awatop,
+
+    // write data channel
+    input  logic                 wvalid,
+    output logic                 wready,
+    input  logic [UP_DATA_W-1:0] wdata,
+    input  logic [UP_STRB_W-1:0] wstrb,
+    // beats are counted from AWLEN; the bound checker compares WLAST
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                 wlast,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // transaction record allocation
+    input  logic    txn_free_any,
+    input  wr_txn_t txn_alloc_idx,
+    output logic    txn_alloc,
+    output axi_id_t txn_alloc_id,
+
+    // progress of each transaction, to the write response stage
+    output logic    line_issued,
+    output wr_txn_t line_issued_txn,
+    output logic    data_done,
+    output wr_txn_t data_done_txn,
+    output logic    data_done_error,
+
+    // atomics that owe a read beat
+    output logic    atomic_push,
+    output axi_id_t atomic_id,
+    input  logic    atomic_full,
+
+    // gathered write lines
+    output logic       req_valid,
+    input  logic       req_grant,
+    output line_addr_t req_line,
+    output part_t      req_part,
+    output wr_txn_t    req_txn,
+    output line_mask_t req_mask,
+    output line_data_t req_data
+);
+
+  typedef struct packed {
+    wr_txn_t txn;
+    axi_id_t id;
+    addr_t addr;
+    logic [AXI_LEN_W-1:0] len;
+    logic [AXI_SIZE_W-1:0] size;
+    logic wrap;
+    logic [WrapOffsW-1:0] wrap_mask;
+    logic error;
+    logic keep_first;
+    logic atomic_read;
+    part_t part;
+  } aw_entry_t;
+
+  typedef struct packed {
+    line_addr_t line;
+    part_t part;
+    wr_txn_t txn;
+    line_mask_t mask;
+    line_data_t data;
+  } line_entry_t;
+
+  localparam int unsigned AwEntryW = $bits(aw_entry_t);
+  localparam int unsigned LineEntryW = $bits(line_entry_t);
+  localparam int unsigned LaneW = $clog2(UP_STRB_W);
+
+  logic aw_accept;
+  logic dec_error;
+  logic dec_wrap;
+  logic [WrapOffsW-1:0] dec_wrap_mask;
+  logic dec_keep_first;
+  // the gather walks the beats itself and needs no line count
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [AXI_LEN_W-1:0] dec_line_count;
+  logic [2:0] dec_wrap_lines;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic is_atomic;
+  logic atomic_read_reply;
+
+  aw_entry_t aw_push;
+  aw_entry_t aw_head;
+  logic [AwEntryW-1:0] aw_head_bits;
+  logic aw_full;
+  logic aw_empty;
+  logic aw_pop;
+  // queue occupancy is read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(AW_QUEUE_DEPTH+1)-1:0] aw_count;
+  logic [$clog2(WRITE_QUEUE_DEPTH+1)-1:0] line_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  line_entry_t line_push;
+  logic [LineEntryW-1:0] line_head_bits;
+  line_entry_t line_head;
+  logic line_full;
+  logic line_empty;
+
+  logic started;
+  addr_t cur_addr;
+  logic [AXI_LEN_W-1:0] beats_left;
+  line_data_t gather_data;
+  line_mask_t gather_mask;
+  line_data_t park_data;
+  line_mask_t park_mask;
+
+  logic beat;
+  addr_t beat_addr;
+  logic [AXI_LEN_W-1:0] beat_count;
+  addr_t step;
+  addr_t aligned;
+  addr_t incr_next;
+  addr_t next_addr;
+  logic last_beat;
+  logic line_change;
+  logic park_now;
+  logic unpark;
+  logic line_done;
+  logic [LaneW-1:0] lane_low;
+  logic [LaneW-1:0] lane_high;
+  logic [UP_STRB_W-1:0] lane_bytes;
+  line_data_t merged_data;
+  line_mask_t merged_mask;
+
+  idl_ingress_decode u_decode (
+      .offset    (awaddr[OFFSET_W-1:0]),
+      .len       (awlen),
+      .size      (awsize),
+      .burst     (awburst),
+      .error     (dec_error),
+      .wrap      (dec_wrap),
+      .wrap_mask (dec_wrap_mask),
+      .keep_first(dec_keep_first),
+      .line_count(dec_line_count),
+      .wrap_lines(dec_wrap_lines)
+  );
+
+  // atomics are answered here until the atomic unit takes them
+  assign is_atomic = (awatop != '0);
+  assign atomic_read_reply = (awatop[5:4] == ATOP_LOAD) || (awatop == ATOP_SWAP) || (awatop == ATOP_COMPARE);
+
+  // address acceptance
+  assign awready = rst_n && txn_free_any && !aw_full;
+  assign aw_accept = awvalid && awready;
+  assign txn_alloc = aw_accept;
+  assign txn_alloc_id = awid;
+
+  always_comb begin
+    aw_push.txn = txn_alloc_idx;
+    aw_push.id = awid;
+    aw_push.addr = awaddr;
+    aw_push.len = awlen;
+    aw_push.size = awsize;
+    aw_push.wrap = dec_wrap;
+    aw_push.wrap_mask = dec_wrap_mask;
+    aw_push.error = dec_error || is_atomic;
+    aw_push.keep_first = dec_keep_first;
+    aw_push.atomic_read = is_atomic && atomic_read_reply;
+    aw_push.part = awuser;
+  end
+
+  idl_fifo #(
+      .WIDTH(AwEntryW),
+      .DEPTH(AW_QUEUE_DEPTH)
+  ) u_aw_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (aw_accept),
+      .push_data(aw_push),
+      .full     (aw_full),
+      .pop      (aw_pop),
+      .pop_data (aw_head_bits),
+      .empty    (aw_empty),
+      .count    (aw_count)
+  );
+
+  assign aw_head = aw_entry_t'(aw_head_bits);
+
+  // beat address and byte lanes
+  assign wready = rst_n && !aw_empty && !line_full && !atomic_full;
+  assign beat = wvalid && wready;
+
+  assign beat_addr = started ? cur_addr : aw_head.addr;
+  assign beat_count = started ? beats_left : aw_head.len;
+  assign step = ADDR_W'(1) << aw_head.size;
+  assign aligned = beat_addr & ~(step - 1'b1);
+  assign incr_next = aligned + step;
+  assign next_addr = aw_head.wrap ? {beat_addr[ADDR_W-1:WrapOffsW],
+                                    (beat_addr[WrapOffsW-1:0] & ~aw_head.wrap_mask)
+                                    | (incr_next[WrapOffsW-1:0] & aw_head.wrap_mask)}
+                                 : incr_next;
+  assign last_beat = (beat_count == '0);
+  assign line_change = (next_addr[ADDR_W-1:OFFSET_W] != beat_addr[ADDR_W-1:OFFSET_W]);
+
+  assign lane_low = beat_addr[LaneW-1:0];
+  assign lane_high = aligned[LaneW-1:0] + LaneW'(step - 1'b1);
+
+  always_comb begin
+    for (int lane = 0; lane < UP_STRB_W; lane++) begin
+      lane_bytes[lane] = wstrb[lane] && (LaneW'(lane) >= lane_low) && (LaneW'(lane) <= lane_high);
+    end
+  end
+
+  // merge of the beat into the open line
+  always_comb begin
+    merged_data = gather_data;
+    merged_mask = gather_mask;
+    for (int lane = 0; lane < UP_STRB_W; lane++) begin
+      if (lane_bytes[lane]) begin
+        merged_data[(beat_addr[OFFSET_W-1]*UP_STRB_W+lane)*8+:8] = wdata[lane*8+:8];
+        merged_mask[beat_addr[OFFSET_W-1]*UP_STRB_W+lane] = 1'b1;
+      end
+    end
+  end
+
+  // a wrap that starts inside a line finishes that line with its last beats
+  assign park_now = aw_head.keep_first && line_change
+                 && (beat_addr[WrapOffsW-1:OFFSET_W] == aw_head.addr[WrapOffsW-1:OFFSET_W]);
+  assign unpark = aw_head.keep_first && line_change
+               && (next_addr[WrapOffsW-1:OFFSET_W] == aw_head.addr[WrapOffsW-1:OFFSET_W]);
+  assign line_done = beat && !aw_head.error && (last_beat || line_change) && !park_now;
+
+  always_comb begin
+    line_push.line = beat_addr[ADDR_W-1:OFFSET_W];
+    line_push.part = aw_head.part;
+    line_push.txn  = aw_head.txn;
+    line_push.mask = merged_mask;
+    line_push.data = merged_data;
+  end
+
+  assign aw_pop = beat && last_beat;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      started <= 1'b0;
+      gather_mask <= '0;
+    end else if (beat) begin
+      started <= !last_beat;
+      if (aw_head.error || last_beat) begin
+        gather_mask <= '0;
+      end else if (line_change) begin
+        gather_mask <= unpark ? park_mask : '0;
+      end else begin
+        gather_mask <= merged_mask;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat) begin
+      cur_addr   <= next_addr;
+      beats_left <= beat_count - 1'b1;
+      if (line_change) begin
+        gather_data <= unpark ? park_data : gather_data;
+      end else begin
+        gather_data <= merged_data;
+      end
+      if (park_now) begin
+        park_data <= merged_data;
+        park_mask <= merged_mask;
+      end
+    end
+  end
+
+  // gathered lines wait here for the request arbiter
+  idl_fifo #(
+      .WIDTH(LineEntryW),
+      .DEPTH(WRITE_QUEUE_DEPTH)
+  ) u_line_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (line_done),
+      .push_data(line_push),
+      .full     (line_full),
+      .pop      (req_grant),
+      .pop_data (line_head_bits),
+      .empty    (line_empty),
+      .count    (line_count)
+  );
+
+  assign line_head = line_entry_t'(line_head_bits);
+  assign req_valid = !line_empty;
+  assign req_line = line_head.line;
+  assign req_part = line_head.part;
+  assign req_txn = line_head.txn;
+  assign req_mask = line_head.mask;
+  assign req_data = line_head.data;
+
+  // progress reports
+  assign line_issued = line_done;
+  assign line_issued_txn = aw_head.txn;
+  assign data_done = beat && last_beat;
+  assign data_done_txn = aw_head.txn;
+  assign data_done_error = aw_head.error;
+  assign atomic_push = beat && last_beat && aw_head.atomic_read;
+  assign atomic_id = aw_head.id;
+
+endmodule

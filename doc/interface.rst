@@ -254,8 +254,11 @@ Atomics
 ~~~~~~~
 
 A write with ``awatop`` not zero is an AXI5 atomic. It must have ``awlen`` = 0, lie inside one line and be
-aligned to its size. AtomicStore, AtomicLoad and AtomicSwap take 1, 2, 4 or 8 bytes, and AtomicCompare 2, 4, 8,
-16 or 32 bytes. The operations of AtomicStore and AtomicLoad are ADD, CLR, EOR, SET, SMAX, SMIN, UMAX and UMIN,
+aligned to its size. AtomicStore, AtomicLoad and AtomicSwap take 1, 2, 4 or 8 bytes, aligned to that size.
+AtomicCompare carries a compare value and a swap value of equal size, 2, 4, 8, 16 or 32 bytes together as given
+by ``awsize``. Its address is aligned to half that size and points at the compare value, and the swap value
+fills the other half of the ``awsize``-aligned container. The operation works on the half-size value at the
+address. The operations of AtomicStore and AtomicLoad are ADD, CLR, EOR, SET, SMAX, SMIN, UMAX and UMIN,
 little-endian when ``awatop[3]`` is 0 and big-endian when it is 1. An atomic allocates like a write.
 AtomicLoad, AtomicSwap and AtomicCompare return the original data as one R beat with ``rid`` = ``awid`` and
 ``rlast`` set, as well as a B response. An atomic that breaks these rules is answered SLVERR (and, where it
@@ -376,18 +379,26 @@ Hit classes and event counters
 Each line request is classified once, when it passes the ordering point: a direct hit (in normal storage), an
 indirect hit (in reserve storage) or a miss (not present, including a request that joins a miss already in
 flight). The slice counts it in ``EVENT[s][ACCESS]`` and in one of ``DIRECT_HIT``, ``INDIRECT_HIT`` or
-``MISS``. ``EVICT`` counts valid lines displaced by an install. ``WRITEBACK`` counts dirty lines written to
-memory by eviction or by a walk. Write-throughs are not counted. On traffic where each transaction starts
+``MISS``. ``EVICT`` counts valid normal victims displaced by an install, whether they move to reserve
+storage or leave the cache. Indirect-hit swaps are not counted. ``WRITEBACK`` counts dirty lines that leave the
+cache by eviction or by a walk. Write-throughs are not counted. On traffic where each transaction starts
 after the previous one completed, these counts are exact and follow the replacement rules above.
 
 Reserve storage
 ~~~~~~~~~~~~~~~
 
 Each set has four reserve ways. The reserve ways of the four sets of a fellow group form a reserve row of 16
-entries shared by the group, with a 15-bit tree pseudo-LRU. A lookup searches the set's normal ways and its
+entries shared by the group, with a 15-bit tree pseudo-LRU. The fellow group of a set is its index without the
+top two bits, and the member is those two bits, in every build. Reserve entry e of group g lives in the
+physical set whose member is e[3:2] and whose group is g, way 12 + e[1:0]. The row's tree has node 0 at the
+root and nodes 2n + 1 and 2n + 2 below node n, with entries 0 to 15 as leaves from left to right, and a bit of
+0 points left. Placing a line in an entry makes that entry most recently used. A line leaving an entry does
+not change the bits. A lookup searches the set's normal ways and its
 group's reserve row together. A direct hit is served from the normal way. An indirect hit is served from the
 reserve entry and then moved into the normal set, into an invalid allowed way if there is one and the reserve
-entry is freed, or else swapped with the normal victim, which takes the reserve entry with its dirty bit. On an
+entry is freed, or else swapped with the normal victim, which takes the reserve entry with its dirty bit. The
+normal way that receives the line is made most recently used. With an empty allocation mask an indirect hit is
+served and the line stays in reserve storage. On an
 install, a valid normal victim moves to the group's lowest invalid reserve entry or, if none is free, to the
 row's LRU entry, whose line is evicted. A slice's reserve storage can be switched off under traffic, after which
 victims leave the cache and a walk cleans and invalidates every reserve row.

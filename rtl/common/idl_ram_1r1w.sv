@@ -39,7 +39,7 @@ module idl_ram_1r1w #(
   assign noise = '0;
 `else
   always_comb begin
-    noise = {(WIDTH + 31) / 32{$urandom}};
+    noise = WIDTH'({(WIDTH + 31) / 32{$urandom}});
   end
 `endif
 

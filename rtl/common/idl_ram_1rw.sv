@@ -37,7 +37,7 @@ module idl_ram_1rw #(
   assign noise = '0;
 `else
   always_comb begin
-    noise = {(WIDTH + 31) / 32{$urandom}};
+    noise = WIDTH'({(WIDTH + 31) / 32{$urandom}});
   end
 `endif
 

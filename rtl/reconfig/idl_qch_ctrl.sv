@@ -6,8 +6,6 @@ module idl_qch_ctrl (
     input  logic stop_req,
     input  logic start_req,
     output logic stopped,
-    output logic denied,
-    output logic running,
 
     // Q-channel, inputs already synchronized
     output logic qreqn,
@@ -70,7 +68,5 @@ module idl_qch_ctrl (
   assign qreqn = !(state == Q_REQUEST || state == Q_STOPPED);
   assign qactive = (state != Q_STOPPED);
   assign stopped = (state == Q_STOPPED);
-  assign denied = (state == Q_DENIED);
-  assign running = (state == Q_RUN);
 
 endmodule

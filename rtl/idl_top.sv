@@ -309,8 +309,7 @@ module idl_top
     assign walk_ctl.bucket_mask = '0;
 
     idl_slice #(
-        .SETS       (SETS),
-        .SLICE_INDEX(slice)
+        .SETS(SETS)
     ) u_slice (
         .clk          (clk),
         .rst_n        (rst_n),

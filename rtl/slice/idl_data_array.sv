@@ -185,8 +185,16 @@ module idl_data_array
   // Flips bit_a, and bit_b unless it is negative, of codeword word (0 to 7) of the line at
   // (set, way); bits 0 to 63 are data and 64 to 71 the check bits. The flips stay until the line is
   // written again. Call it while no command to that line is queued.
-  task automatic inject_error(input int set, input int way, input int word, input int bit_a,
-                              input int bit_b);
+  // The C++ harness reaches it as idl_inject_error after setting the scope to this instance.
+  export "DPI-C" function idl_inject_error;
+
+  function automatic void idl_inject_error(input int set, input int way, input int word,
+                                           input int bit_a, input int bit_b);
+    inject_error(set, way, word, bit_a, bit_b);
+  endfunction
+
+  function automatic void inject_error(input int set, input int way, input int word, input int bit_a,
+                                       input int bit_b);
     line_ecc_t flips;
     flips = '0;
     flips[word*CODEWORD_W+bit_a] = 1'b1;
@@ -198,7 +206,7 @@ module idl_data_array
     end else begin
       gen_bank[1].u_bank.inject_flips(set_idx_t'(set), way_t'(way), flips);
     end
-  endtask
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 `endif
 

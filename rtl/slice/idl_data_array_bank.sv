@@ -269,7 +269,7 @@ module idl_data_array_bank
     end
   end
 
-  task automatic inject_flips(input set_idx_t set, input way_t way, input line_ecc_t flips);
+  function automatic void inject_flips(input set_idx_t set, input way_t way, input line_ecc_t flips);
     int unsigned index;
     index = int'(line_index(set, way));
     if (stored_flips.exists(index)) begin
@@ -277,7 +277,7 @@ module idl_data_array_bank
     end else begin
       stored_flips[index] = flips;
     end
-  endtask
+  endfunction
 `else
   assign r_flips = '0;
 `endif

@@ -2,10 +2,6 @@ module idl_slice
   import idl_pkg::*;
 #(
     parameter int unsigned SETS = 1024,
-    // names the instance only, because every slice is built alike
-    /* verilator lint_off UNUSEDPARAM */
-    parameter int unsigned SLICE_INDEX = 0,
-    /* verilator lint_on UNUSEDPARAM */
     parameter int unsigned INPUT_DEPTH = 2
 ) (
     input logic clk,

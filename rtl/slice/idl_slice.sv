@@ -30,7 +30,8 @@ module idl_slice
 
   // power isolation
   // The slice reset is released two cycles after the supply returns, so its flops
-  // see reset edges on the restarted clock before any traffic.
+  // see reset edges on the restarted clock before any traffic. It is asserted at once
+  // with the global reset, because the chain itself starts from an unknown state.
   logic [ResetStages-1:0] reset_chain;
   logic slice_rst_n;
   logic gated_clk;
@@ -44,7 +45,7 @@ module idl_slice
     end
   end
 
-  assign slice_rst_n = reset_chain[ResetStages-1];
+  assign slice_rst_n = rst_n && powered && reset_chain[ResetStages-1];
   assign alive = powered && slice_rst_n;
 
   idl_clock_gate u_clock_gate (

@@ -15,7 +15,7 @@ module idl_qch_ctrl_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !(!qacceptn && qdeny));
 
   stopped_means_accepted :
-  assert property (@(posedge clk) disable iff (!rst_n) stopped |-> !qacceptn);
+  assert property (@(posedge clk) disable iff (!rst_n) stopped && !qreqn |-> !qacceptn);
 
 endmodule
 

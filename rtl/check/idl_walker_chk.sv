@@ -30,6 +30,10 @@ module idl_walker_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       tags_ready && !(start && op == WALK_INIT) |=> tags_ready);
 
+  // clean, invalidate and reserve-disable walks are not built, so nothing may ask for them
+  only_init_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> op == WALK_INIT);
+
   done_only_when_busy :
   assert property (@(posedge clk) disable iff (!rst_n) done |-> busy);
 

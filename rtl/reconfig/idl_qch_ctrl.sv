@@ -67,6 +67,6 @@ module idl_qch_ctrl (
 
   assign qreqn = !(state == Q_REQUEST || state == Q_STOPPED);
   assign qactive = (state != Q_STOPPED);
-  assign stopped = (state == Q_STOPPED);
+  assign stopped = (state == Q_STOPPED) || (state == Q_EXIT);
 
 endmodule

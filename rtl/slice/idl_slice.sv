@@ -31,7 +31,9 @@ module idl_slice
   // power isolation
   // The slice reset is released two cycles after the supply returns, so its flops
   // see reset edges on the restarted clock before any traffic. It is asserted at once
-  // with the global reset, because the chain itself starts from an unknown state.
+  // with the global reset, because the chain itself starts from an unknown state. The
+  // RAMs see the slice as unpowered until then, which is when their models drop their
+  // contents.
   logic [ResetStages-1:0] reset_chain;
   logic slice_rst_n;
   logic gated_clk;
@@ -127,7 +129,7 @@ module idl_slice
   ) u_tag_pipe (
       .clk                (gated_clk),
       .rst_n              (slice_rst_n),
-      .powered            (powered),
+      .powered            (alive),
       .req_in             (pipe_req.dst),
       .fill               (fill_link.pipe),
       .walk               (walk_slot.pipe),
@@ -162,7 +164,7 @@ module idl_slice
   idl_mshr u_mshr (
       .clk          (gated_clk),
       .rst_n        (slice_rst_n),
-      .powered      (powered),
+      .powered      (alive),
       .cmd_if       (mshr_cmd.mshr),
       .fill_if      (fill_link.mshr),
       .fill_install (fill_install),
@@ -180,7 +182,7 @@ module idl_slice
   idl_wbb u_wbb (
       .clk            (gated_clk),
       .rst_n          (slice_rst_n),
-      .powered        (powered),
+      .powered        (alive),
       .alloc_if       (wbb_alloc.wbb),
       .data_if        (wbb_data.dst),
       .mem_req_if     (wbb_mem),
@@ -197,7 +199,7 @@ module idl_slice
   ) u_data_array (
       .clk              (gated_clk),
       .rst_n            (slice_rst_n),
-      .powered          (powered),
+      .powered          (alive),
       .cmd_if           (da_cmd.array),
       .rsp_if           (da_rsp.src),
       .wbb_if           (wbb_data.src),

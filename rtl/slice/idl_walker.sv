@@ -31,12 +31,10 @@ module idl_walker
   logic slot_fire;
   logic last_row;
   logic start_init;
-  logic start_other;
 
   assign slot_fire = slot_if.valid && slot_if.ready;
   assign last_row = (state == WALK_NORMAL) ? (row == RowW'(SETS - 1)) : (row == RowW'(Groups - 1));
   assign start_init = ctl_if.start && (state == WALK_IDLE) && (ctl_if.op == WALK_INIT);
-  assign start_other = ctl_if.start && (state == WALK_IDLE) && (ctl_if.op != WALK_INIT);
 
   // the initialization walk starts on its own after every reset
   always_ff @(posedge clk) begin
@@ -54,9 +52,6 @@ module idl_walker
             row <= '0;
             by_command <= 1'b1;
             tags_ready <= 1'b0;
-          end else if (start_other) begin
-            state <= WALK_FINISH;
-            by_command <= 1'b1;
           end
         end
         WALK_NORMAL, WALK_RESERVE: begin

@@ -326,6 +326,15 @@ Errors
    * - downstream write error
      - ``MEM_WRITE_ERR`` logged, no upstream response changes
 
+Every read of the data array checks all eight words of the line: a read hit, the read of a partial write's
+merge and the read of an evicted line. Each such read that finds a corrected word counts once in ``ECC_CORR``
+and sets ``IRQ_STATUS.ECC_CORR``. Each that finds an uncorrectable or poisoned word counts once in
+``ECC_UNCORR``, sets ``IRQ_STATUS.ECC_UNCORR`` and is logged with the address of the line read, TYPE 2 and the
+line's downstream port in ``MEM_PORT``. Single-bit errors are not logged. Corrected data is not written back to
+the array, and a line with an uncorrectable word stays cached until it is written, evicted or invalidated. Any
+read beat of such a line gets SLVERR, whichever word it covers. A write into a dirty line with an uncorrectable
+word is answered OKAY.
+
 The error log (``ERR_ADDR_LO``, ``ERR_ADDR_HI``, ``ERR_INFO``) keeps the first error until ``ERR_INFO.VALID``
 is cleared. Later errors only set their status bits.
 

@@ -436,8 +436,8 @@ Q-channel
 Idabel-LLC is the controller side of each slice's Q-channel. ``qacceptn`` and ``qdeny`` are synchronized with two
 flops. In Q_RUN ``qreqn`` is high. To power a slice down, once it holds no buckets and is idle, the block drives
 ``qreqn`` low. ``qacceptn`` low (Q_STOPPED) means the slice is off. ``qdeny`` high (Q_DENIED) leaves the slice
-powered, empty and in service, and the block raises ``qreqn`` (Q_CONTINUE) and waits for ``qdeny`` low to return
-to Q_RUN. To power up, the block raises ``qreqn`` and waits for ``qacceptn`` high. ``qactive`` is high while the
+powered and empty, and the block raises ``qreqn`` (Q_CONTINUE) and waits for ``qdeny`` low to return to Q_RUN.
+The slice's home buckets are then returned to it (see `Bucket handoff`_). To power up, the block raises ``qreqn`` and waits for ``qacceptn`` high. ``qactive`` is high while the
 slice is powered.
 
 Registers
@@ -528,5 +528,368 @@ initialized.
 A slice is powered down only after it holds no bucket and no line, so its power cycle loses no data. While it is
 off it is held in reset, its outputs are idle and its RAM contents are lost. Coming back, it initializes its tags
 before it takes any bucket.
+
+Bucket handoff
+--------------
+
+A bucket changes slice by a handoff. The bucket is drained out of its old slice, its new requests are held,
+and its table entry flips to the new slice once nothing of the bucket is in flight in the old slice. The
+power-down sequence, the return of buckets after a power-up or a Q-channel deny, and firmware moves all use
+the same handoff. The rules below are the ones the handoff and slice-pipeline models check, and each one can
+be observed at the ports and registers or through the bound assertions.
+
+Bucket states
+~~~~~~~~~~~~~
+
+Each bucket has a state, a slice number, a target slice while it moves, an in-flight counter, a hold-bound
+count and a draining mask bit. After reset every bucket is NORMAL in its home slice (bucket b in slice
+b mod 16) with both counts at zero and the mask bit clear.
+
+.. list-table::
+   :header-rows: 1
+
+   * - from
+     - to
+     - condition
+     - action
+   * - NORMAL
+     - DRAINING
+     - step 1 of a power-down of the bucket's slice, the return of a home bucket, or an accepted firmware move
+     - target slice fixed, mask bit set
+   * - DRAINING
+     - HELD
+     - a walk that covers the bucket has finished in the bucket's slice, including its write-back fence, and a
+       hold queue is free
+     - hold queue allocated to the bucket, mask bit stays set
+   * - HELD, not flipped
+     - HELD, flipped
+     - the in-flight counter is zero
+     - slice number becomes the target, mask bit cleared, hold queue starts draining to the new slice
+   * - HELD, flipped
+     - NORMAL
+     - the hold queue is empty and the hold-bound count is zero
+     - hold queue freed
+
+No other transition exists. A bucket never returns from DRAINING to NORMAL without a flip, and a second move
+of a bucket can only start once it is NORMAL again. A lookup that sees HELD, flipped or not, sends the request
+to the hold queue, so a lookup in the flip cycle sees HELD. Up to four buckets are HELD at once. A bucket that
+finds no free hold queue stays DRAINING, which is safe because a DRAINING bucket never allocates.
+
+Routing
+~~~~~~~
+
+A request to a NORMAL or DRAINING bucket is sent to the bucket's slice. A request to a HELD bucket is sent to
+the bucket's hold queue, which is a crossbar destination of its own. After the flip the hold queue sends its
+requests in order to the new slice. A slice serves a request according to the mask bit that it reads when the
+request reaches the ordering point, not the state seen at routing.
+
+Draining mask
+~~~~~~~~~~~~~
+
+The mask bit of a bucket is set in the cycle the bucket enters DRAINING and cleared in the cycle it flips. It
+stays set through HELD. Every slice checks it at the ordering point of each request and at the install of each
+fill. While the bit is set the bucket's requests never allocate: a read hit is served, a read miss is fetched
+without install, a write hit merges, is written through and invalidates the line, and a write miss is written
+to memory with its strobes. A fill whose bucket has the bit set does not install, whatever the bit was when its
+miss began.
+
+A request routed to the old slice while the bucket was DRAINING can reach the ordering point after the bucket
+became HELD. Because the bit is still set, the request writes through instead of allocating, and the old slice
+holds no line of the bucket at the flip.
+
+Counting
+~~~~~~~~
+
+The in-flight counter of a bucket counts the bucket's requests that are in flight in its current slice. It is
+changed as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - in-flight counter
+     - hold-bound count (``FIX_HOLD_BOUND``)
+   * - lookup of a NORMAL or DRAINING bucket routes a request to the slice
+     - +1
+     -
+   * - lookup of a HELD bucket sends a request toward the hold queue
+     -
+     - +1
+   * - a request leaves the hold queue for the new slice
+     - +1
+     -
+   * - the new slice's input accepts a request that came from the hold queue
+     -
+     - -1
+   * - a request retires in the slice
+     - -1
+     -
+
+A read retires when its data has been sent. A write retires when its data is in the array, or, for a
+write-through, when the memory port takes the write-through. A miss that does not install retires when its
+data has been sent and any write-through it caused has been taken by the memory port. Evictions and walker
+write-backs are not counted. A slice reports at most one decrement per cycle, and a decrement waiting in its
+queue still counts as in flight.
+
+Two invariants hold in every cycle and are checked by bound assertions. The in-flight counter equals the number
+of the bucket's requests that were routed to or left the hold queue for the current slice and have not retired,
+write-throughs waiting in the write-back buffer included. The hold-bound count equals the number of the
+bucket's requests between a lookup that saw HELD and acceptance at the new slice's input. Neither ever
+underflows or overflows.
+
+A flip happens when a HELD bucket's counter is zero, at least as many cycles after the hold as the counter
+update pipeline is deep, so that the counter is exact. At the flip no request of the bucket is in flight in the
+old slice and no write-through of the bucket waits in its write-back buffer. The bucket returns to NORMAL, and
+its hold queue is freed, only when the queue is empty and its hold-bound count is zero, so no request that saw
+HELD can reach a freed or reassigned hold queue or be overtaken by a request routed after the return.
+
+Walk unit and write-back fence
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A handoff out of a slice needs a walk of that slice. A power-down walks the whole slice. A return or a firmware
+move walks the host slice by bucket mask. A walk covers the buckets that were DRAINING when it started, and a
+bucket that enters DRAINING during a walk waits for the next walk.
+
+The walk visits each fellow group as one unit, its four normal-set slots followed by the slot of its reserve
+row. From the stage 4 pass of the first slot of a unit until the stage 4 pass of its last slot, every operation
+that would move a line between the normal sets and the reserve row of that group replays. These are the swap of
+an indirect hit, of any bucket, and the move of a normal victim into reserve storage on an install. After a
+unit, no line of a covered bucket is in the group, and none can come back because the mask bit stops every
+install.
+
+A walker slot passes stage 4 only when the write-back buffer can take every dirty line that it writes back,
+and a slot that cannot reserve them replays. A slot also replays while a line of its set is locked, by a miss
+entry whose targets are still replaying, by a miss entry waiting for its write-through, or by a partial write
+waiting for its ECC result. A slot writes back every dirty covered line and invalidates every covered line.
+
+The walk finishes when every write-back buffer entry present at the stage 4 pass of its last slot, whatever
+its cause, has been taken by the memory port. Only then do its buckets count as walked. From that point the
+memory port orders any later request to those lines behind the write-backs.
+
+Power-down sequence and Q-channel
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One power-down or power-up sequence runs at a time. A power-down of slice s starts only when s is in service,
+another slice stays in service, and no bucket move whose old slice or target is s is in progress. It then runs
+as follows.
+
+1. Every bucket of s enters DRAINING and s leaves service, which locks it against firmware moves.
+2. The whole-slice walk of s runs, with its fence.
+3. Every miss entry allocated before step 1 retires. The in-flight counters already cover these entries.
+4. Each bucket is held and flipped to the in-service slice with the lowest usage in the last period, ties to
+   the lowest slice number.
+5. When no bucket maps to s and s is idle (no miss entry, no write-back buffer entry, no request in flight to
+   it, walker idle), ``qreqn`` of s is driven low.
+
+On ``qacceptn`` low the slice is off. It holds no line, no bucket and no request at that point, so nothing is
+lost. On ``qdeny`` the slice stays powered and empty, the Q-channel returns to Q_RUN, and the home buckets of s
+are returned to it as after a power-up, without tag initialization. The slice is back in service once the last
+of them is NORMAL in s.
+
+Power-up and return order
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A power-up of slice s leaves Q_STOPPED, releases the slice reset and initializes the tags with the walker. Until
+the initialization ends, s is out of service and no bucket maps to it. The home buckets of s (those with
+b mod 16 = s) that live elsewhere are then returned one at a time, in increasing bucket number. Each one enters
+DRAINING in its host, the host walks it out by bucket mask, and it is held and flipped to s. The next return
+starts when the previous bucket is NORMAL in s. When every home bucket of s is NORMAL in s, s is in service.
+
+Firmware moves
+~~~~~~~~~~~~~~
+
+A firmware move of bucket b to slice t is accepted only when b is NORMAL, b's slice and t are both in service,
+and t is not b's slice. It then runs as a handoff with a bucket-mask walk of b's slice. Any other move is
+rejected. A rejected move changes no bucket, sets ``MOVE_REJECTED`` in ``IRQ_STATUS`` and raises the interrupt
+if enabled. In particular a move that names a slice in any step of a power-down or power-up, including tag
+initialization, is rejected, and so is a move of a bucket that is already moving.
+
+Slice rules that the handoff relies on
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Stage 4 is the ordering point of a line. The following rules keep the order of each line through replays,
+drains and errors.
+
+* A request that replays keeps its entry in the replay table until it passes stage 4. Every request, new or
+  replaying, replays while an older request to its line is in the replay table. Same-line entries re-enter
+  oldest first. An entry inserted later, such as a write sent back by its ECC result, takes its place by age.
+* A partial write or atomic that hits a clean line locks the line from its stage 4 pass until its data-array
+  read reports the ECC result. Later requests to the line replay meanwhile. If the result is uncorrectable, the
+  line is invalidated and the request replays as a miss, ahead of the requests that waited on the lock. It was
+  already accepted, so its B response is not repeated.
+* A miss that fetches (read, partial write, atomic) waits while its line is in the write-back buffer.
+* A fill that does not install completes every target from its fill buffer in arrival order. Reads take the
+  buffer's data, writes and atomics are applied to it, and if any write was applied the whole line goes to the
+  write-back buffer as a write-through. The entry keeps its line locked until the memory port has taken it. A
+  fill that cannot reserve its write-back buffer entry replays.
+* An install reads its victim for the write-back in the same bank command as it writes the new line, after
+  every older command to that way, and the victim's write-back buffer entry is reserved at stage 4.
+
+Decisions
+~~~~~~~~~
+
+These points were left open by the design description and were fixed while the models were written.
+
+* The draining mask bit stays set through HELD until the flip.
+* Requests on their way to a hold queue are counted in a hold-bound count per bucket, from lookup until the
+  new slice's input accepts them. A bucket returns to NORMAL, and its hold queue is freed, only at zero.
+* A walk treats a fellow group as one unit, and moves inside the group replay during the unit. Indirect hits
+  of draining buckets are still swapped into normal storage, because the unit rule makes this safe.
+* A write-through of a draining write counts as in flight until the memory port takes it.
+* A replay-table entry is freed when its request passes stage 4, not when the request leaves the table to
+  re-enter the pipeline. Without this, a younger request can pass an older one that is between the table and
+  stage 4.
+* A write sent back by an uncorrectable ECC result enters the replay table by age and keeps its B response.
+* The ECC lock of a partial write covers the cycles between its stage 4 pass and its ECC result.
+* A walker slot replays while a line of its set is locked. Invalidating a line whose miss entry still replays
+  targets would leave those targets without their line.
+* A locked line is never chosen as a victim, and an install whose only allowed victim is locked replays. The
+  pseudo-LRU never picks the most recently used way, but a partition mask with one allowed way can, and an
+  evicted line under an ECC lock would be written back with its uncorrectable word over memory's good copy.
+  The models cannot reach this case at two ways, so the directed test ``ecc_lock_victim`` covers it.
+* The return after a Q-channel deny is the power-up return without tag initialization. The slice stays out
+  of service until its home buckets are back, so firmware cannot move other buckets to it meanwhile.
+* Home buckets return in increasing bucket number.
+* The power-down of a slice waits for bucket moves already in progress that involve the slice. Moves started
+  afterwards are rejected because the slice is out of service.
+* The target of a held bucket must be in service at the flip. With one sequence at a time this holds when the
+  target is chosen at the hold.
+* Step 3 of the power-down adds nothing to the counters' guarantee. It is kept as stated, and the flip rule
+  alone keeps the invariants.
+
+Model checking
+~~~~~~~~~~~~~~
+
+``make model`` runs two Murphi models with rumur. A message that a state does not expect is an error in both,
+and each fix has a constant that can be turned off to reproduce its counterexample.
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - size
+     - checks
+     - states
+     - run time (two threads)
+   * - ``model/handoff.m``
+     - 2 slices, 2 buckets, 3 lines in one set of one normal way and one reserve entry, 2 ports, 2 write-back
+       buffer entries, 1 hold queue
+     - single placement, a line only in its bucket's slice, read returns the latest accepted write, exact
+       in-flight counters, flip with nothing in flight, power-off with no line or bucket, no hang
+     - 2,945,452
+     - 86 s
+   * - ``model/slice_pipe.m``
+     - 1 set of 2 ways, 3 lines of 2 words, 2 miss entries of 2 targets, 2 write-back buffer entries, a
+       two-cycle data array, 2 requests from 96 start states
+     - read returns the latest accepted write, final image holds every accepted write, no install behind the
+       walker, every request completes (liveness)
+     - 1,863,301
+     - 59 s
+
+The handoff model leaves out atomics, partial writes and ECC, miss merging (a same-line request replays
+instead), the counter update pipeline (counters change at once), crossbar queue depth and a full hold queue,
+more than one fellow group per slice, reserve disable, the usage policy (a bucket moves to the other slice),
+delay of the mask broadcast, and the Q_DENIED to Q_CONTINUE handshake. The third line is only read, to keep the
+state count down, and lets a fill push a line out of the reserve row. The pipeline model leaves out reserve
+storage, atomics, poison in dirty lines, downstream errors, partition masks, more than one set and bank,
+stages 1 to 3 (arbitration enters stage 4 directly and stage 4 sees every older tag write), the steal rate,
+the memory port tracker (a memory access is atomic in same-line order) and the merge of later writes into a
+waiting write-through.
+
+Counterexamples
+~~~~~~~~~~~~~~~
+
+Each case below is the trace the model found with one fix off, the first six in ``model/handoff.m`` and the
+rest in ``model/slice_pipe.m``. Each one becomes a directed top-level test under the name given.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - fix off
+     - stimulus
+     - expected
+     - observed without the fix
+   * - ``dr5_walk_fence``
+     - write-back fence (``FIX_DR5``)
+     - Write line X of bucket b dirty in slice 0. Move b to slice 1. The walk writes X back, and the memory
+       write stays stalled. Read X at slice 1 after the flip.
+     - the flip waits for the fence, and the read returns the write
+     - the walk ends with X still in the write-back buffer, and the read's fetch reaches memory first and
+       returns old data
+   * - ``dr6_hold_departure_count``
+     - hold-queue departures counted (``FIX_DR6``)
+     - Move b. While b is HELD, read a line of b so that the read waits in the hold queue. Flip.
+     - the departure increments the counter, and the read's retirement brings it back to zero
+     - the counter no longer equals the requests in flight and underflows at the read's retirement
+   * - ``dr8_move_races_power_down``
+     - moves only between slices in service (``FIX_DR8``)
+     - Start a power-down of slice 0, whose bucket b goes to slice 1. Once b is NORMAL in slice 1, move b
+       back to slice 0 by firmware.
+     - the move is rejected with ``MOVE_REJECTED``, and slice 0 powers down owning no bucket
+     - the move completes, and slice 0 enters Q_STOPPED while b maps to it
+   * - ``sr2_mask_until_flip``
+     - mask bit kept through HELD (``FIX_MASK_HELD``)
+     - Send a write to line X of bucket b while b is DRAINING, and delay it in the crossbar until b is HELD.
+     - the write reaches slice 0 with the bit set and is written through, and slice 0 holds no line of b at
+       the flip
+     - the bit dropped at the hold, the write allocates X in slice 0, and X stays there after the flip
+   * - ``sr3_hold_bound_in_crossbar``
+     - hold-bound count
+     - Look up a read of bucket b while b is HELD and delay it in the crossbar. Let b flip with an empty
+       queue.
+     - b stays HELD until the read has been accepted by the new slice
+     - b returns to NORMAL and frees its hold queue, and the read arrives at a queue no longer held for b
+   * - ``sr1_walk_unit_reserve_move``
+     - walk unit (``FIX_WALK_UNIT``)
+     - Write line X of bucket b dirty in slice 0, then read line Y of b in the same set so that X moves to
+       reserve storage. Move b to slice 1. Between the walk's normal-set slot and its reserve-row slot, read
+       X (indirect hit). The model also finds the case in the return of a bucket after a Q-channel deny,
+       with X pushed to reserve storage by another bucket's install.
+     - the swap replays until the unit is walked, and X is written back and invalidated
+     - X is swapped into the walked normal set, escapes the walk, and stays in slice 0 after the flip
+   * - ``dr1_replay_order``
+     - replay table searched by younger requests (``FIX_DR1``)
+     - Partial write W1 to clean line X whose other word is uncorrectable. W1 is sent back to the replay
+       table by its ECC result. A read R2 of X arrives next.
+     - R2 replays behind W1 and returns W1's data
+     - R2 misses and allocates the miss entry, W1 joins behind it, and R2 returns memory's data without W1
+   * - ``dr1_replay_reentry_ecc``
+     - replay entry kept until stage 4 (``FIX_REPLAY_KEEP``)
+     - As above, but R2 arrives while W1 is locked, so R2 replays first. W1's ECC result inserts W1 into the
+       table in the cycle R2 leaves it.
+     - R2 finds the older W1 in the table and replays again
+     - R2 passes stage 4 ahead of W1 and returns memory's data without W1
+   * - ``dr2_fetch_behind_writeback``
+     - fetch waits for the write-back (``FIX_DR2``)
+     - Dirty line X waits in the write-back buffer with the memory write channel stalled. Read X.
+     - the read's fetch waits for the write-back and returns the dirty data
+     - the fetch reaches memory first and returns old data
+   * - ``dr3_nonfill_targets``
+     - non-installing fill completes all targets (``FIX_DR3``)
+     - A partial write and a full write to uncached X join one miss entry. The bucket starts draining before
+       the fill.
+     - both writes are applied in the fill buffer, the line is written through and the entry frees
+     - the first target is answered, the second replays, finds the line locked by its own entry and replays
+       forever
+   * - ``dr4_walker_wbb_reserve``
+     - walker slot reserves its write-back entries (``FIX_DR4``)
+     - A set with two dirty ways, a write-back buffer with one free entry, a drain starts. Read one of the two
+       lines after the walker slot.
+     - the slot replays until two entries are free, and the read returns the dirty data
+     - one dirty line is held outside every hazard check, and the read fetches old data from memory
+   * - ``sr4_ecc_lock_younger_write``
+     - ECC lock of a partial write (``FIX_ECC_LOCK``)
+     - Clean line X with an uncorrectable word 1. Partial write W1 to word 0, then W2 to word 0 in the next
+       cycle.
+     - W2 replays until W1's ECC result, W1 replays as a miss, and X ends with W2's data
+     - W2 is merged into the line that W1's ECC result then invalidates, W1 is redone on memory's copy, and
+       W2 is lost
+   * - ``drain_fill_mask_race``
+     - fill checks the mask at install (``FIX_FILL_MASK``)
+     - Two reads of uncached X join one miss entry. A drain starts and the walker passes the set before the
+       fill.
+     - the fill answers both reads and does not install
+     - the fill installs X behind the walker, and the slice holds a line of a walked bucket
 
 .. end of specification

@@ -1,0 +1,69 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <vector>
+
+namespace idl {
+
+constexpr int kWays = 12;
+constexpr int kRsvEntries = 16;
+constexpr int kGroupSets = 4;
+
+enum HitClass { kDirectHit, kIndirectHit, kMiss };
+enum Event { kEvAccess, kEvDirectHit, kEvIndirectHit, kEvMiss, kEvEvict, kEvWriteback, kEvEccCorr, kEvEccUncorr };
+constexpr int kEvents = 8;
+
+uint16_t plru_touch(uint16_t bits, int way);
+int plru_victim(uint16_t bits, uint16_t allowed);
+
+// Tags of every slice as the specification's replacement rules leave them, for traffic in which each
+// transaction starts after the previous one completed.
+class TagModel {
+ public:
+  TagModel(int num_slices, int sets, bool reserve_enabled);
+
+  // one line request passing its ordering point
+  HitClass access(uint64_t line, bool write, int part);
+
+  // the line sits in a reserve row
+  bool in_reserve(uint64_t line) const;
+  void set_mask(int part, uint16_t mask) { masks_[part] = mask & 0xfff; }
+  uint16_t mask(int part) const { return masks_[part]; }
+  int slice_of(uint64_t line) const;
+  uint32_t count(int slice, int event) const { return counts_[slice][event]; }
+  bool reserve_lru_used() const { return reserve_lru_used_; }
+  void reset();
+
+ private:
+  struct Way {
+    bool valid = false;
+    bool dirty = false;
+    uint64_t line = 0;
+  };
+  struct Set {
+    std::array<Way, kWays> ways;
+    uint16_t plru = 0;
+  };
+  struct Row {
+    std::array<Way, kRsvEntries> entries;
+    uint16_t plru = 0;
+  };
+  struct Slice {
+    std::vector<Set> sets;
+    std::vector<Row> rows;
+  };
+
+  int choose_victim(const Set& set, uint16_t allowed) const;
+  void move_to_reserve(int slice, Row& row, const Way& victim);
+
+  int num_slices_;
+  int sets_;
+  bool reserve_enabled_;
+  bool reserve_lru_used_ = false;
+  std::vector<Slice> slices_;
+  std::array<uint16_t, 16> masks_;
+  std::vector<std::array<uint32_t, kEvents>> counts_;
+};
+
+}  // namespace idl

@@ -1,0 +1,829 @@
+#include "harness.h"
+
+#include <algorithm>
+#include <cstdarg>
+#include <cstdio>
+
+#include "regs.h"
+#include "sig.h"
+#include "verilated.h"
+
+namespace idl {
+
+void fail(const char* fmt, ...) {
+  char buf[2048];
+  va_list args;
+  va_start(args, fmt);
+  vsnprintf(buf, sizeof buf, fmt, args);
+  va_end(args);
+  throw TestFailure(buf);
+}
+
+const char* resp_name(int resp) {
+  static const char* names[] = {"OKAY", "EXOKAY", "SLVERR", "DECERR"};
+  return names[resp & 3];
+}
+
+// upstream port field widths
+constexpr int kIdW = 8, kAddrW = 48, kLenW = 8, kSizeW = 3, kBurstW = 2, kUserW = 4, kAtopW = 6;
+constexpr int kRespW = 2;
+
+static bool atop_returns_data(uint8_t atop) { return (atop >> 4) == 2 || (atop >> 4) == 3; }
+
+// ---------------------------------------------------------------------------------------------------------
+// AXI master
+
+void AxiMaster::init(Sim* sim, int port, uint64_t seed) {
+  sim_ = sim;
+  port_ = port;
+  rng_ = Rng(seed * 131 + port);
+}
+
+void AxiMaster::push(const TxnP& txn) {
+  if (txn->write) {
+    aw_queue_.push_back(txn);
+  } else {
+    ar_queue_.push_back(txn);
+  }
+  live_.push_back(txn);
+}
+
+void AxiMaster::clear() {
+  ar_queue_.clear();
+  aw_queue_.clear();
+  w_queue_.clear();
+  reads_.clear();
+  writes_.clear();
+  live_.clear();
+  ar_cur_.reset();
+  aw_cur_.reset();
+  w_cur_.reset();
+  reads_out_ = writes_out_ = 0;
+  read_lines_ = write_lines_ = 0;
+}
+
+bool AxiMaster::idle() const { return live_.empty(); }
+
+size_t AxiMaster::outstanding() const { return live_.size(); }
+
+bool AxiMaster::id_busy(int id) const {
+  auto r = reads_.find(id);
+  auto w = writes_.find(id);
+  return (r != reads_.end() && !r->second.empty()) || (w != writes_.end() && !w->second.empty());
+}
+
+void AxiMaster::drive(Vidl_top* t) {
+  const bool run = !sim_->in_reset;
+
+  // read address
+  if (run && !ar_cur_ && !ar_queue_.empty() && reads_out_ < max_reads && rng_.percent(valid_percent)) {
+    ar_cur_ = ar_queue_.front();
+    ar_queue_.pop_front();
+    ar_cur_->t_present = sim_->now;
+  }
+  if (!run) ar_cur_.reset();
+  set_bit(t->s_axi_arvalid, port_, ar_cur_ != nullptr);
+  if (ar_cur_) {
+    const Txn& x = *ar_cur_;
+    set_field(t->s_axi_arid, port_ * kIdW, kIdW, x.id);
+    set_field(t->s_axi_araddr, port_ * kAddrW, kAddrW, x.addr);
+    set_field(t->s_axi_arlen, port_ * kLenW, kLenW, x.len);
+    set_field(t->s_axi_arsize, port_ * kSizeW, kSizeW, x.size);
+    set_field(t->s_axi_arburst, port_ * kBurstW, kBurstW, x.burst);
+    set_bit(t->s_axi_arlock, port_, x.lock);
+    set_field(t->s_axi_aruser, port_ * kUserW, kUserW, x.user);
+    set_field(t->s_axi_arcache, port_ * 4, 4, 0x3);
+    set_field(t->s_axi_arprot, port_ * 3, 3, 0);
+    set_field(t->s_axi_arqos, port_ * 4, 4, 0);
+  }
+
+  // write address; an atomic waits until its ID is free, as AXI requires
+  if (run && !aw_cur_ && !aw_queue_.empty() && writes_out_ < max_writes && rng_.percent(valid_percent)) {
+    const TxnP& head = aw_queue_.front();
+    bool blocked = head->atop != 0 && id_busy(head->id);
+    // a plain write must not reuse the ID of an atomic in flight
+    auto w = writes_.find(head->id);
+    if (w != writes_.end()) {
+      for (const TxnP& other : w->second) blocked |= other->atop != 0;
+    }
+    if (!blocked) {
+      aw_cur_ = head;
+      aw_queue_.pop_front();
+      aw_cur_->t_present = sim_->now;
+    }
+  }
+  if (!run) aw_cur_.reset();
+  set_bit(t->s_axi_awvalid, port_, aw_cur_ != nullptr);
+  if (aw_cur_) {
+    const Txn& x = *aw_cur_;
+    set_field(t->s_axi_awid, port_ * kIdW, kIdW, x.id);
+    set_field(t->s_axi_awaddr, port_ * kAddrW, kAddrW, x.addr);
+    set_field(t->s_axi_awlen, port_ * kLenW, kLenW, x.len);
+    set_field(t->s_axi_awsize, port_ * kSizeW, kSizeW, x.size);
+    set_field(t->s_axi_awburst, port_ * kBurstW, kBurstW, x.burst);
+    set_bit(t->s_axi_awlock, port_, x.lock);
+    set_field(t->s_axi_awuser, port_ * kUserW, kUserW, x.user);
+    set_field(t->s_axi_awatop, port_ * kAtopW, kAtopW, x.atop);
+    set_field(t->s_axi_awcache, port_ * 4, 4, 0x3);
+    set_field(t->s_axi_awprot, port_ * 3, 3, 0);
+    set_field(t->s_axi_awqos, port_ * 4, 4, 0);
+  }
+
+  // write data, in the order of accepted write addresses; with early_w the data of the write address on offer
+  // may be offered before that address is accepted, as AXI allows
+  if (run && !w_cur_ && rng_.percent(wvalid_percent)) {
+    if (!w_queue_.empty()) {
+      w_cur_ = w_queue_.front();
+    } else if (early_w && aw_cur_ && aw_cur_->beats_sent <= aw_cur_->len) {
+      w_cur_ = aw_cur_;
+    }
+  }
+  if (!run) w_cur_.reset();
+  set_bit(t->s_axi_wvalid, port_, w_cur_ != nullptr);
+  if (w_cur_) {
+    const Txn& x = *w_cur_;
+    const int beat = x.beats_sent;
+    set_bytes(t->s_axi_wdata, port_ * kBusBytes, x.wdata[beat].data(), kBusBytes);
+    set_field(t->s_axi_wstrb, port_ * kBusBytes, kBusBytes, x.wstrb[beat]);
+    set_bit(t->s_axi_wlast, port_, beat == x.len);
+  }
+
+  rready_ = run && rng_.percent(rready_percent);
+  bready_ = run && rng_.percent(bready_percent);
+  set_bit(t->s_axi_rready, port_, rready_);
+  set_bit(t->s_axi_bready, port_, bready_);
+}
+
+void AxiMaster::sample(Vidl_top* t) {
+  if (sim_->in_reset) return;
+  const uint64_t now = sim_->now;
+
+  if (ar_cur_ && get_bit(t->s_axi_arready, port_)) {
+    TxnP x = ar_cur_;
+    ar_cur_.reset();
+    x->accepted = true;
+    x->t_accept = now;
+    if (sim_->opt.verbose) printf("%llu: port %d AR id %d addr %#llx len %d\n", (unsigned long long)now, port_, x->id, (unsigned long long)x->addr, x->len);
+    reads_[x->id].push_back(x);
+    reads_out_++;
+    read_lines_ += x->lines;
+    x->bound_lines = read_lines_;
+    x->stall_at_accept = r_stalls;
+  }
+
+  if (aw_cur_ && get_bit(t->s_axi_awready, port_)) {
+    TxnP x = aw_cur_;
+    aw_cur_.reset();
+    x->accepted = true;
+    x->t_accept = now;
+    if (sim_->opt.verbose) printf("%llu: port %d AW id %d addr %#llx len %d\n", (unsigned long long)now, port_, x->id, (unsigned long long)x->addr, x->len);
+    writes_[x->id].push_back(x);
+    if (x->atomic_returns) reads_[x->id].push_back(x);
+    writes_out_++;
+    write_lines_ += x->lines;
+    x->bound_lines = write_lines_;
+    x->stall_at_accept = b_stalls;
+    if (x->beats_sent <= x->len) w_queue_.push_back(x);
+    sim_->on_aw_accept(*x);
+  }
+
+  if (w_cur_ && get_bit(t->s_axi_wready, port_)) {
+    TxnP x = w_cur_;
+    w_cur_.reset();
+    x->beats_sent++;
+    if (x->beats_sent == x->len + 1) {
+      x->t_wlast = now;
+      if (!w_queue_.empty() && w_queue_.front() == x) w_queue_.pop_front();
+    }
+  }
+
+  // read data
+  const bool rvalid = get_bit(t->s_axi_rvalid, port_);
+  if (rvalid && !rready_) r_stalls++;
+  if (rvalid && rready_) {
+    const int rid = static_cast<int>(get_field(t->s_axi_rid, port_ * kIdW, kIdW));
+    auto it = reads_.find(rid);
+    if (it == reads_.end() || it->second.empty()) fail("port %d: R beat with RID %d and no read outstanding", port_, rid);
+    TxnP x = it->second.front();
+    Beat data;
+    get_bytes(t->s_axi_rdata, port_ * kBusBytes, data.data(), kBusBytes);
+    const uint8_t resp = static_cast<uint8_t>(get_field(t->s_axi_rresp, port_ * kRespW, kRespW));
+    const bool last = get_bit(t->s_axi_rlast, port_);
+    const int beats = x->write ? 1 : x->len + 1;
+    const int beat = x->beats_rx;
+    if (last != (beat == beats - 1)) {
+      fail("port %d id %d addr %#llx: RLAST %d on beat %d of %d", port_, rid, (unsigned long long)x->addr, last,
+           beat, beats);
+    }
+    x->beats_rx++;
+    r_beats++;
+    if (sim_->opt.verbose) printf("%llu: port %d R id %d beat %d resp %d last %d\n", (unsigned long long)now, port_, rid, beat, resp, last);
+    sim_->on_read_beat(*x, beat, data, resp);
+    if (last) {
+      it->second.pop_front();
+      x->r_rx = true;
+      if (!x->write || x->b_rx) {
+        if (!x->write) {
+          reads_out_--;
+          read_lines_ -= x->lines;
+        }
+        x->done = true;
+        x->t_done = now;
+      }
+    }
+  }
+
+  // write response
+  const bool bvalid = get_bit(t->s_axi_bvalid, port_);
+  if (bvalid && !bready_) b_stalls++;
+  if (bvalid && bready_) {
+    const int bid = static_cast<int>(get_field(t->s_axi_bid, port_ * kIdW, kIdW));
+    auto it = writes_.find(bid);
+    if (it == writes_.end() || it->second.empty()) fail("port %d: B with BID %d and no write outstanding", port_, bid);
+    TxnP x = it->second.front();
+    if (x->beats_sent != x->len + 1) {
+      fail("port %d id %d addr %#llx: B before the last W beat (%d of %d sent)", port_, bid,
+           (unsigned long long)x->addr, x->beats_sent, x->len + 1);
+    }
+    it->second.pop_front();
+    x->bresp = static_cast<uint8_t>(get_field(t->s_axi_bresp, port_ * kRespW, kRespW));
+    if (sim_->opt.verbose) printf("%llu: port %d B id %d resp %d\n", (unsigned long long)now, port_, bid, x->bresp);
+    x->b_rx = true;
+    writes_out_--;
+    write_lines_ -= x->lines;
+    sim_->on_b(*x);
+    if (!x->atomic_returns || x->r_rx) {
+      x->done = true;
+      x->t_done = now;
+    }
+  }
+
+  // retire finished transactions
+  for (size_t i = 0; i < live_.size();) {
+    if (live_[i]->done) {
+      sim_->on_done(*live_[i]);
+      live_[i] = live_.back();
+      live_.pop_back();
+    } else {
+      i++;
+    }
+  }
+}
+
+uint64_t AxiMaster::oldest_live(uint64_t now) const {
+  uint64_t oldest = now;
+  for (const TxnP& x : live_) {
+    if (x->accepted) oldest = std::min(oldest, x->t_accept);
+  }
+  return oldest;
+}
+
+void AxiMaster::check_bound(uint64_t now, uint64_t init_time) const {
+  for (const TxnP& x : live_) {
+    if (!x->accepted) continue;
+    uint64_t start = x->t_accept;
+    if (x->write) {
+      if (x->beats_sent != x->len + 1) continue;
+      start = std::max(start, x->t_wlast);
+    }
+    start = std::max(start, init_time);
+    if (now < start) continue;
+    const uint64_t stalls = (x->write ? b_stalls : r_stalls) - x->stall_at_accept;
+    const uint64_t bound = 2000 + 8ull * x->bound_lines + stalls;
+    if (now - start > bound) {
+      fail("port %d %s id %d addr %#llx len %d: not complete %llu cycles after acceptance (bound %llu)", port_,
+           x->write ? "write" : "read", x->id, (unsigned long long)x->addr, x->len,
+           (unsigned long long)(now - start), (unsigned long long)bound);
+    }
+  }
+}
+
+// ---------------------------------------------------------------------------------------------------------
+// downstream memory
+
+constexpr int kMemIdW = 8, kMemDataBytes = 64;
+
+void MemModel::init(Sim* sim, int index, uint64_t seed) {
+  sim_ = sim;
+  index_ = index;
+  rng_ = Rng(seed * 977 + index + 17);
+}
+
+uint8_t MemModel::byte_at(uint64_t addr) const {
+  auto it = lines_.find(addr / kLineBytes);
+  if (it != lines_.end()) return it->second[addr % kLineBytes];
+  return sim_->model.base_value(addr);
+}
+
+bool MemModel::poisoned(uint64_t line) const {
+  auto it = poison_.find(line);
+  return it != poison_.end() && it->second;
+}
+
+void MemModel::reset_channels() {
+  reads_.clear();
+  writes_.clear();
+  aw_wait_.clear();
+  live_ids_.clear();
+  live_lines_.clear();
+  r_cur_ = b_cur_ = -1;
+}
+
+bool MemModel::ready_now(bool& last_low) {
+  // ready at least one cycle in two
+  const bool ready = last_low || rng_.percent(ready_percent);
+  last_low = !ready;
+  return ready;
+}
+
+void MemModel::apply_write(const AwInfo& aw, const uint8_t* data, const bool* strobe) {
+  auto it = lines_.find(aw.line);
+  if (it == lines_.end()) {
+    std::array<uint8_t, kLineBytes> fresh;
+    for (int b = 0; b < kLineBytes; b++) fresh[b] = sim_->model.base_value(aw.line * kLineBytes + b);
+    it = lines_.emplace(aw.line, fresh).first;
+  }
+  for (int b = 0; b < kLineBytes; b++) {
+    if (strobe[b]) it->second[b] = data[b];
+  }
+  poison_[aw.line] = aw.poison;
+  write_log.push_back(aw.line);
+}
+
+void MemModel::drive(Vidl_top* t) {
+  const bool run = !sim_->in_reset;
+  arready_ = run && ready_now(ar_low_);
+  awready_ = run && !stall_writes && ready_now(aw_low_);
+  wready_ = run && !stall_writes && ready_now(w_low_);
+  set_bit(t->m_axi_arready, index_, arready_);
+  set_bit(t->m_axi_awready, index_, awready_);
+  set_bit(t->m_axi_wready, index_, wready_);
+
+  if (r_cur_ < 0 && run) {
+    std::vector<int> due;
+    for (size_t i = 0; i < reads_.size(); i++) {
+      if (reads_[i].due <= sim_->now) due.push_back(static_cast<int>(i));
+    }
+    if (!due.empty()) r_cur_ = due[rng_.range(0, static_cast<int>(due.size()) - 1)];
+  }
+  set_bit(t->m_axi_rvalid, index_, r_cur_ >= 0);
+  if (r_cur_ >= 0) {
+    const Pending& p = reads_[r_cur_];
+    set_field(t->m_axi_rid, index_ * kMemIdW, kMemIdW, p.id);
+    set_bytes(t->m_axi_rdata, index_ * kMemDataBytes, p.data.data(), kMemDataBytes);
+    set_field(t->m_axi_rresp, index_ * kRespW, kRespW, p.resp);
+    set_bit(t->m_axi_rlast, index_, true);
+  }
+
+  if (b_cur_ < 0 && run) {
+    std::vector<int> due;
+    for (size_t i = 0; i < writes_.size(); i++) {
+      if (writes_[i].due <= sim_->now) due.push_back(static_cast<int>(i));
+    }
+    if (!due.empty()) b_cur_ = due[rng_.range(0, static_cast<int>(due.size()) - 1)];
+  }
+  set_bit(t->m_axi_bvalid, index_, b_cur_ >= 0);
+  if (b_cur_ >= 0) {
+    const Pending& p = writes_[b_cur_];
+    set_field(t->m_axi_bid, index_ * kMemIdW, kMemIdW, p.id);
+    set_field(t->m_axi_bresp, index_ * kRespW, kRespW, p.resp);
+  }
+}
+
+void MemModel::sample(Vidl_top* t) {
+  if (sim_->in_reset) return;
+  const uint64_t now = sim_->now;
+
+  auto check_request = [&](const char* kind, int id, uint64_t addr, uint64_t len, uint64_t size, uint64_t burst,
+                           uint64_t cache, uint64_t prot) {
+    if (addr % kLineBytes) fail("memory port %d: %s address %#llx not line aligned", index_, kind, (unsigned long long)addr);
+    if (len != 0 || size != 6 || burst != kIncr) {
+      fail("memory port %d: %s %#llx with len %llu size %llu burst %llu", index_, kind, (unsigned long long)addr,
+           (unsigned long long)len, (unsigned long long)size, (unsigned long long)burst);
+    }
+    if (cache != 0x3 || prot != 0) fail("memory port %d: %s cache %llx prot %llx", index_, kind, (unsigned long long)cache, (unsigned long long)prot);
+    const uint64_t line = addr / kLineBytes;
+    if (mem_port_of(line) != index_) {
+      fail("memory port %d: %s of line %#llx that belongs to port %d", index_, kind, (unsigned long long)line,
+           mem_port_of(line));
+    }
+    if (live_ids_.count(id)) fail("memory port %d: %s reuses ID %d that is still outstanding", index_, kind, id);
+    if (live_lines_.count(line)) {
+      fail("memory port %d: %s of line %#llx while an older request to it is outstanding", index_, kind,
+           (unsigned long long)line);
+    }
+    live_ids_.insert(id);
+    live_lines_.insert(line);
+  };
+
+  if (arready_ && get_bit(t->m_axi_arvalid, index_)) {
+    const int id = static_cast<int>(get_field(t->m_axi_arid, index_ * kMemIdW, kMemIdW));
+    const uint64_t addr = get_field(t->m_axi_araddr, index_ * kAddrW, kAddrW);
+    check_request("read", id, addr, get_field(t->m_axi_arlen, index_ * kLenW, kLenW),
+                  get_field(t->m_axi_arsize, index_ * kSizeW, kSizeW),
+                  get_field(t->m_axi_arburst, index_ * kBurstW, kBurstW), get_field(t->m_axi_arcache, index_ * 4, 4),
+                  get_field(t->m_axi_arprot, index_ * 3, 3));
+    Pending p;
+    p.id = id;
+    p.line = addr / kLineBytes;
+    p.due = now + rng_.range(min_latency, max_latency);
+    p.resp = kOkay;
+    auto err = read_errors.find(p.line);
+    if (err != read_errors.end() && err->second > 0) {
+      p.resp = kSlvErr;
+      if (--err->second == 0) read_errors.erase(err);
+    }
+    for (int b = 0; b < kLineBytes; b++) p.data[b] = byte_at(addr + b);
+    reads_.push_back(p);
+    if (sim_->opt.verbose) printf("%llu: memory %d AR id %d line %#llx\n", (unsigned long long)now, index_, id, (unsigned long long)p.line);
+  }
+
+  if (awready_ && get_bit(t->m_axi_awvalid, index_)) {
+    const int id = static_cast<int>(get_field(t->m_axi_awid, index_ * kMemIdW, kMemIdW));
+    const uint64_t addr = get_field(t->m_axi_awaddr, index_ * kAddrW, kAddrW);
+    check_request("write", id, addr, get_field(t->m_axi_awlen, index_ * kLenW, kLenW),
+                  get_field(t->m_axi_awsize, index_ * kSizeW, kSizeW),
+                  get_field(t->m_axi_awburst, index_ * kBurstW, kBurstW), get_field(t->m_axi_awcache, index_ * 4, 4),
+                  get_field(t->m_axi_awprot, index_ * 3, 3));
+    aw_wait_.push_back({id, addr / kLineBytes, get_bit(t->m_axi_awuser, index_), now});
+    if (aw_wait_.back().poison && !allow_poison) {
+      fail("memory port %d: write of line %#llx with AWUSER poison and no data error injected", index_,
+           (unsigned long long)(addr / kLineBytes));
+    }
+    if (sim_->opt.verbose) printf("%llu: memory %d AW id %d line %#llx\n", (unsigned long long)now, index_, id, (unsigned long long)(addr / kLineBytes));
+  }
+
+  if (wready_ && get_bit(t->m_axi_wvalid, index_)) {
+    if (aw_wait_.empty()) fail("memory port %d: W beat before its write address", index_);
+    const AwInfo aw = aw_wait_.front();
+    aw_wait_.pop_front();
+    if (!get_bit(t->m_axi_wlast, index_)) fail("memory port %d: W beat without WLAST", index_);
+    uint8_t data[kLineBytes];
+    bool strobe[kLineBytes];
+    get_bytes(t->m_axi_wdata, index_ * kMemDataBytes, data, kMemDataBytes);
+    for (int b = 0; b < kLineBytes; b++) strobe[b] = get_bit(t->m_axi_wstrb, index_ * kMemDataBytes + b);
+    apply_write(aw, data, strobe);
+    Pending p;
+    p.id = aw.id;
+    p.line = aw.line;
+    p.due = std::max(aw.time + rng_.range(min_latency, max_latency), now + 1);
+    p.resp = kOkay;
+    auto err = write_errors.find(aw.line);
+    if (err != write_errors.end() && err->second > 0) {
+      p.resp = kSlvErr;
+      if (--err->second == 0) write_errors.erase(err);
+    }
+    writes_.push_back(p);
+  }
+
+  const size_t live = live_ids_.size();
+  max_outstanding = std::max(max_outstanding, live);
+  outstanding_sum += live;
+
+  if (r_cur_ >= 0 && get_bit(t->m_axi_rready, index_)) {
+    live_ids_.erase(reads_[r_cur_].id);
+    live_lines_.erase(reads_[r_cur_].line);
+    reads_.erase(reads_.begin() + r_cur_);
+    r_cur_ = -1;
+    reads_done++;
+  }
+  if (b_cur_ >= 0 && get_bit(t->m_axi_bready, index_)) {
+    live_ids_.erase(writes_[b_cur_].id);
+    live_lines_.erase(writes_[b_cur_].line);
+    writes_.erase(writes_.begin() + b_cur_);
+    b_cur_ = -1;
+    writes_done++;
+  }
+}
+
+// ---------------------------------------------------------------------------------------------------------
+// simulation
+
+Sim::Sim(const Options& o, VerilatedContext* ctx) : opt(o), model(o.seed), rng(o.seed * 7919 + 3) {
+  top = new Vidl_top{ctx};
+  for (int p = 0; p < kPorts; p++) masters[p].init(this, p, o.seed);
+  for (int m = 0; m < kMemPorts; m++) mems[m].init(this, m, o.seed);
+  top->clk = 0;
+  top->rst_n = 0;
+  set_field(top->qacceptn, 0, opt.num_slices, ~0ull);
+  top->qdeny = 0;
+  top->psel = 0;
+  top->penable = 0;
+  top->eval();
+}
+
+Sim::~Sim() {
+  top->final();
+  delete top;
+}
+
+uint8_t Sim::mem_byte(uint64_t addr) const { return mems[mem_port_of(addr / kLineBytes)].byte_at(addr); }
+
+void Sim::step() {
+  top->clk = 0;
+  top->rst_n = in_reset ? 0 : 1;
+  for (auto& m : masters) m.drive(top);
+  for (auto& m : mems) m.drive(top);
+  drive_apb();
+  // Q-channel: every slice stays in Q_RUN
+  set_field(top->qacceptn, 0, opt.num_slices, ~0ull);
+  top->qdeny = 0;
+  top->eval();
+
+  if (in_reset) {
+    check_reset_outputs();
+  } else {
+    check_qchannel();
+  }
+  for (auto& m : masters) m.sample(top);
+  for (auto& m : mems) m.sample(top);
+  sample_apb();
+
+  top->clk = 1;
+  top->eval();
+  if (Verilated::threadContextp()->gotError()) {
+    // assertions that fire while reset is held are counted apart, so that the rand_init test reports them
+    if (!in_reset) fail("design assertion failed at cycle %llu", (unsigned long long)now);
+    reset_assertions++;
+    Verilated::threadContextp()->gotError(false);
+  }
+  now++;
+  if (now > opt.max_cycles) fail("watchdog: %llu cycles", (unsigned long long)now);
+  if (bound_check && init_time != kNever && (now & 63) == 0) {
+    for (auto& m : masters) m.check_bound(now, init_time);
+  }
+  if ((now & 0x3fff) == 0) {
+    // the oldest live transaction bounds what the model must remember
+    uint64_t oldest = now;
+    for (auto& m : masters) oldest = std::min(oldest, m.oldest_live(now));
+    model.collect_garbage(oldest);
+  }
+  if (per_cycle) per_cycle();
+}
+
+void Sim::run(uint64_t cycles) {
+  for (uint64_t i = 0; i < cycles; i++) step();
+}
+
+void Sim::wait_until(const std::function<bool()>& cond, uint64_t limit, const char* what) {
+  const uint64_t start = now;
+  while (!cond()) {
+    step();
+    if (now - start > limit) fail("timeout after %llu cycles waiting for %s", (unsigned long long)limit, what);
+  }
+}
+
+void Sim::check_reset_outputs() {
+  // outputs are unknown until the first clock edge in reset
+  if (now == 0 || now == reset_end) return;
+  auto zero = [&](uint64_t value, const char* name) {
+    if (value) fail("cycle %llu: %s asserted during reset", (unsigned long long)now, name);
+  };
+  zero(top->s_axi_awready, "s_axi_awready");
+  zero(top->s_axi_wready, "s_axi_wready");
+  zero(top->s_axi_arready, "s_axi_arready");
+  zero(top->s_axi_bvalid, "s_axi_bvalid");
+  zero(top->s_axi_rvalid, "s_axi_rvalid");
+  zero(top->m_axi_awvalid, "m_axi_awvalid");
+  zero(top->m_axi_wvalid, "m_axi_wvalid");
+  zero(top->m_axi_arvalid, "m_axi_arvalid");
+  zero(top->m_axi_bready, "m_axi_bready");
+  zero(top->m_axi_rready, "m_axi_rready");
+  zero(top->pready, "pready");
+}
+
+void Sim::check_qchannel() {
+  if (now < reset_end + 4) return;
+  const uint64_t all = (1ull << opt.num_slices) - 1;
+  if ((static_cast<uint64_t>(top->qreqn) & all) != all) {
+    fail("cycle %llu: qreqn %#llx left Q_RUN", (unsigned long long)now, (unsigned long long)top->qreqn);
+  }
+  if ((static_cast<uint64_t>(top->qactive) & all) != all) {
+    fail("cycle %llu: qactive %#llx low for a powered slice", (unsigned long long)now, (unsigned long long)top->qactive);
+  }
+}
+
+void Sim::reset(int cycles) {
+  in_reset = true;
+  for (auto& m : masters) m.clear();
+  for (auto& m : mems) m.reset_channels();
+  apb_state_ = 0;
+  reset_end = now;  // first reset cycle: outputs may still show the old state
+  for (int i = 0; i < cycles; i++) step();
+  in_reset = false;
+  reset_end = now;
+  init_time = kNever;
+}
+
+void Sim::wait_tags_ready() {
+  const uint32_t want = static_cast<uint32_t>(((1ull << opt.num_slices) - 1) << 16);
+  const uint64_t start = now;
+  for (;;) {
+    const uint32_t status = apb_read(kRegSliceStatus);
+    if ((status & want) == want) break;
+    if (now - start > 200000) fail("slices never finished tag initialization (SLICE_STATUS %#x)", status);
+    run(16);
+  }
+  init_time = now;
+}
+
+bool Sim::idle() const {
+  for (const auto& m : masters) {
+    if (!m.idle()) return false;
+  }
+  return true;
+}
+
+void Sim::drain(uint64_t limit) { wait_until([&] { return idle(); }, limit, "outstanding transactions"); }
+
+// APB
+
+void Sim::drive_apb() {
+  top->psel = apb_state_ == 1 || apb_state_ == 2;
+  top->penable = apb_state_ == 2;
+  top->pwrite = apb_write_;
+  top->paddr = apb_addr_;
+  top->pwdata = apb_wdata_;
+  top->pstrb = apb_write_ ? apb_strb_ : 0;
+  top->pprot = 0;
+}
+
+void Sim::sample_apb() {
+  if (in_reset) return;
+  if (apb_state_ == 2) {
+    if (!top->pready) fail("APB access to %#x with pready low (the port has no wait states)", apb_addr_);
+    apb_rdata_ = top->prdata;
+    apb_err_ = top->pslverr;
+    apb_state_ = 3;
+  } else if (apb_state_ == 1) {
+    apb_state_ = 2;
+  }
+}
+
+uint32_t Sim::apb_read(uint32_t addr, bool* slverr) {
+  apb_addr_ = addr;
+  apb_write_ = false;
+  apb_state_ = 1;
+  while (apb_state_ != 3) step();
+  apb_state_ = 0;
+  if (slverr) {
+    *slverr = apb_err_;
+  } else if (apb_err_) {
+    fail("APB read of %#x answered PSLVERR", addr);
+  }
+  return apb_rdata_;
+}
+
+void Sim::apb_write(uint32_t addr, uint32_t data, uint8_t strb, bool* slverr) {
+  apb_addr_ = addr;
+  apb_wdata_ = data;
+  apb_strb_ = strb;
+  apb_write_ = true;
+  apb_state_ = 1;
+  while (apb_state_ != 3) step();
+  apb_state_ = 0;
+  apb_write_ = false;
+  if (slverr) {
+    *slverr = apb_err_;
+  } else if (apb_err_) {
+    fail("APB write of %#x answered PSLVERR", addr);
+  }
+}
+
+// transactions
+
+TxnP Sim::read(int port, int id, uint64_t addr, int len, int size, int burst, int user) {
+  auto x = std::make_shared<Txn>();
+  x->uid = next_uid_++;
+  x->write = false;
+  x->port = port;
+  x->id = id;
+  x->addr = addr & ((1ull << 48) - 1);
+  x->len = static_cast<uint8_t>(len);
+  x->size = static_cast<uint8_t>(size);
+  x->burst = static_cast<uint8_t>(burst);
+  x->user = static_cast<uint8_t>(user);
+  x->expect_error = !burst_legal(x->burst, x->len, x->size, x->addr);
+  x->lines = x->expect_error ? 1 : burst_lines(x->addr, x->len, x->size, x->burst);
+  return x;
+}
+
+TxnP Sim::write(int port, int id, uint64_t addr, int len, int size, int burst, int user, Rng& r, int strobe_percent) {
+  auto x = read(port, id, addr, len, size, burst, user);
+  x->write = true;
+  x->uid = next_uid_++;
+  for (int beat = 0; beat <= len; beat++) {
+    Beat data;
+    for (auto& b : data) b = static_cast<uint8_t>(r.next());
+    uint32_t strb = 0;
+    for (int lane = 0; lane < kBusBytes; lane++) {
+      if (r.percent(strobe_percent)) strb |= 1u << lane;
+    }
+    x->wdata.push_back(data);
+    x->wstrb.push_back(strb);
+  }
+  return x;
+}
+
+void Sim::submit(const TxnP& txn) { masters[txn->port].push(txn); }
+
+void Sim::on_aw_accept(Txn& x) {
+  if (x.expect_error) return;
+  std::vector<std::pair<uint64_t, uint8_t>> bytes;
+  if (x.atop != 0) {
+    // an atomic's own bytes are registered by the atomic test through the model directly
+    return;
+  }
+  for (int beat = 0; beat <= x.len; beat++) {
+    const BeatLanes lanes = beat_lanes(x.addr, x.len, x.size, x.burst, beat);
+    for (int lane = lanes.first_lane; lane <= lanes.last_lane; lane++) {
+      if ((x.wstrb[beat] >> lane) & 1) bytes.push_back({lanes.bus_base + lane, x.wdata[beat][lane]});
+    }
+  }
+  x.model_write = model.write_accepted(x.port, x.id, now, bytes);
+}
+
+void Sim::on_read_beat(Txn& x, int beat, const Beat& data, uint8_t resp) {
+  x.rdata.push_back(data);
+  x.rresp.push_back(resp);
+  if (x.write) {
+    // the data beat of an atomic
+    const uint8_t want = x.expect_error ? kSlvErr : kOkay;
+    if (resp != want) {
+      fail("port %d atomic id %d addr %#llx: RRESP %s, expected %s", x.port, x.id, (unsigned long long)x.addr,
+           resp_name(resp), resp_name(want));
+    }
+    if (x.expect_error || !x.check_data) return;
+    const int first = static_cast<int>(x.addr % kBusBytes);
+    for (size_t i = 0; i < x.atomic_expect.size(); i++) {
+      if (data[first + i] != x.atomic_expect[i]) {
+        fail("port %d atomic id %d addr %#llx: returned byte %zu is %02x, expected original %02x", x.port, x.id,
+             (unsigned long long)x.addr, i, data[first + i], x.atomic_expect[i]);
+      }
+    }
+    return;
+  }
+  if (x.expect_error) {
+    if (resp != kSlvErr) {
+      fail("port %d read id %d addr %#llx burst %d len %d size %d: beat %d RRESP %s, expected SLVERR", x.port, x.id,
+           (unsigned long long)x.addr, x.burst, x.len, x.size, beat, resp_name(resp));
+    }
+    return;
+  }
+  const BeatLanes lanes = beat_lanes(x.addr, x.len, x.size, x.burst, beat);
+  const uint64_t line = lanes.addr / kLineBytes;
+  const uint8_t want = x.error_lines.count(line) ? kSlvErr : kOkay;
+  if (resp != want) {
+    fail("port %d read id %d addr %#llx len %d size %d burst %d: beat %d (line %#llx) RRESP %s, expected %s", x.port,
+         x.id, (unsigned long long)x.addr, x.len, x.size, x.burst, beat, (unsigned long long)line, resp_name(resp),
+         resp_name(want));
+  }
+  if (want != kOkay || !x.check_data) return;
+  auto check_piece = [&]() {
+    std::string why;
+    if (!x.piece.empty() && !model.line_consistent(x.piece, x.t_accept, now, &why)) {
+      fail("port %d read id %d addr %#llx len %d: line %#llx: %s", x.port, x.id, (unsigned long long)x.addr, x.len,
+           (unsigned long long)x.piece_line, why.c_str());
+    }
+    x.piece.clear();
+  };
+  if (line != x.piece_line) check_piece();
+  x.piece_line = line;
+  for (int lane = lanes.first_lane; lane <= lanes.last_lane; lane++) x.piece.push_back({lanes.bus_base + lane, data[lane]});
+  if (beat == x.len) check_piece();
+  for (int lane = lanes.first_lane; lane <= lanes.last_lane; lane++) {
+    const uint64_t addr = lanes.bus_base + lane;
+    if (!model.byte_allowed(addr, data[lane], x.t_accept, now)) {
+      fail("port %d read id %d addr %#llx len %d size %d burst %d: beat %d byte %#llx is %02x; %s (AR at %llu, now %llu)",
+           x.port, x.id, (unsigned long long)x.addr, x.len, x.size, x.burst, beat, (unsigned long long)addr, data[lane],
+           model.describe_byte(addr, x.t_accept, now).c_str(), (unsigned long long)x.t_accept, (unsigned long long)now);
+    }
+  }
+}
+
+void Sim::on_b(Txn& x) {
+  const uint8_t want = x.expect_error ? kSlvErr : kOkay;
+  if (x.bresp != want) {
+    fail("port %d write id %d addr %#llx len %d size %d burst %d atop %#x: BRESP %s, expected %s", x.port, x.id,
+         (unsigned long long)x.addr, x.len, x.size, x.burst, x.atop, resp_name(x.bresp), resp_name(want));
+  }
+  if (x.model_write) model.write_completed(x.model_write, now);
+}
+
+void Sim::on_done(Txn& x) {
+  completed++;
+  if (keep_finished) finished.push_back(std::make_shared<Txn>(x));
+}
+
+void Sim::check_image_by_readback(int port) {
+  const std::vector<uint64_t> lines = model.touched_lines();
+  size_t i = 0;
+  while (i < lines.size()) {
+    for (int k = 0; k < 32 && i < lines.size(); k++, i++) {
+      submit(read(port, k, lines[i] * kLineBytes, 1, 5));
+    }
+    drain();
+  }
+}
+
+}  // namespace idl

@@ -1,0 +1,264 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <set>
+#include <stdexcept>
+#include <string>
+#include <unordered_map>
+#include <vector>
+
+#include "Vidl_top.h"
+#include "axi_beats.h"
+#include "ref_mem.h"
+#include "tag_model.h"
+
+namespace idl {
+
+constexpr int kPorts = 8;
+constexpr int kMemPorts = 4;
+
+struct TestFailure : std::runtime_error {
+  explicit TestFailure(const std::string& what) : std::runtime_error(what) {}
+};
+
+[[noreturn]] void fail(const char* fmt, ...) __attribute__((format(printf, 1, 2)));
+
+class Rng {
+ public:
+  explicit Rng(uint64_t seed) : engine_(seed) {}
+  uint64_t next() { return engine_(); }
+  int range(int lo, int hi) { return lo + static_cast<int>(engine_() % static_cast<uint64_t>(hi - lo + 1)); }
+  bool percent(int p) { return static_cast<int>(engine_() % 100) < p; }
+
+ private:
+  std::mt19937_64 engine_;
+};
+
+using Beat = std::array<uint8_t, kBusBytes>;
+
+// one upstream AXI transaction and what came back
+struct Txn {
+  uint64_t uid = 0;
+  bool write = false;
+  int port = 0;
+  int id = 0;
+  uint64_t addr = 0;
+  uint8_t len = 0;
+  uint8_t size = 5;
+  uint8_t burst = kIncr;
+  uint8_t user = 0;
+  bool lock = false;
+  uint8_t atop = 0;
+  std::vector<Beat> wdata;
+  std::vector<uint32_t> wstrb;
+
+  // expectations
+  bool expect_error = false;          // every beat or B is SLVERR
+  std::set<uint64_t> error_lines;     // lines answered with SLVERR
+  bool check_data = true;
+  std::vector<uint8_t> atomic_expect;  // original bytes returned by an atomic
+  bool atomic_returns = false;
+
+  // progress
+  bool accepted = false;
+  bool done = false;
+  uint64_t t_present = 0;
+  uint64_t t_accept = 0;
+  uint64_t t_wlast = 0;
+  uint64_t t_done = 0;
+  int lines = 1;
+  int bound_lines = 0;
+  uint64_t stall_at_accept = 0;
+  int beats_sent = 0;
+  int beats_rx = 0;
+  bool b_rx = false;
+  bool r_rx = false;
+  uint8_t bresp = 0;
+  std::vector<Beat> rdata;
+  std::vector<uint8_t> rresp;
+  uint64_t model_write = 0;
+  uint64_t piece_line = ~0ull;
+  std::vector<std::pair<uint64_t, uint8_t>> piece;  // bytes of the current line seen by a read
+};
+using TxnP = std::shared_ptr<Txn>;
+
+class Sim;
+
+class AxiMaster {
+ public:
+  AxiMaster() : rng_(1) {}
+  void init(Sim* sim, int port, uint64_t seed);
+  void push(const TxnP& txn);
+  void drive(Vidl_top* top);
+  void sample(Vidl_top* top);
+  void clear();
+  bool idle() const;
+  size_t outstanding() const;
+  void check_bound(uint64_t now, uint64_t init_time) const;
+  uint64_t oldest_live(uint64_t now) const;
+
+  int valid_percent = 100;
+  int wvalid_percent = 100;
+  int rready_percent = 100;
+  int bready_percent = 100;
+  int max_reads = 64;
+  int max_writes = 64;
+  bool early_w = false;
+  uint64_t r_beats = 0;
+  uint64_t r_stalls = 0;
+  uint64_t b_stalls = 0;
+
+ private:
+  bool id_busy(int id) const;
+
+  Sim* sim_ = nullptr;
+  int port_ = 0;
+  Rng rng_;
+  std::deque<TxnP> ar_queue_, aw_queue_, w_queue_;
+  std::map<int, std::deque<TxnP>> reads_, writes_;
+  std::vector<TxnP> live_;
+  TxnP ar_cur_, aw_cur_, w_cur_;
+  bool rready_ = false, bready_ = false;
+  int reads_out_ = 0, writes_out_ = 0;
+  int read_lines_ = 0, write_lines_ = 0;
+};
+
+class MemModel {
+ public:
+  MemModel() : rng_(1) {}
+  void init(Sim* sim, int index, uint64_t seed);
+  void drive(Vidl_top* top);
+  void sample(Vidl_top* top);
+  void reset_channels();  // global reset: outstanding requests are dropped, contents kept
+  bool idle() const { return reads_.empty() && writes_.empty() && aw_wait_.empty(); }
+  uint8_t byte_at(uint64_t addr) const;
+  bool has_line(uint64_t line) const { return lines_.count(line) != 0; }
+  bool poisoned(uint64_t line) const;
+  size_t outstanding() const { return live_ids_.size(); }
+
+  int ready_percent = 70;
+  int min_latency = 150;
+  int max_latency = 300;
+  bool stall_writes = false;
+  bool allow_poison = false;
+  std::map<uint64_t, int> read_errors;   // line -> count of reads to answer with SLVERR
+  std::map<uint64_t, int> write_errors;  // line -> count of writes to answer with SLVERR
+  uint64_t reads_done = 0, writes_done = 0;
+  size_t max_outstanding = 0;
+  uint64_t outstanding_sum = 0;
+  std::vector<uint64_t> write_log;  // lines written, in arrival order
+
+ private:
+  struct Pending {
+    int id;
+    uint64_t line;
+    uint64_t due;
+    uint8_t resp;
+    std::array<uint8_t, kLineBytes> data;
+  };
+  struct AwInfo {
+    int id;
+    uint64_t line;
+    bool poison;
+    uint64_t time;
+  };
+  bool ready_now(bool& last_low);
+  void apply_write(const AwInfo& aw, const uint8_t* data, const bool* strobe);
+
+  Sim* sim_ = nullptr;
+  int index_ = 0;
+  Rng rng_;
+  std::unordered_map<uint64_t, std::array<uint8_t, kLineBytes>> lines_;
+  std::unordered_map<uint64_t, bool> poison_;
+  std::vector<Pending> reads_, writes_;
+  std::deque<AwInfo> aw_wait_;
+  std::set<int> live_ids_;
+  std::set<uint64_t> live_lines_;
+  bool arready_ = false, awready_ = false, wready_ = false;
+  bool ar_low_ = false, aw_low_ = false, w_low_ = false;
+  int r_cur_ = -1, b_cur_ = -1;
+};
+
+struct Options {
+  std::string test;
+  uint32_t seed = 1;
+  int num_slices = 16;
+  int sets = 1024;
+  uint64_t max_cycles = 2000000;
+  bool verbose = false;
+  bool no_bound = false;
+  bool zero_init = false;
+};
+
+class Sim {
+ public:
+  Sim(const Options& opt, VerilatedContext* ctx);
+  ~Sim();
+
+  void step();
+  void run(uint64_t cycles);
+  void wait_until(const std::function<bool()>& cond, uint64_t limit, const char* what);
+  void reset(int cycles);
+  void wait_tags_ready();
+  bool idle() const;
+  void drain(uint64_t limit = 400000);
+
+  uint32_t apb_read(uint32_t addr, bool* slverr = nullptr);
+  void apb_write(uint32_t addr, uint32_t data, uint8_t strb = 0xf, bool* slverr = nullptr);
+
+  // transaction builders
+  TxnP read(int port, int id, uint64_t addr, int len, int size, int burst = kIncr, int user = 0);
+  TxnP write(int port, int id, uint64_t addr, int len, int size, int burst, int user, Rng& rng,
+             int strobe_percent = 100);
+  void submit(const TxnP& txn);
+
+  // model hooks used by the masters
+  void on_aw_accept(Txn& txn);
+  void on_read_beat(Txn& txn, int beat, const Beat& data, uint8_t resp);
+  void on_b(Txn& txn);
+  void on_done(Txn& txn);
+
+  // readback of every line the model has seen written, through the cache
+  void check_image_by_readback(int port);
+  // line of the memory image (downstream contents)
+  uint8_t mem_byte(uint64_t addr) const;
+
+  Vidl_top* top;
+  uint64_t now = 0;
+  Options opt;
+  AxiMaster masters[kPorts];
+  MemModel mems[kMemPorts];
+  RefMemory model;
+  Rng rng;
+  bool in_reset = false;
+  bool bound_check = true;
+  uint64_t init_time = kNever;
+  uint64_t completed = 0;
+  uint64_t reset_end = 0;
+  uint64_t reset_assertions = 0;  // clock edges in reset at which a design assertion failed
+  std::vector<TxnP> finished;
+  bool keep_finished = false;
+  std::function<void()> per_cycle;
+
+ private:
+  void drive_apb();
+  void sample_apb();
+  void check_reset_outputs();
+  void check_qchannel();
+
+  uint64_t next_uid_ = 1;
+  int apb_state_ = 0;  // 0 idle, 1 setup, 2 access, 3 done
+  uint32_t apb_addr_ = 0, apb_wdata_ = 0, apb_rdata_ = 0;
+  uint8_t apb_strb_ = 0;
+  bool apb_write_ = false, apb_err_ = false;
+};
+
+const char* resp_name(int resp);
+
+}  // namespace idl

@@ -1,0 +1,90 @@
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <string>
+#include <vector>
+
+#include "harness.h"
+#include "tests.h"
+#include "verilated.h"
+
+#ifndef IDL_TB_SLICES
+#define IDL_TB_SLICES 16
+#endif
+#ifndef IDL_TB_SETS
+#define IDL_TB_SETS 1024
+#endif
+
+namespace idl {
+std::vector<TestCase>& test_registry() {
+  static std::vector<TestCase> tests;
+  return tests;
+}
+}  // namespace idl
+
+using namespace idl;
+
+static int usage() {
+  fprintf(stderr, "usage: tb TEST [--seed N] [--verbose] | --list\n");
+  return 2;
+}
+
+int main(int argc, char** argv) {
+  if (argc < 2) return usage();
+  const bool full_build = IDL_TB_SLICES == 16 && IDL_TB_SETS == 1024;
+  if (!strcmp(argv[1], "--list")) {
+    for (const TestCase& t : test_registry()) printf("%s %s\n", t.name.c_str(), t.full_size ? "full" : "any");
+    return 0;
+  }
+  const TestCase* test = nullptr;
+  for (const TestCase& t : test_registry()) {
+    if (t.name == argv[1]) test = &t;
+  }
+  if (!test) {
+    fprintf(stderr, "unknown test %s\n", argv[1]);
+    return usage();
+  }
+  Options opt;
+  opt.test = test->name;
+  opt.seed = test->seed;
+  opt.num_slices = IDL_TB_SLICES;
+  opt.sets = IDL_TB_SETS;
+  for (int i = 2; i < argc; i++) {
+    if (!strcmp(argv[i], "--seed") && i + 1 < argc) {
+      opt.seed = static_cast<uint32_t>(strtoul(argv[++i], nullptr, 0));
+    } else if (!strcmp(argv[i], "--verbose")) {
+      opt.verbose = true;
+    } else if (!strcmp(argv[i], "--zero-init")) {
+      opt.zero_init = true;
+    } else if (!strcmp(argv[i], "--no-bound")) {
+      opt.no_bound = true;
+    }
+  }
+  if (test->full_size && !full_build) {
+    printf("FAIL %s: needs the full-size build (16 slices, 1024 sets), this one has %d and %d\n", test->name.c_str(),
+           IDL_TB_SLICES, IDL_TB_SETS);
+    return 1;
+  }
+
+  // random initial state of every flop and memory, from the test's seed
+  const std::string seed_arg = "+verilator+seed+" + std::to_string(opt.seed);
+  std::vector<const char*> vargs = {argv[0], "+verilator+rand+reset+2", seed_arg.c_str()};
+  if (opt.zero_init) vargs.resize(1);
+  auto ctx = std::make_unique<VerilatedContext>();
+  ctx->commandArgs(static_cast<int>(vargs.size()), vargs.data());
+  ctx->fatalOnError(false);
+  Verilated::threadContextp(ctx.get());
+
+  int rc = 0;
+  try {
+    Sim sim(opt, ctx.get());
+    if (opt.no_bound) sim.bound_check = false;
+    test->body(sim);
+    printf("PASS %s\n", test->name.c_str());
+  } catch (const TestFailure& e) {
+    printf("FAIL %s: %s\n", test->name.c_str(), e.what());
+    rc = 1;
+  }
+  fflush(stdout);
+  return rc;
+}

@@ -1,0 +1,56 @@
+# top-level harness: one binary per build configuration, every named test run by name
+
+TOP_BUILD := $(BUILD)/top
+TOP_CONFIGS := small full
+TOP_PARAMS_small := -GNUM_SLICES=16 -GSETS=64
+TOP_PARAMS_full := -GNUM_SLICES=16 -GSETS=1024
+TOP_DEFS_small := -DIDL_TB_SLICES=16 -DIDL_TB_SETS=64
+TOP_DEFS_full := -DIDL_TB_SLICES=16 -DIDL_TB_SETS=1024
+
+TOP_RTL_F ?= rtl/idl_top.f
+TOP_CHK_F ?= $(wildcard rtl/idl_top_chk.f)
+TOP_CXX := $(abspath $(wildcard dv/tb/*.cpp dv/model/*.cpp))
+TOP_DEPS := $(wildcard dv/tb/*.cpp dv/tb/*.h dv/model/*.cpp dv/model/*.h rtl/*.f rtl/*.sv rtl/*/*.sv)
+TOP_SIM_FLAGS := --cc --exe --build -j 2 --top-module idl_top -O2 --x-assign unique --x-initial unique --assert
+TOP_KNOWN := dv/known_failures.txt
+TOP_TEST_TIMEOUT ?= 1800
+
+.PHONY: top-build top-tests
+
+top-build: $(foreach c,$(TOP_CONFIGS),$(TOP_BUILD)/$(c)/tb)
+
+$(TOP_BUILD)/%/tb: $(TOP_DEPS)
+	@mkdir -p $(TOP_BUILD)/$*
+	$(CXX_SIM) $(TOP_SIM_FLAGS) -f $(TOP_RTL_F) $(addprefix -f ,$(TOP_CHK_F)) $(TOP_PARAMS_$*) \
+	  -Mdir $(TOP_BUILD)/$* -o tb $(TOP_CXX) \
+	  -CFLAGS "-O2 -I$(abspath dv/tb) -I$(abspath dv/model) -I$(abspath rtl/include) $(TOP_DEFS_$*)"
+
+# Tests that need the full-size build run on it, the rest on the reduced one. A failing test listed in
+# the known failures still runs and is reported, but does not fail the target.
+top-tests: top-build
+	@mkdir -p $(TOP_BUILD)/logs; \
+	passed=0; failed=0; unexpected=0; \
+	for cfg in $(TOP_CONFIGS); do \
+	  for entry in $$($(TOP_BUILD)/$$cfg/tb --list | tr ' ' ':'); do \
+	    name=$${entry%%:*}; need=$${entry##*:}; \
+	    if [ "$$cfg" = full ] && [ "$$need" != full ]; then continue; fi; \
+	    if [ "$$cfg" != full ] && [ "$$need" = full ]; then continue; fi; \
+	    log=$(TOP_BUILD)/logs/$$name.log; \
+	    timeout $(TOP_TEST_TIMEOUT) $(TOP_BUILD)/$$cfg/tb $$name > $$log 2>&1; rc=$$?; \
+	    grep -v -e '^PASS ' -e '^FAIL ' $$log | tail -n 20; \
+	    if [ $$rc -eq 0 ] && grep -q "^PASS $$name\$$" $$log; then \
+	      echo "PASS $$name"; passed=$$((passed + 1)); \
+	    else \
+	      line=$$(grep "^FAIL $$name" $$log | head -n 1); \
+	      [ -n "$$line" ] || line="FAIL $$name: exit status $$rc without a result line"; \
+	      if grep -q "^$$name[[:space:]]" $(TOP_KNOWN) 2>/dev/null; then \
+	        echo "$$line (known failure)"; \
+	      else \
+	        echo "$$line"; unexpected=$$((unexpected + 1)); \
+	      fi; \
+	      failed=$$((failed + 1)); \
+	    fi; \
+	  done; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$unexpected -eq 0 ]

@@ -6,7 +6,7 @@ failing case that the review showed, its severity, the change made, and the run 
 DR-1 to DR-12 come from the review of the first plan, and rows SR-1 to SR-5 from the review of the bucket
 handoff. ``make model`` runs the Murphi models, and each fix in them has a constant that reproduces its
 counterexample when turned off. Tests named as planned are directed top-level tests that are not yet in the
-suite.
+suite, mostly because the reconfiguration they exercise is not built yet.
 
 .. list-table::
    :header-rows: 1
@@ -25,14 +25,14 @@ suite.
      - A replaying request keeps its line in a replay table that stage 3 searches, and younger same-line
        requests replay behind it. Same-line entries re-enter oldest first, and an entry is freed only when its
        request passes stage 4.
-     - ``make model`` (``slice_pipe``, ``FIX_DR1`` and ``FIX_REPLAY_KEEP``), planned ``dr1_replay_order`` and
-       ``dr1_replay_reentry_ecc``
+     - ``make model`` (``slice_pipe``, ``FIX_DR1`` and ``FIX_REPLAY_KEEP``), top-level test ``dr1``, tag pipeline
+       testbench, planned ``dr1_replay_reentry_ecc``
    * - DR-2
      - A dirty line waits in the write-back buffer and a partial write to it misses. Its fetch overtakes the
        write-back and merges into old memory data, and the dirty bytes are lost.
      - high
      - A fetching miss (read, partial write, atomic) waits while its line is in the write-back buffer.
-     - ``make model`` (``slice_pipe``, ``FIX_DR2``), planned ``dr2_fetch_behind_writeback``
+     - ``make model`` (``slice_pipe``, ``FIX_DR2``), top-level test ``dr2``
    * - DR-3
      - Reads merged into one miss entry of a draining bucket. The fill does not install, answers the first
        read, and the others replay against their own locked entry forever. An AtomicLoad to a draining bucket
@@ -40,8 +40,8 @@ suite.
      - high
      - A fill that does not install completes every target from its fill buffer in order and writes the line
        through if a write was applied. An atomic miss to a draining bucket fetches without install.
-     - ``make model`` (``slice_pipe``, ``FIX_DR3``) for merged targets, atomics not yet covered, planned
-       ``dr3_nonfill_targets`` and ``dr3_atomic_drain``
+     - ``make model`` (``slice_pipe``, ``FIX_DR3``) for merged targets, top-level test ``dr3`` (mask emptied
+       in flight), atomics not yet covered, planned ``dr3_nonfill_targets`` and ``dr3_atomic_drain``
    * - DR-4
      - One walker visit of a set and its reserve row can find 28 dirty lines for 16 write-back entries, so the
        walk either hangs or holds dirty lines outside the hazard check.
@@ -69,7 +69,8 @@ suite.
      - A write or atomic meeting an uncorrectable word in a clean line invalidates it and replays as a miss.
        In a dirty line such an atomic gets SLVERR and changes nothing. A clean draining write-through sends
        only its own bytes.
-     - not yet covered, planned ``dr7_uncorrectable_writes``
+     - top-level tests ``ecc_clean_partial_write``, ``ecc_dirty_partial_write``, ``ecc_evict_poison``; atomics
+       (``ecc_atomic``, a known failure) and the drain not yet covered, planned ``dr7_drain_double_error``
    * - DR-8
      - A firmware move targets a slice that is being powered down, so the slice powers off owning the bucket
        and its lines, or a move targets a slice still initializing its tags.
@@ -82,7 +83,7 @@ suite.
        rate, under the 85% throughput target.
      - high
      - Line-wide transfers in both crossbars, and each port's read buffer takes one line per cycle.
-     - not yet covered, planned ``perf_read_throughput``
+     - top-level test ``throughput``
    * - DR-10
      - Under miss traffic from the other slices, a draining slice gets about 0.1 lines per cycle of memory
        port grants with head-of-line blocking, and its drain takes over 150,000 cycles.
@@ -95,15 +96,15 @@ suite.
        slice can be in flight.
      - medium
      - 256 trackers per downstream port.
-     - not yet covered, planned ``perf_miss_occupancy``
+     - top-level test ``dr11`` (downstream outstanding count; MSHR occupancy is not visible at the ports)
    * - DR-12
      - The counter update was sized for 8 increments and 16 decrements per cycle, without hold-queue
        departures or several retirements of one slice in a cycle, so a counter could drop updates.
      - medium
      - 12 increments per cycle, and each slice queues its retirements and reports one (bucket, count) per
        cycle, a queued decrement counting as in flight.
-     - ``make model`` (``handoff``) for the exact-counter invariant, the update pipeline not yet covered,
-       planned ``dr12_counter_bound``
+     - ``make model`` (``handoff``) for the exact-counter invariant, the bucket map testbench and its bound
+       checker for the update pipeline, top-level test ``dr12``
    * - SR-1
      - A line of a moving bucket moves between normal and reserve storage between two walker slots of its
        group, by an indirect-hit swap or a victim move, and escapes the walk.
@@ -131,7 +132,8 @@ suite.
      - high
      - The line stays locked from the older write's stage 4 pass until its ECC result is known, and younger
        requests replay behind it.
-     - ``make model`` (``slice_pipe``, ``FIX_ECC_LOCK``), planned ``sr4_ecc_lock_younger_write``
+     - ``make model`` (``slice_pipe``, ``FIX_ECC_LOCK``), top-level test ``ecc_clean_partial_write``, tag
+       pipeline testbench
    * - SR-5
      - Writes to one busy line during a drain each make a write-through entry, the memory port allows one
        outstanding request per line, and the write-back buffer fills, so a walker slot with 12 dirty lines

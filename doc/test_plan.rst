@@ -1,0 +1,137 @@
+Test plan
+=========
+
+The block is verified at two levels. The hardest units have SystemVerilog testbenches of their own, each with
+an independent model of its unit written from the unit's contract. The whole block is run in a C++ harness
+against a transaction-level reference model written from the interface specification. Every bound checker in
+``rtl/check/`` is active in both. The Murphi models of the bucket handoff and the slice pipeline are run by
+``make model``.
+
+Unit testbenches
+----------------
+
+``make unit`` runs them. Each ends with ``PASS <n> checks`` only when every check passed, and has a cycle
+watchdog.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - unit
+     - what is checked
+   * - ``unit-ingress``
+     - ``idl_ingress``
+     - INCR, WRAP, narrow, unaligned, FIXED and illegal bursts, atomics answered SLVERR, line split order and
+       masks, R data and order per ID, B per ID, read buffer slot reuse, reset in mid-traffic with an access in
+       the first cycle after it
+   * - ``unit-bucket_map``
+     - ``idl_bucket_map``, ``idl_xbar_req``, ``idl_xbar_rsp``
+     - every in-flight counter against its own count every cycle (12 increment and 16 decrement sources),
+       reset mapping, routing to the slice the table names, order per port and slice pair, no head-of-line
+       blocking between slices, at 16 and 2 slices
+   * - ``unit-mem_port``
+     - ``idl_mem_port``
+     - 16 slices by 4 ports of reads and writes with same-line collisions, 150 to 300 cycles of memory
+       latency, backpressure on every channel, out-of-order responses and injected errors, same-line order
+       downstream, trackers, drain share, error log
+   * - ``unit-regs``
+     - ``idl_regs``
+     - every register, reset values, W1C, PSTRB, PSLVERR, counters, first-error log, interrupt
+   * - ``unit-tag_pipe``
+     - ``idl_tag_pipe``
+     - hit, miss, merge, replay, victim way, PLRU bits and issued commands against a reference tag model,
+       back-to-back same-set and same-line traffic, full MSHR and write-back buffer, masks changed and
+       emptied, fills, ECC re-runs
+   * - ``unit-mshr``
+     - ``idl_mshr``
+     - merges, full-line writes without fetch, fetch held behind a write-back entry, downstream errors, all
+       entries busy, answers and retirements in order
+   * - ``unit-wbb``
+     - ``idl_wbb``
+     - per-port order, a stalled port not blocking the others, data from the allocation and from the array,
+       status until the memory port takes an entry
+   * - ``unit-data_array``
+     - ``idl_data_array``
+     - reads, writes, merges, evictions and moves against a reference memory, single-bit correction,
+       double-bit detection in clean and dirty merges, poison, credits, the ECC code for every single-bit
+       flip
+   * - ``unit-slice``
+     - ``idl_slice``
+     - the slice's units together: read data, write acknowledgements, retirements, events, clamped outputs
+       while not powered
+
+Top-level tests
+---------------
+
+``make top-tests`` runs them on a reduced build (64 sets per slice) and, for the performance targets, on the
+full-size build. Every read's data and response, every write response and the final memory image are checked
+against the reference model, and every transaction against the completion bound. Every test starts from a
+random state of every flop and RAM. A test listed in ``dv/known_failures.txt`` still runs and is reported.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - covers
+   * - ``smoke``, ``random``
+     - single accesses, then random traffic from eight ports with backpressure on every channel
+   * - ``bursts``, ``illegal``, ``exclusive``
+     - burst shapes, SLVERR cases, exclusive accesses
+   * - ``atomics``
+     - every atomic operation (known failure: the atomic unit is not built)
+   * - ``mem_errors``
+     - downstream read and write errors
+   * - ``reset``, ``rand_init``
+     - global reset in mid-traffic with an access in the first cycle after it, random start state
+   * - ``hitclass``, ``hitclass_normal``
+     - exact hit class and miss count on serialized traffic, partition masks changed and emptied
+       (``hitclass`` is a known failure until reserve storage is built)
+   * - ``dr1``, ``dr2``, ``dr3``, ``dr11``, ``dr12``
+     - the design review cases of the same names
+   * - ``ecc_single``, ``ecc_double_read``, ``ecc_single_merge``
+     - corrected and uncorrectable data on reads and merges, counters, log, interrupt
+   * - ``ecc_clean_partial_write``, ``ecc_dirty_partial_write``, ``ecc_dirty_covering_write``,
+       ``ecc_evict_poison``
+     - writes meeting uncorrectable words in clean and dirty lines, poison on write-back
+   * - ``ecc_atomic``, ``ecc_reserve_move``
+     - known failures until the atomic unit and reserve storage are built
+   * - ``throughput``
+     - sustained-throughput target, full size
+   * - ``hit_latency``
+     - unloaded direct-hit latency target, full size
+
+Planned tests
+-------------
+
+These cases are stated in the specification and in the design review table. Their tests wait for the units
+they exercise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - case
+   * - ``dr4_walker_wbb_reserve``, ``dr5_walk_fence``, ``dr6_hold_departure_count``,
+       ``dr8_move_races_power_down``
+     - walker write-back reservation, the walk's write-back fence, hold-queue departures, firmware moves
+       racing a power-down
+   * - ``sr1_walk_unit_reserve_move``, ``sr2_mask_until_flip``, ``sr3_hold_bound_in_crossbar``,
+       ``sr5_busy_line_drain``
+     - the second review's cases on reserve moves during a walk, the draining mask through HELD, requests
+       bound for a hold queue, and one busy line during a drain
+   * - ``drain_fill_mask_race``, ``dr3_nonfill_targets``, ``dr3_atomic_drain``, ``ecc_lock_victim``,
+       ``dr1_replay_reentry_ecc``
+     - the remaining counterexamples of the pipeline model
+   * - ``power_down_atomic_in_mshr``, ``write_in_flip_cycle``, ``read_after_write_through``,
+       ``drain_double_error``, ``deny_then_return``
+     - the corner cases of the requirements
+   * - ``reconfig_under_traffic``, ``conflict_relief``
+     - the reconfiguration and conflict-relief targets
+
+Cover points
+------------
+
+Each unit testbench fails unless its named scenarios were each reached at least once (for example a merge into
+an entry with four targets, a fetch held by the write-back buffer, a stalled port bypassed, a clean-line
+merge replayed by its ECC result). The Murphi models fail on a cover point not reached. Line and branch
+coverage of the RTL is not measured yet.

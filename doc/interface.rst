@@ -658,7 +658,11 @@ unit, no line of a covered bucket is in the group, and none can come back becaus
 install.
 
 A walker slot passes stage 4 only when the write-back buffer can take every dirty line that it writes back,
-and a slot that cannot reserve them replays. A slot also replays while a line of its set is locked, by a miss
+and a slot that cannot reserve them replays. A waiting slot collects the entries that free up, and requests
+arriving meanwhile cannot take them, so that a stream of write-throughs to one busy line cannot starve the
+walk. A later write to a line whose write-through still waits in the write-back buffer merges into that entry
+instead of taking another, and a memory request that waits for an older request to its line holds no memory
+tracker while it waits. A slot also replays while a line of its set is locked, by a miss
 entry whose targets are still replaying, by a miss entry waiting for its write-through, or by a partial write
 waiting for its ECC result. A slot writes back every dirty covered line and invalidates every covered line.
 

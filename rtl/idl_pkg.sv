@@ -295,6 +295,8 @@ package idl_pkg;
     logic data_valid;
     logic poison;
     logic writeback;
+    bucket_t bucket;
+    logic [RETIRE_COUNT_W-1:0] retire_count;
     line_mask_t strobe;
     line_data_t data;
   } wbb_alloc_t;

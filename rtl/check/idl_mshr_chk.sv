@@ -30,6 +30,7 @@ module idl_mshr_chk
     input logic      fill_ready,
     input fill_t     fill,
     input logic      done_valid,
+    input logic      fill_retry,
     input mshr_idx_t done_idx,
 
     input logic       rsp_valid,
@@ -96,6 +97,10 @@ module idl_mshr_chk
   done_expected :
   assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> state[done_idx] == EntPipe);
 
+  retry_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_retry |-> !done_valid && state[done_idx] == EntPipe);
+
   fill_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       fill_valid && !fill_ready |=> fill_valid && $stable(
@@ -156,6 +161,7 @@ bind idl_mshr idl_mshr_chk #(
     .fill_ready   (fill_if.ready),
     .fill         (fill_if.fill),
     .done_valid   (fill_if.done_valid),
+    .fill_retry   (fill_retry),
     .done_idx     (fill_if.done_idx),
     .rsp_valid    (rsp_if.valid),
     .rsp_ready    (rsp_if.ready),

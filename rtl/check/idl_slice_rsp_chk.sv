@@ -11,9 +11,7 @@ module idl_slice_rsp_chk
     input logic read_pop,
     input logic ack_valid,
     input logic ack_full,
-    input logic ack_pop,
-    input logic retire_valid,
-    input logic retire_ready
+    input logic ack_pop
 );
 
   out_held :
@@ -28,23 +26,18 @@ module idl_slice_rsp_chk
   ack_reserved :
   assert property (@(posedge clk) disable iff (!rst_n) ack_valid |-> (!ack_full || ack_pop));
 
-  retire_has_room :
-  assert property (@(posedge clk) disable iff (!rst_n) retire_valid |-> retire_ready);
-
 endmodule
 
 bind idl_slice_rsp idl_slice_rsp_chk u_slice_rsp_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .out_valid   (out.valid),
-    .out_ready   (out.ready),
-    .out_rsp     (out.rsp),
-    .da_valid    (da_rsp.valid),
-    .read_full   (read_full),
-    .read_pop    (read_pop),
-    .ack_valid   (ack_valid),
-    .ack_full    (ack_full),
-    .ack_pop     (ack_pop),
-    .retire_valid(retire_valid),
-    .retire_ready(retire_ready)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .out_valid(out.valid),
+    .out_ready(out.ready),
+    .out_rsp  (out.rsp),
+    .da_valid (da_rsp.valid),
+    .read_full(read_full),
+    .read_pop (read_pop),
+    .ack_valid(ack_valid),
+    .ack_full (ack_full),
+    .ack_pop  (ack_pop)
 );

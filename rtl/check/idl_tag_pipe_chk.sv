@@ -8,6 +8,9 @@ module idl_tag_pipe_chk
     input logic clk,
     input logic rst_n,
     input logic s4_valid,
+    input set_idx_t s4_set,
+    input logic s5_row_write,
+    input set_idx_t s5_set,
     // the properties read a few fields of the op and its outcome
     /* verilator lint_off UNUSEDSIGNAL */
     input pipe_op_t s4_op,
@@ -33,6 +36,11 @@ module idl_tag_pipe_chk
   only_requests_replay :
   assert property (@(posedge clk) disable iff (!rst_n)
     (s4_valid && s4_dec.replay) |-> ((s4_op.src == PSRC_NEW) || (s4_op.src == PSRC_REPLAY)));
+
+  // the victim chosen at stage 3 stands only if no row write of its set slips in between
+  fill_row_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (s4_valid && (s4_op.src == PSRC_FILL)) |-> !(s5_row_write && (s5_set == s4_set)));
 
   table_has_room :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -68,6 +76,9 @@ bind idl_tag_pipe idl_tag_pipe_chk #(
     .clk           (clk),
     .rst_n         (rst_n),
     .s4_valid      (s4_valid),
+    .s4_set        (s4_set),
+    .s5_row_write  (s5_row_write),
+    .s5_set        (s5_set),
     .s4_op         (s4_op),
     .s4_dec        (s4_dec),
     .table_count   (table_count),

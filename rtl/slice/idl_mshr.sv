@@ -8,9 +8,14 @@ module idl_mshr
     input logic rst_n,
     input logic powered,
 
-           idl_mshr_cmd_if.mshr cmd_if,
-           idl_fill_if.mshr     fill_if,
-    output logic                fill_install,
+    idl_mshr_cmd_if.mshr cmd_if,
+    idl_fill_if.mshr     fill_if,
+
+    // fill side channels: install flag and write targets of the presented fill, and a
+    // fill that the pipe sent back (named by done_idx) to be presented again
+    output logic                      fill_install,
+    output logic [RETIRE_COUNT_W-1:0] fill_writes,
+    input  logic                      fill_retry,
 
     input line_status_t [WBB_ENTRIES-1:0] wbb_status,
 
@@ -73,6 +78,7 @@ module idl_mshr
   logic [ENTRIES-1:0] fill_error;
   logic [ENTRIES-1:0] mask_full;
   logic [SettleW-1:0] settle[ENTRIES];
+  logic [ENTRIES-1:0] entry_dirty;
 
   logic [ENTRIES-1:0] free_vec;
   logic [ENTRIES-1:0] alloc_sel;
@@ -84,6 +90,7 @@ module idl_mshr
   logic [ENTRIES-1:0] present_pick;
   logic [ENTRIES-1:0] accept_sel;
   logic [ENTRIES-1:0] done_sel;
+  logic [ENTRIES-1:0] retry_sel;
   logic [ENTRIES-1:0] release_sel;
 
   // command decode
@@ -320,6 +327,17 @@ module idl_mshr
   logic fill_valid;
   fill_t fill_reg;
   logic fill_install_reg;
+  logic [RETIRE_COUNT_W-1:0] capture_writes;
+  logic [RETIRE_COUNT_W-1:0] fill_writes_reg;
+
+  always_comb begin
+    capture_writes = '0;
+    for (int k = 0; k < MSHR_TARGETS; k++) begin
+      if ((CountW'(k) < target_count[capture_idx]) && targets[capture_idx][k].is_write) begin
+        capture_writes += RETIRE_COUNT_W'(1);
+      end
+    end
+  end
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
@@ -373,18 +391,30 @@ module idl_mshr
       fill_reg.mask <= overlay_rdata.mask;
       fill_reg.data <= line_rdata;
       fill_install_reg <= entry_install[capture_idx];
+      fill_writes_reg <= capture_writes;
+    end
+  end
+
+  // A fill that leaves the line out writes its written bytes through the write-back
+  // buffer, whose entry then retires the write targets.
+  always_ff @(posedge clk) begin
+    if (present_capture) begin
+      entry_dirty[capture_idx] <= |overlay_rdata.mask;
     end
   end
 
   assign fill_if.valid = fill_valid;
   assign fill_if.fill  = fill_reg;
   assign fill_install  = fill_install_reg;
+  assign fill_writes   = fill_writes_reg;
 
   always_comb begin
     accept_sel = '0;
     accept_sel[fill_reg.idx] = fill_valid && fill_if.ready;
     done_sel = '0;
     done_sel[fill_if.done_idx] = fill_if.done_valid;
+    retry_sel = '0;
+    retry_sel[fill_if.done_idx] = fill_retry;
   end
 
   // answers, one target per cycle in arrival order
@@ -400,21 +430,26 @@ module idl_mshr
   target_t answer_current;
   bucket_t answer_bucket;
   logic answer_error;
+  logic answer_retire_writes;
   line_data_t answer_data;
+  logic done_retire_writes;
+  logic head_retire_writes;
 
   // one slot per entry, so the queue can never be full
   /* verilator lint_off PINCONNECTEMPTY */
+  assign done_retire_writes = fill_if.done_installed || !entry_dirty[fill_if.done_idx];
+
   idl_fifo #(
-      .WIDTH(MSHR_IDX_W),
+      .WIDTH(MSHR_IDX_W + 1),
       .DEPTH(ENTRIES)
   ) u_done_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (fill_if.done_valid),
-      .push_data(fill_if.done_idx),
+      .push_data({done_retire_writes, fill_if.done_idx}),
       .full     (),
       .pop      (answer_take),
-      .pop_data (answer_head),
+      .pop_data ({head_retire_writes, answer_head}),
       .empty    (done_empty),
       .count    ()
   );
@@ -447,6 +482,7 @@ module idl_mshr
       answer_targets <= targets[answer_head];
       answer_bucket <= entry_bucket[answer_head];
       answer_error <= fill_error[answer_head];
+      answer_retire_writes <= head_retire_writes;
     end else if (answer_advance) begin
       answer_target <= answer_target + 1'b1;
     end
@@ -473,7 +509,7 @@ module idl_mshr
     rsp_if.rsp.retire = 1'b1;
   end
 
-  assign retire_valid  = (answer_state == ANS_WALK) && answer_current.is_write;
+  assign retire_valid  = (answer_state == ANS_WALK) && answer_current.is_write && answer_retire_writes;
   assign retire_bucket = answer_bucket;
 
   // entry events
@@ -562,9 +598,13 @@ module idl_mshr
               state[i] <= ENT_PIPE;
             end
           end
+          // a fill sent back waits out the settle time before it is presented again
           ENT_PIPE: begin
             if (done_sel[i]) begin
               state[i] <= ENT_ANSWER;
+            end else if (retry_sel[i]) begin
+              state[i]  <= ENT_SETTLE;
+              settle[i] <= SettleW'(SETTLE_CYCLES);
             end
           end
           ENT_ANSWER: begin

@@ -22,11 +22,11 @@ module idl_slice
 );
 
   localparam int unsigned ResetStages = 2;
-  localparam int unsigned RetireSources = 4;
   localparam int unsigned RetireRsp = 0;
   localparam int unsigned RetireMshr = 1;
-  localparam int unsigned RetirePipe = 2;
-  localparam int unsigned RetireMerge = 3;
+  localparam int unsigned RetireMerge = 2;
+  localparam int unsigned RetireWbb = 3;
+  localparam int unsigned RetireSources = RetireWbb + NUM_MEM_PORTS;
 
   // power isolation
   // The slice reset is released two cycles after the supply returns, so its flops
@@ -114,11 +114,11 @@ module idl_slice
   slice_rsp_t ack;
   logic read_credit_return;
   logic ack_credit_return;
-  logic pipe_retire_valid;
-  bucket_t pipe_retire_bucket;
   logic merge_retire_valid;
   bucket_t merge_retire_bucket;
   logic [NUM_EVENTS-1:0] pipe_events;
+  logic [RETIRE_COUNT_W-1:0] fill_writes;
+  logic fill_retry;
   // the pipe drains on its own and reports idle for the later power sequencer
   /* verilator lint_off UNUSEDSIGNAL */
   logic pipe_busy;
@@ -132,6 +132,8 @@ module idl_slice
       .powered            (alive),
       .req_in             (pipe_req.dst),
       .fill               (fill_link.pipe),
+      .fill_writes        (fill_writes),
+      .fill_retry         (fill_retry),
       .walk               (walk_slot.pipe),
       .da_cmd             (da_cmd.pipe),
       .da_merge           (da_merge.pipe),
@@ -142,8 +144,6 @@ module idl_slice
       .ack                (ack),
       .read_credit_return (read_credit_return),
       .ack_credit_return  (ack_credit_return),
-      .retire_valid       (pipe_retire_valid),
-      .retire_bucket      (pipe_retire_bucket),
       .merge_retire_valid (merge_retire_valid),
       .merge_retire_bucket(merge_retire_bucket),
       .event_pulse        (pipe_events),
@@ -168,6 +168,8 @@ module idl_slice
       .cmd_if       (mshr_cmd.mshr),
       .fill_if      (fill_link.mshr),
       .fill_install (fill_install),
+      .fill_writes  (fill_writes),
+      .fill_retry   (fill_retry),
       .wbb_status   (wbb_alloc.status),
       .mem_req_if   (mshr_mem),
       .mem_rsp_if   (fill_rsp.dst),
@@ -178,6 +180,9 @@ module idl_slice
 
   // write-back buffer
   logic writeback_event;
+  logic [NUM_MEM_PORTS-1:0] wbb_retire_valid;
+  bucket_t [NUM_MEM_PORTS-1:0] wbb_retire_bucket;
+  logic [NUM_MEM_PORTS-1:0][RETIRE_COUNT_W-1:0] wbb_retire_count;
 
   idl_wbb u_wbb (
       .clk            (gated_clk),
@@ -186,6 +191,9 @@ module idl_slice
       .alloc_if       (wbb_alloc.wbb),
       .data_if        (wbb_data.dst),
       .mem_req_if     (wbb_mem),
+      .retire_valid   (wbb_retire_valid),
+      .retire_bucket  (wbb_retire_bucket),
+      .retire_count   (wbb_retire_count),
       .writeback_event(writeback_event)
   );
 
@@ -223,7 +231,6 @@ module idl_slice
   // responses
   logic rsp_retire_valid;
   bucket_t rsp_retire_bucket;
-  logic [RetireSources-1:0] retire_ready;
 
   idl_slice_rsp u_rsp (
       .clk               (gated_clk),
@@ -236,8 +243,7 @@ module idl_slice
       .read_credit_return(read_credit_return),
       .ack_credit_return (ack_credit_return),
       .retire_valid      (rsp_retire_valid),
-      .retire_bucket     (rsp_retire_bucket),
-      .retire_ready      (retire_ready[RetireRsp])
+      .retire_bucket     (rsp_retire_bucket)
   );
 
   assign line_rsp.valid = alive && rsp_out.valid;
@@ -247,16 +253,23 @@ module idl_slice
   // retirements
   logic [RetireSources-1:0] retire_valid;
   bucket_t [RetireSources-1:0] retire_bucket;
+  logic [RetireSources-1:0][RETIRE_COUNT_W-1:0] retire_count;
 
   always_comb begin
     retire_valid[RetireRsp] = rsp_retire_valid;
     retire_bucket[RetireRsp] = rsp_retire_bucket;
     retire_valid[RetireMshr] = mshr_retire_valid;
     retire_bucket[RetireMshr] = mshr_retire_bucket;
-    retire_valid[RetirePipe] = pipe_retire_valid;
-    retire_bucket[RetirePipe] = pipe_retire_bucket;
     retire_valid[RetireMerge] = merge_retire_valid;
     retire_bucket[RetireMerge] = merge_retire_bucket;
+    for (int s = 0; s < RetireWbb; s++) begin
+      retire_count[s] = RETIRE_COUNT_W'(1);
+    end
+    for (int p = 0; p < NUM_MEM_PORTS; p++) begin
+      retire_valid[RetireWbb+p]  = wbb_retire_valid[p];
+      retire_bucket[RetireWbb+p] = wbb_retire_bucket[p];
+      retire_count[RetireWbb+p]  = wbb_retire_count[p];
+    end
   end
 
   idl_slice_retire #(
@@ -266,7 +279,7 @@ module idl_slice
       .rst_n       (slice_rst_n),
       .event_valid (retire_valid),
       .event_bucket(retire_bucket),
-      .event_ready (retire_ready),
+      .event_count (retire_count),
       .out         (retire_out.src)
   );
 
@@ -274,6 +287,11 @@ module idl_slice
   assign retire_report.retire = retire_out.retire;
 
   // downstream requests
+  // read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_MEM_PORTS-1:0] mem_req_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   for (genvar p = 0; p < NUM_MEM_PORTS; p++) begin : g_mem_port
     idl_slice_memmux u_memmux (
         .clk  (gated_clk),
@@ -284,6 +302,7 @@ module idl_slice
     );
 
     assign mem_req[p].valid = alive && mux_mem[p].valid;
+    assign mem_req_valid[p] = mem_req[p].valid;
     assign mem_req[p].req   = mux_mem[p].req;
     assign mux_mem[p].ready = alive && mem_req[p].ready;
   end

@@ -23,8 +23,7 @@ module idl_slice_rsp
     output logic ack_credit_return,
 
     output logic    retire_valid,
-    output bucket_t retire_bucket,
-    input  logic    retire_ready
+    output bucket_t retire_bucket
 );
 
   localparam int unsigned SOURCES = 3;
@@ -91,9 +90,9 @@ module idl_slice_rsp
   slice_rsp_t chosen;
 
   always_comb begin
-    request[SrcRead] = !read_empty && (!read_head.retire || retire_ready);
-    request[SrcAck] = !ack_empty && (!ack_head.retire || retire_ready);
-    request[SrcMshr] = mshr_rsp.valid && (!mshr_rsp.rsp.retire || retire_ready);
+    request[SrcRead] = !read_empty;
+    request[SrcAck] = !ack_empty;
+    request[SrcMshr] = mshr_rsp.valid;
     arb_request = held ? (SOURCES'(1) << held_idx) : request;
   end
 

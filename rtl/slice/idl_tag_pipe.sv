@@ -23,15 +23,17 @@ module idl_tag_pipe
     idl_wbb_alloc_if.pipe wbb_alloc,
     idl_cfg_if.dst        cfg,
 
+    // write targets of the presented fill, and a fill sent back to be presented again
+    input  logic [RETIRE_COUNT_W-1:0] fill_writes,
+    output logic                      fill_retry,
+
     // write acknowledgements into the response arbiter
     output logic       ack_valid,
     output slice_rsp_t ack,
     input  logic       read_credit_return,
     input  logic       ack_credit_return,
 
-    // retirements that no response carries
-    output logic    retire_valid,
-    output bucket_t retire_bucket,
+    // partial writes to clean lines retire when their merge has passed
     output logic    merge_retire_valid,
     output bucket_t merge_retire_bucket,
 
@@ -77,12 +79,15 @@ module idl_tag_pipe
   pipe_op_t s3_op;
   set_idx_t s3_set;
   tag_row_t s3_row;
+  way_mask_t s3_alloc_mask;
 
   logic s4_valid;
   pipe_op_t s4_op;
   set_idx_t s4_set;
   tag_row_t s4_row;
   way_mask_t s4_hit_vec;
+  way_t s4_hit_way;
+  fill_choice_t s4_choice;
   logic s4_order_block;
   logic s4_mshr_match;
   mshr_idx_t s4_mshr_idx;
@@ -202,37 +207,43 @@ module idl_tag_pipe
   // lock table
   logic lock_search_hit;
   way_mask_t lock_ways;
+  way_mask_t s3_lock_ways;
+  way_mask_t lock_waiting;
   logic lock_full;
 
   idl_tag_pipe_lock #(
       .ENTRIES(LOCK_ENTRIES)
   ) u_lock (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .search_line  (s3_op.req.line),
-      .search_hit   (lock_search_hit),
-      .filter_set   (s4_set),
-      .locked_ways  (lock_ways),
-      .full         (lock_full),
-      .alloc        (s4_valid && s4_dec.lock_alloc),
-      .alloc_line   (s4_op.req.line),
-      .alloc_set    (s4_set),
-      .alloc_way    (s4_dec.da_way),
-      .merge_valid  (da_merge.valid),
-      .merge_line   (da_merge.done.req.line),
-      .merge_set    (da_merge.done.set),
-      .merge_way    (da_merge.done.way),
-      .merge_replay (da_merge.done.replay),
-      .merge_match  (lock_merge_match),
-      .merge_idx    (lock_merge_idx),
-      .release_entry(s4_valid && s4_dec.lock_release),
-      .release_idx  (s4_op.lock_idx)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .search_line      (s3_op.req.line),
+      .search_hit       (lock_search_hit),
+      .early_set        (s3_set),
+      .early_locked_ways(s3_lock_ways),
+      .filter_set       (s4_set),
+      .locked_ways      (lock_ways),
+      .waiting_ways     (lock_waiting),
+      .full             (lock_full),
+      .alloc            (s4_valid && s4_dec.lock_alloc),
+      .alloc_line       (s4_op.req.line),
+      .alloc_set        (s4_set),
+      .alloc_way        (s4_dec.da_way),
+      .merge_valid      (da_merge.valid),
+      .merge_line       (da_merge.done.req.line),
+      .merge_set        (da_merge.done.set),
+      .merge_way        (da_merge.done.way),
+      .merge_replay     (da_merge.done.replay),
+      .merge_match      (lock_merge_match),
+      .merge_idx        (lock_merge_idx),
+      .release_entry    (s4_valid && s4_dec.lock_release),
+      .release_idx      (s4_op.lock_idx)
   );
 
   // stage 1: admission and arbitration
   logic ecc_ok;
   logic fill_ok;
   logic fill_line_busy;
+  logic fill_set_busy;
   logic new_ok;
   logic lower_open;
   logic new_first;
@@ -246,13 +257,17 @@ module idl_tag_pipe
       (s4_valid && (s4_op.req.line == fill.fill.line)) ||
       (s5_valid && (s5_op.req.line == fill.fill.line));
 
+  // A fill chooses its victim at stage 3, so it enters only when the op ahead of it
+  // cannot write the same set at stage 5 while the fill is at stage 4.
+  assign fill_set_busy = s2_valid && (s2_set == set_idx_t'(fill.fill.line[SetW-1:0]));
+
   // ECC re-runs and fills never replay, so they enter only when every op ahead of
   // them could take its share of the write-back buffer, MSHRs and bank queues.
   // While one waits, the lower sources stay out so that the pipe drains for it.
   always_comb begin
     ecc_ok = !ecc_empty && (mshr_cmd.free_count > (MSHR_IDX_W + 1)'(inflight_s2_s5)) &&
         (wbb_alloc.free_count > (WBB_IDX_W + 1)'(inflight_s2_s5));
-    fill_ok = fill.valid && !fill_line_busy &&
+    fill_ok = fill.valid && !fill_line_busy && !fill_set_busy &&
         (wbb_alloc.free_count > (WBB_IDX_W + 1)'(inflight_s2_s5));
     for (int b = 0; b < DA_BANKS; b++) begin
       if (bank_credit[b] <= BankCreditW'(inflight_s2_s4)) begin
@@ -297,6 +312,7 @@ module idl_tag_pipe
       s1_op.req.mask = fill.fill.mask;
       s1_op.req.data = fill.fill.data;
       s1_op.fill_idx = fill.fill.idx;
+      s1_op.fill_writes = fill_writes;
       s1_op.fill_dirty = fill.fill.dirty;
       s1_op.fill_error = fill.fill.error;
     end else if (grant_table) begin
@@ -369,9 +385,12 @@ module idl_tag_pipe
     s2_override_row <= s5_row;
   end
 
+  // The victim choice takes the partition mask a cycle early. Stage 4 reads the mask
+  // again, and a fill whose choice no longer matches goes back to the MSHR.
   always_ff @(posedge clk) begin
-    s3_op  <= s2_op;
+    s3_op <= s2_op;
     s3_set <= s2_set;
+    s3_alloc_mask <= cfg.alloc_mask[s2_op.req.part];
     s3_row <= (s5_row_write && (s5_set == s2_set)) ? s5_row : s2_row;
   end
 
@@ -416,11 +435,44 @@ module idl_tag_pipe
       ((s5_dec.line_effect && (s5_op.req.line == s3_op.req.line)) ||
        (s5_dec.victim_valid && (s5_dec.victim_line == s3_op.req.line)));
 
+  // victim of a fill and way of a hit
+  way_mask_t s3_invalid_allowed;
+  way_t s3_hit_way;
+  fill_choice_t s3_choice;
+
+  always_comb begin
+    s3_hit_way = '0;
+    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+      if (s3_hit_vec[w]) begin
+        s3_hit_way = WAY_W'(w);
+      end
+    end
+  end
+
+  always_comb begin
+    s3_choice.allowed = s3_alloc_mask & ~s3_lock_ways;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      s3_invalid_allowed[w] = s3_choice.allowed[w] && !s3_row_fwd.way[w].valid;
+    end
+    s3_choice.way = WAY_W'(plru_victim(s3_row_fwd.plru, s3_choice.allowed));
+    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+      if (s3_invalid_allowed[w]) begin
+        s3_choice.way = WAY_W'(w);
+      end
+    end
+    s3_choice.valid = s3_row_fwd.way[s3_choice.way].valid;
+    s3_choice.dirty = s3_row_fwd.way[s3_choice.way].dirty;
+    s3_choice.line  = LINE_ADDR_W'({s3_row_fwd.way[s3_choice.way].tag, s3_set[SetW-1:0]});
+    s3_choice.plru  = plru_touch(s3_row_fwd.plru, s3_choice.way);
+  end
+
   always_ff @(posedge clk) begin
     s4_op <= s3_op;
     s4_set <= s3_set;
     s4_row <= s3_row_fwd;
     s4_hit_vec <= s3_hit_vec;
+    s4_hit_way <= s3_hit_way;
+    s4_choice <= s3_choice;
     s4_order_block <= table_search_hit || lock_search_hit || s3_older_block;
     s4_mshr_match <= s3_mshr_match;
     s4_mshr_idx <= s3_mshr_idx;
@@ -458,6 +510,8 @@ module idl_tag_pipe
       .op(s4_op),
       .row(RowW'(s4_row_fwd)),
       .hit_vec(s4_hit_vec),
+      .hit_way(s4_hit_way),
+      .choice(s4_choice),
       .order_block(s4_order_block),
       .s5_block(s4_s5_block),
       .mshr_match(s4_mshr_match),
@@ -466,6 +520,7 @@ module idl_tag_pipe
       .mshr_write_ok(s4_mshr_write_ok),
       .wbb_match(s4_wbb_match),
       .locked_ways(lock_ways),
+      .waiting_ways(lock_waiting),
       .lock_full(lock_full),
       .alloc_mask(cfg.alloc_mask[s4_op.req.part]),
       .draining(cfg.draining[s4_op.req.bucket]),
@@ -531,10 +586,13 @@ module idl_tag_pipe
     wbb_alloc.alloc.data_valid = s5_dec.wbb_data_valid;
     wbb_alloc.alloc.poison = 1'b0;
     wbb_alloc.alloc.writeback = s5_dec.wbb_writeback;
+    wbb_alloc.alloc.bucket = s5_op.req.bucket;
+    wbb_alloc.alloc.retire_count = s5_dec.wbb_retire_count;
     wbb_alloc.alloc.strobe = s5_dec.wbb_strobe;
     wbb_alloc.alloc.data = s5_op.req.data;
 
     fill.done_valid = s5_valid && s5_dec.fill_done;
+    fill_retry = s5_valid && s5_dec.fill_retry;
     fill.done_idx = s5_op.fill_idx;
     fill.done_installed = s5_dec.fill_installed;
 
@@ -551,9 +609,6 @@ module idl_tag_pipe
     event_pulse[EVT_MISS] = s5_valid && s5_dec.event_miss;
     event_pulse[EVT_EVICT] = s5_valid && s5_dec.event_evict;
   end
-
-  assign retire_valid  = s5_valid && s5_dec.retire_valid;
-  assign retire_bucket = s5_op.req.bucket;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -7,13 +7,15 @@ module idl_tag_pipe_decide
     localparam int unsigned TagW = LINE_ADDR_W - SetW,
     localparam int unsigned RowW = NUM_WAYS * (TagW + 2) + PLRU_W
 ) (
-    input logic                 op_valid,
+    input logic                    op_valid,
     // the fields of the earlier stages pass through unread
     /* verilator lint_off UNUSEDSIGNAL */
-    input pipe_op_t             op,
+    input pipe_op_t                op,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic      [RowW-1:0] row,
-    input way_mask_t            hit_vec,
+    input logic         [RowW-1:0] row,
+    input way_mask_t               hit_vec,
+    input way_t                    hit_way,
+    input fill_choice_t            choice,
 
     // hazards
     input logic order_block,
@@ -24,6 +26,7 @@ module idl_tag_pipe_decide
     input logic mshr_write_ok,
     input logic wbb_match,
     input way_mask_t locked_ways,
+    input way_mask_t waiting_ways,
     input logic lock_full,
 
     // configuration
@@ -60,18 +63,16 @@ module idl_tag_pipe_decide
   logic is_read;
   logic full_write;
   logic hit_any;
-  way_t hit_way;
   logic hit_dirty;
   logic no_alloc;
   logic fetch;
   logic [TagW-1:0] op_tag;
 
   way_mask_t fill_allowed;
-  way_mask_t invalid_allowed;
-  way_t victim_way;
-  logic victim_valid;
-  logic victim_dirty;
+  logic fill_may_install;
   logic fill_install;
+  logic fill_wait_lock;
+  logic choice_stale;
 
   assign row_in = tag_row_t'(row);
   assign new_row = RowW'(row_out);
@@ -84,34 +85,20 @@ module idl_tag_pipe_decide
   assign fetch = is_read || !full_write;
   assign hit_any = |hit_vec;
 
-  always_comb begin
-    hit_way = '0;
-    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
-      if (hit_vec[w]) begin
-        hit_way = WAY_W'(w);
-      end
-    end
-  end
-
   assign hit_dirty = row_in.way[hit_way].dirty;
 
-  // victim of a fill
-  always_comb begin
-    fill_allowed = alloc_mask & ~locked_ways;
-    for (int w = 0; w < NUM_WAYS; w++) begin
-      invalid_allowed[w] = fill_allowed[w] && !row_in.way[w].valid;
-    end
-    victim_way = WAY_W'(plru_victim(row_in.plru, fill_allowed));
-    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
-      if (invalid_allowed[w]) begin
-        victim_way = WAY_W'(w);
-      end
-    end
-  end
+  // The victim was chosen at stage 3. A mask or lock change since then sends the
+  // fill back to the MSHR, which presents it again.
+  assign fill_allowed = alloc_mask & ~locked_ways;
+  assign fill_may_install = entry_install && !draining && !op.fill_error;
+  assign fill_install = fill_may_install && (fill_allowed != '0);
 
-  assign victim_valid = row_in.way[victim_way].valid;
-  assign victim_dirty = row_in.way[victim_way].dirty;
-  assign fill_install = entry_install && !draining && !op.fill_error && (fill_allowed != '0);
+  // Every allowed way is locked. A lock that waits for its merge report ends on its
+  // own, so the fill comes back for it. A lock that waits for a re-run may need this
+  // very MSHR entry to free, so the fill gives up and leaves the line out.
+  assign fill_wait_lock = fill_may_install && (fill_allowed == '0) &&
+      ((alloc_mask & locked_ways & ~waiting_ways) != '0);
+  assign choice_stale = (fill_allowed != choice.allowed);
 
   always_comb begin
     decision = '0;
@@ -179,9 +166,9 @@ module idl_tag_pipe_decide
             decision.wbb_data_valid = 1'b1;
             decision.wbb_line = op.req.line;
             decision.wbb_strobe = op.req.mask;
+            decision.wbb_retire_count = RETIRE_COUNT_W'(1);
             decision.ack_valid = 1'b1;
             decision.take_ack_credit = 1'b1;
-            decision.ack_retire = 1'b1;
             decision.event_miss = 1'b1;
           end
         end else if ((fetch && wbb_match) || !mshr_avail || (!is_read && !ack_credit_ok)) begin
@@ -210,7 +197,7 @@ module idl_tag_pipe_decide
           decision.wbb_data_valid = 1'b1;
           decision.wbb_line = op.req.line;
           decision.wbb_strobe = op.req.mask;
-          decision.retire_valid = 1'b1;
+          decision.wbb_retire_count = RETIRE_COUNT_W'(1);
         end else begin
           decision.mshr_valid   = 1'b1;
           decision.mshr_alloc   = 1'b1;
@@ -220,35 +207,43 @@ module idl_tag_pipe_decide
 
       op.src == PSRC_FILL: begin
         decision.pass = 1'b1;
-        decision.fill_done = 1'b1;
-        decision.line_effect = 1'b1;
-        if (fill_install) begin
+        if ((fill_install && choice_stale) || fill_wait_lock) begin
+          decision.fill_retry  = 1'b1;
+          decision.line_effect = 1'b1;
+        end else if (fill_install) begin
+          decision.fill_done = 1'b1;
+          decision.line_effect = 1'b1;
           decision.fill_installed = 1'b1;
           decision.row_write = 1'b1;
           decision.da_valid = 1'b1;
-          decision.da_way = victim_way;
+          decision.da_way = choice.way;
           decision.take_bank_credit = 1'b1;
-          decision.victim_valid = victim_valid;
-          decision.victim_line = {row_in.way[victim_way].tag, op.req.line[SetW-1:0]};
-          decision.event_evict = victim_valid;
-          if (victim_valid && victim_dirty) begin
+          decision.victim_valid = choice.valid;
+          decision.victim_line = choice.line;
+          decision.event_evict = choice.valid;
+          if (choice.valid && choice.dirty) begin
             decision.da_op = DA_EVICT_WRITE;
             decision.wbb_valid = 1'b1;
             decision.wbb_writeback = 1'b1;
-            decision.wbb_line = decision.victim_line;
+            decision.wbb_line = choice.line;
             decision.wbb_strobe = '1;
           end else begin
             decision.da_op = DA_WRITE;
           end
-          row_out.way[victim_way].valid = 1'b1;
-          row_out.way[victim_way].dirty = op.fill_dirty;
-          row_out.way[victim_way].tag = op_tag;
-          row_out.plru = plru_touch(row_in.plru, victim_way);
-        end else if (op.fill_error ? (op.req.mask != '0) : op.fill_dirty) begin
-          decision.wbb_valid = 1'b1;
-          decision.wbb_data_valid = 1'b1;
-          decision.wbb_line = op.req.line;
-          decision.wbb_strobe = op.fill_error ? op.req.mask : '1;
+          row_out.way[choice.way].valid = 1'b1;
+          row_out.way[choice.way].dirty = op.fill_dirty;
+          row_out.way[choice.way].tag = op_tag;
+          row_out.plru = choice.plru;
+        end else begin
+          decision.fill_done   = 1'b1;
+          decision.line_effect = 1'b1;
+          if (op.fill_error ? (op.req.mask != '0) : op.fill_dirty) begin
+            decision.wbb_valid = 1'b1;
+            decision.wbb_data_valid = 1'b1;
+            decision.wbb_line = op.req.line;
+            decision.wbb_strobe = op.fill_error ? op.req.mask : '1;
+            decision.wbb_retire_count = op.fill_writes;
+          end
         end
       end
 

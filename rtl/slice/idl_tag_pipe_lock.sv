@@ -12,9 +12,12 @@ module idl_tag_pipe_lock
     input  line_addr_t search_line,
     output logic       search_hit,
 
-    // stage 4 victim filter by set
+    // victim filter by set, at stage 3 for the choice and at stage 4 for its check
+    input  set_idx_t  early_set,
+    output way_mask_t early_locked_ways,
     input  set_idx_t  filter_set,
     output way_mask_t locked_ways,
+    output way_mask_t waiting_ways,
     output logic      full,
 
     // stage 4 lock of a clean line under a partial write
@@ -47,6 +50,8 @@ module idl_tag_pipe_lock
   always_comb begin
     search_hit = 1'b0;
     locked_ways = '0;
+    waiting_ways = '0;
+    early_locked_ways = '0;
     merge_match = 1'b0;
     merge_idx = '0;
     free_idx = '0;
@@ -55,7 +60,11 @@ module idl_tag_pipe_lock
         search_hit = 1'b1;
       end
       if (valid[i] && (entry_set[i] == filter_set) && (entry_way[i] < WAY_W'(NUM_WAYS))) begin
-        locked_ways[entry_way[i]] = 1'b1;
+        locked_ways[entry_way[i]]  = 1'b1;
+        waiting_ways[entry_way[i]] = waiting_rerun[i];
+      end
+      if (valid[i] && (entry_set[i] == early_set) && (entry_way[i] < WAY_W'(NUM_WAYS))) begin
+        early_locked_ways[entry_way[i]] = 1'b1;
       end
       if (valid[i] && !waiting_rerun[i] && (entry_line[i] == merge_line) &&
           (entry_set[i] == merge_set) && (entry_way[i] == merge_way)) begin

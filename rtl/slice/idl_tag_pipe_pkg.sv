@@ -11,11 +11,22 @@ package idl_tag_pipe_pkg;
     logic [LOCK_IDX_W-1:0] lock_idx;
     way_t ecc_way;
     mshr_idx_t fill_idx;
+    logic [RETIRE_COUNT_W-1:0] fill_writes;
     logic fill_dirty;
     logic fill_error;
     walk_slot_t walk;
     line_req_t req;
   } pipe_op_t;
+
+  // victim of a fill, chosen at stage 3 under the masks of that cycle
+  typedef struct packed {
+    way_mask_t allowed;
+    way_t way;
+    logic valid;
+    logic dirty;
+    line_addr_t line;
+    logic [PLRU_W-1:0] plru;
+  } fill_choice_t;
 
   // outcome of stage 4, carried in the stage 5 register
   typedef struct packed {
@@ -35,11 +46,12 @@ package idl_tag_pipe_pkg;
     logic wbb_writeback;
     line_addr_t wbb_line;
     line_mask_t wbb_strobe;
+    logic [RETIRE_COUNT_W-1:0] wbb_retire_count;
     logic ack_valid;
     logic ack_retire;
-    logic retire_valid;
     logic fill_done;
     logic fill_installed;
+    logic fill_retry;
     logic lock_alloc;
     logic lock_release;
     logic event_hit;

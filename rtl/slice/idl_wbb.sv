@@ -12,6 +12,11 @@ module idl_wbb
 
     idl_mem_req_if.src mem_req_if[NUM_MEM_PORTS],
 
+    // write-throughs retire when the memory port takes them
+    output logic    [NUM_MEM_PORTS-1:0]                     retire_valid,
+    output bucket_t [NUM_MEM_PORTS-1:0]                     retire_bucket,
+    output logic    [NUM_MEM_PORTS-1:0][RETIRE_COUNT_W-1:0] retire_count,
+
     output logic writeback_event
 );
 
@@ -31,6 +36,8 @@ module idl_wbb
   logic [ENTRIES-1:0] from_alloc;
   logic [ENTRIES-1:0] entry_poison;
   line_addr_t [ENTRIES-1:0] entry_line;
+  bucket_t [ENTRIES-1:0] entry_bucket;
+  logic [ENTRIES-1:0][RETIRE_COUNT_W-1:0] entry_retire;
 
   logic [ENTRIES-1:0] alloc_sel;
   logic [ENTRIES-1:0] data_sel;
@@ -101,6 +108,8 @@ module idl_wbb
     always_ff @(posedge clk) begin
       if (alloc_sel[i]) begin
         entry_line[i]   <= alloc_if.alloc.line;
+        entry_bucket[i] <= alloc_if.alloc.bucket;
+        entry_retire[i] <= alloc_if.alloc.retire_count;
         from_alloc[i]   <= alloc_if.alloc.data_valid;
         entry_poison[i] <= alloc_if.alloc.poison;
       end else if (data_sel[i]) begin
@@ -165,6 +174,8 @@ module idl_wbb
   logic [NUM_MEM_PORTS-1:0] out_ready;
   mem_req_t [NUM_MEM_PORTS-1:0] out_req;
   wbb_idx_t out_idx[NUM_MEM_PORTS];
+  bucket_t [NUM_MEM_PORTS-1:0] out_bucket;
+  logic [NUM_MEM_PORTS-1:0][RETIRE_COUNT_W-1:0] out_retire;
 
   for (genvar p = 0; p < NUM_MEM_PORTS; p++) begin : g_queue
     // one slot per entry, so a queue can never overflow
@@ -231,6 +242,8 @@ module idl_wbb
     always_ff @(posedge clk) begin
       if (capture_valid && capture_port == mem_port_idx_t'(p)) begin
         out_idx[p] <= capture_idx;
+        out_bucket[p] <= entry_bucket[capture_idx];
+        out_retire[p] <= entry_retire[capture_idx];
         out_req[p].op <= MREQ_WRITE;
         out_req[p].line <= entry_line[capture_idx];
         out_req[p].mshr <= '0;
@@ -243,6 +256,10 @@ module idl_wbb
     assign out_ready[p] = mem_req_if[p].ready;
     assign mem_req_if[p].valid = out_valid[p];
     assign mem_req_if[p].req = out_req[p];
+
+    assign retire_valid[p] = out_valid[p] && out_ready[p] && (out_retire[p] != '0);
+    assign retire_bucket[p] = out_bucket[p];
+    assign retire_count[p] = out_retire[p];
   end
 
   always_comb begin

@@ -17,6 +17,9 @@ module tb_mshr;
   idl_slice_rsp_if rsp_if ();
   line_status_t [WBB_ENTRIES-1:0] wbb_status;
   logic fill_install;
+  logic [RETIRE_COUNT_W-1:0] fill_writes;
+  logic fill_retry;
+  int cov_retry;
   logic retire_valid;
   bucket_t retire_bucket;
 
@@ -33,6 +36,8 @@ module tb_mshr;
       .cmd_if       (cmd_if),
       .fill_if      (fill_if),
       .fill_install (fill_install),
+      .fill_writes  (fill_writes),
+      .fill_retry   (fill_retry),
       .wbb_status   (wbb_status),
       .mem_req_if   (mem_req_if),
       .mem_rsp_if   (mem_rsp_if),
@@ -135,6 +140,9 @@ module tb_mshr;
   bit m_presented[Entries];
   bit m_accepted[Entries];
   bit m_done[Entries];
+  bit m_draining[Entries];
+  longint m_drain_cycle[Entries];
+  int cov_written_through;
   longint m_alloc_cycle[Entries];
   int m_wbb_wait[Entries];
 
@@ -425,6 +433,7 @@ module tb_mshr;
       m_presented[idx] = 1'b0;
       m_accepted[idx] = 1'b0;
       m_done[idx] = 1'b0;
+      m_draining[idx] = 1'b0;
       m_alloc_cycle[idx] = cycle;
       m_wbb_wait[idx] = 0;
       if (m_full_alloc[idx]) begin
@@ -473,6 +482,16 @@ module tb_mshr;
     last_progress = cycle;
   endtask
 
+  // Write targets of a fill that was written through retire in the write-back buffer,
+  // so the entry still walks them, unseen, before it frees.
+  task automatic finish_targets(input int idx);
+    if (m_done[idx] && m_draining[idx]) begin
+      m_drain_cycle[idx] = cycle;
+    end else begin
+      release_entry(idx);
+    end
+  endtask
+
   // one answer: a read response or a write retirement
   task automatic model_answer(input bit is_write, input slice_rsp_t rsp, input bucket_t bucket);
     int e;
@@ -511,7 +530,7 @@ module tb_mshr;
       slot_busy[t.port*RDB_SLOTS+t.slot] = 1'b0;
     end
     if (m_targets[e].size() == 0) begin
-      release_entry(e);
+      finish_targets(e);
     end
   endtask
 
@@ -558,6 +577,7 @@ module tb_mshr;
       cmd_if.valid <= 1'b0;
       mem_rsp_if.valid <= 1'b0;
       fill_if.done_valid <= 1'b0;
+      fill_retry <= 1'b0;
       fill_if.ready <= 1'b0;
       rsp_if.ready <= 1'b0;
       req_ready <= '0;
@@ -631,6 +651,14 @@ module tb_mshr;
             check(fill_if.fill.dirty == (|m_ov_mask[idx]), "fill dirty");
             check(fill_if.fill.error == (m_arrived[idx] && m_mem_error[idx]), "fill error");
             check(fill_install == m_install[idx], "fill install flag");
+            begin
+              automatic int writes = 0;
+              for (int k = 0; k < m_targets[idx].size(); k++) begin
+                writes += int'(m_targets[idx][k].is_write);
+              end
+              check(int'(fill_writes) == writes, $sformatf(
+                    "write targets of the fill: %0d want %0d", fill_writes, writes));
+            end
             expect_data = overlay(m_mem_data[idx], m_ov_data[idx], m_ov_mask[idx]);
             if (!(m_arrived[idx] && m_mem_error[idx])) begin
               check(fill_if.fill.data == expect_data, $sformatf("fill data of entry %0d", idx));
@@ -645,12 +673,33 @@ module tb_mshr;
         end
       end
 
+      // fill sent back in the last cycle: it is presented again
+      if (fill_retry) begin
+        int idx;
+        idx = int'(fill_if.done_idx);
+        check(m_accepted[idx] && !m_done[idx], "retry model");
+        m_accepted[idx] = 1'b0;
+        cov_retry++;
+      end
+
       // done reported in the last cycle
       if (fill_if.done_valid) begin
         int idx;
         idx = int'(fill_if.done_idx);
         check(m_accepted[idx] && !m_done[idx], "done model");
         m_done[idx] = 1'b1;
+        if (!fill_if.done_installed && |m_ov_mask[idx]) begin
+          cov_written_through++;
+          m_draining[idx] = 1'b1;
+          for (int k = m_targets[idx].size() - 1; k >= 0; k--) begin
+            if (m_targets[idx][k].is_write) begin
+              m_targets[idx].delete(k);
+            end
+          end
+          if (m_targets[idx].size() == 0) begin
+            finish_targets(idx);
+          end
+        end
       end
 
       // answers
@@ -775,7 +824,12 @@ module tb_mshr;
       fill_if.done_valid <= 1'b0;
       fill_if.done_idx <= mshr_idx_t'($urandom);
       fill_if.done_installed <= 1'b0;
-      if (done_q.size() > 0 && done_q[0].due <= cycle) begin
+      fill_retry <= 1'b0;
+      if (done_q.size() > 0 && done_q[0].due <= cycle && chance(10)) begin
+        fill_retry <= 1'b1;
+        fill_if.done_idx <= mshr_idx_t'(done_q[0].idx);
+        void'(done_q.pop_front());
+      end else if (done_q.size() > 0 && done_q[0].due <= cycle) begin
         fill_if.done_valid <= 1'b1;
         fill_if.done_idx <= mshr_idx_t'(done_q[0].idx);
         fill_if.done_installed <= chance(50);
@@ -797,6 +851,13 @@ module tb_mshr;
       int live;
       live = 0;
       for (int i = 0; i < Entries; i++) begin
+        if (m_live[i] && m_draining[i] && m_targets[i].size() == 0) begin
+          if (!cmd_if.status[i].valid) begin
+            release_entry(i);
+          end else begin
+            check(cycle - m_drain_cycle[i] <= Watchdog, "walk over written-through writes");
+          end
+        end
         live += int'(m_live[i]);
         check(cmd_if.status[i].valid == m_live[i], "status valid");
         if (m_live[i]) begin
@@ -1056,7 +1117,10 @@ module tb_mshr;
     $display(
         "cover: write-back waits %0d, memory errors %0d, all-busy cycles %0d, four targets %0d",
         cov_wbb_wait, cov_mem_error, cov_all_busy, cov_four_targets);
-    $display("cover: back-to-back write merges %0d", cov_back_to_back);
+    check(cov_written_through > 0, "cover: write targets written through");
+    check(cov_retry > 0, "cover: fill presented again");
+    $display("cover: back-to-back write merges %0d, written through %0d", cov_back_to_back,
+             cov_written_through);
     if (errors == 0) begin
       $display("%0d cycles", cycle);
       $display("PASS %0d checks", checks);

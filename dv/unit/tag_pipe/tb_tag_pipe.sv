@@ -26,8 +26,8 @@ module tb_tag_pipe;
   slice_rsp_t ack;
   logic read_credit_return;
   logic ack_credit_return;
-  logic retire_valid;
-  bucket_t retire_bucket;
+  logic [RETIRE_COUNT_W-1:0] fill_writes;
+  logic fill_retry;
   logic merge_retire_valid;
   bucket_t merge_retire_bucket;
   logic [NUM_EVENTS-1:0] event_pulse;
@@ -41,6 +41,8 @@ module tb_tag_pipe;
       .powered            (1'b1),
       .req_in             (req_if.dst),
       .fill               (fill_if.pipe),
+      .fill_writes        (fill_writes),
+      .fill_retry         (fill_retry),
       .walk               (walk_if.pipe),
       .da_cmd             (da_if.pipe),
       .da_merge           (merge_if.pipe),
@@ -51,8 +53,6 @@ module tb_tag_pipe;
       .ack                (ack),
       .read_credit_return (read_credit_return),
       .ack_credit_return  (ack_credit_return),
-      .retire_valid       (retire_valid),
-      .retire_bucket      (retire_bucket),
       .merge_retire_valid (merge_retire_valid),
       .merge_retire_bucket(merge_retire_bucket),
       .event_pulse        (event_pulse),
@@ -210,6 +210,8 @@ module tb_tag_pipe;
     int way;
     logic released;
     int unsigned release_cycle;
+    logic waiting;
+    int unsigned waiting_cycle;
   } lock_t;
 
   lock_t locks[$];
@@ -228,6 +230,18 @@ module tb_tag_pipe;
     way_mask_t ways = '0;
     foreach (locks[i]) begin
       if (locks[i].set == set && (!locks[i].released || locks[i].release_cycle + 3 > cyc)) begin
+        ways[locks[i].way] = 1'b1;
+      end
+    end
+    return ways;
+  endfunction
+
+  // locks that wait for the re-run of a failed merge, as stage 4 saw them
+  function automatic way_mask_t waiting_ways_seen(int set);
+    way_mask_t ways = '0;
+    foreach (locks[i]) begin
+      if (locks[i].set == set && !locks[i].released && locks[i].waiting &&
+          locks[i].waiting_cycle + 3 <= cyc) begin
         ways[locks[i].way] = 1'b1;
       end
     end
@@ -276,6 +290,7 @@ module tb_tag_pipe;
     int targets;
     int read_uid[$];
     logic fill_sent;
+    logic presented;
     logic fetched;
     int unsigned ready_cycle;
     logic error;
@@ -290,6 +305,8 @@ module tb_tag_pipe;
 
   mshr_t mshr[MSHR_ENTRIES];
   int mshr_cap = MSHR_ENTRIES;
+  int fetch_delay_min = 4;
+  int fetch_delay_max = 40;
   int fill_idx = -1;
   int error_rate = 0;
 
@@ -327,6 +344,7 @@ module tb_tag_pipe;
     mshr[i].targets = 0;
     mshr[i].read_uid.delete();
     mshr[i].fill_sent = 1'b0;
+    mshr[i].presented = 1'b0;
     mshr[i].fetched = 1'b0;
     mshr[i].ready_cycle = 0;
     mshr[i].error = 1'b0;
@@ -340,11 +358,11 @@ module tb_tag_pipe;
   endtask
 
   function automatic logic read_merge_ok(int i);
-    return !mshr[i].fill_sent && mshr[i].targets < MSHR_TARGETS;
+    return !mshr[i].presented && mshr[i].targets < MSHR_TARGETS;
   endfunction
 
   function automatic logic write_merge_ok(int i);
-    return !mshr[i].fill_sent && !mshr[i].has_read && mshr[i].targets < MSHR_TARGETS;
+    return !mshr[i].presented && !mshr[i].has_read && mshr[i].targets < MSHR_TARGETS;
   endfunction
 
   // write-back buffer stand-in
@@ -404,6 +422,9 @@ module tb_tag_pipe;
   int unsigned write_throughs = 0;
   int unsigned fills_kept_out = 0;
   int unsigned merges = 0;
+  int unsigned fill_retries = 0;
+  int unsigned fills_given_up = 0;
+  int unsigned fills_waited = 0;
 
   // stage 5 observation
   task automatic observe_outputs();
@@ -420,7 +441,20 @@ module tb_tag_pipe;
     a = ack_valid;
     expect_events = '0;
 
-    if (f) begin
+    if (fill_retry) begin
+      // a fill whose victim choice went stale is presented again
+      int idx = int'(fill_if.done_idx);
+      expect_true(
+          mshr[idx].valid && mshr[idx].fill_sent && !mshr[idx].done && !f && !d && !m && !w && !a,
+          "fill sent back");
+      mshr[idx].fill_sent = 1'b0;
+      fill_retries++;
+      if ((seen_mask[mshr[idx].part] & ~locked_ways_seen(
+              int'(mshr[idx].line[SET_W-1:0])
+          )) == '0) begin
+        fills_waited++;
+      end
+    end else if (f) begin
       observe_fill(expect_events);
     end else if (d) begin
       observe_hit(expect_events);
@@ -429,7 +463,7 @@ module tb_tag_pipe;
     end else if (w) begin
       observe_write_through(expect_events);
     end else begin
-      expect_true(!a && !retire_valid, "ack or retire without an operation");
+      expect_true(!a, "ack without an operation");
     end
 
     expect_true(event_pulse[EVT_DIRECT_HIT] == expect_events[EVT_DIRECT_HIT], "hit event");
@@ -470,6 +504,14 @@ module tb_tag_pipe;
     allowed = seen_mask[mshr[idx].part] & ~locked_ways_seen(set);
     install = mshr[idx].install && !seen_draining[mshr[idx].bucket] && !mshr[idx].error &&
         (allowed != '0);
+    // with every allowed way locked, a fill waits for the locks that end on their own
+    if (mshr[idx].install && !seen_draining[mshr[idx].bucket] && !mshr[idx].error &&
+        (seen_mask[mshr[idx].part] != '0) && (allowed == '0)) begin
+      expect_true((seen_mask[mshr[idx].part] & locked_ways_seen(set) & ~waiting_ways_seen(set
+                  )) == '0, $sformatf("fill of line %h left out while a lock ends on its own", line
+                  ));
+      fills_given_up++;
+    end
     expect_true(fill_if.done_installed == install, $sformatf("install decision of line %h", line));
     expect_true(!mshr_if.valid && !ack_valid, "fill with MSHR command or ack");
     expect_true(ref_lookup(line) < 0, "fill of a line already present");
@@ -490,7 +532,7 @@ module tb_tag_pipe;
         expect_true(
             wbb_if.valid && wbb_if.alloc.writeback && !wbb_if.alloc.data_valid &&
                         wbb_if.alloc.line == {ref_tag[set][victim], SET_W'(set)} &&
-                        da_if.cmd.wbb == wbb_if.alloc_idx,
+                        da_if.cmd.wbb == wbb_if.alloc_idx && wbb_if.alloc.retire_count == '0,
             "write-back of the dirty victim");
       end else begin
         expect_true(da_if.cmd.op == DA_WRITE && !wbb_if.valid, "clean victim is overwritten");
@@ -513,7 +555,10 @@ module tb_tag_pipe;
         expect_true(
             wbb_if.valid && wbb_if.alloc.data_valid && wbb_if.alloc.line == line &&
                         wbb_if.alloc.strobe == (mshr[idx].error ? mshr[idx].wmask : '1) &&
-                        wbb_if.alloc.data == mshr[idx].buffer,
+                        wbb_if.alloc.data == mshr[idx].buffer &&
+                        wbb_if.alloc.bucket == mshr[idx].bucket &&
+                        int'(wbb_if.alloc.retire_count) ==
+                        mshr[idx].targets - mshr[idx].read_uid.size(),
             "write-through of a non-installing fill");
         if (wbb_if.valid) begin
           wbb_take_alloc(wbb_if.alloc);
@@ -558,7 +603,7 @@ module tb_tag_pipe;
                       ack_valid && ack.retire == ref_dirty[set][way],
           "partial write hit command");
       if (!ref_dirty[set][way]) begin
-        locks.push_back('{req.line, set, way, 1'b0, 0});
+        locks.push_back('{req.line, set, way, 1'b0, 0, 1'b0, 0});
       end
     end
     if (!requests[uid].is_read) begin
@@ -643,7 +688,7 @@ module tb_tag_pipe;
       mshr[idx].part = req.part;
       mshr[idx].bucket = req.bucket;
       mshr[idx].fetched = (req.op != LREQ_READ) && (&req.mask);
-      mshr[idx].ready_cycle = cyc + $urandom_range(4, 40);
+      mshr[idx].ready_cycle = cyc + $urandom_range(fetch_delay_min, fetch_delay_max);
     end else begin
       idx = int'(cmd.idx);
     end
@@ -692,8 +737,9 @@ module tb_tag_pipe;
                   "write-through where the line may allocate");
       expect_true(
           alloc.strobe == requests[uid].mask && alloc.data == requests[uid].data &&
-                      ack.retire && !retire_valid,
-          "write-through bytes");
+                      !ack.retire && alloc.bucket == requests[uid].bucket &&
+                      alloc.retire_count == RETIRE_COUNT_W'(1),
+          "write-through bytes, retired when the memory port takes them");
       expect_events[EVT_MISS] = 1'b1;
       misses++;
       write_throughs++;
@@ -701,8 +747,10 @@ module tb_tag_pipe;
       completed++;
     end else begin
       expect_true(
-          retire_valid && ecc_pending.size() > 0 &&
-                      ecc_pending[0].line == alloc.line && alloc.strobe == ecc_pending[0].mask,
+          ecc_pending.size() > 0 && ecc_pending[0].line == alloc.line &&
+                      alloc.strobe == ecc_pending[0].mask &&
+                      alloc.bucket == ecc_pending[0].bucket &&
+                      alloc.retire_count == RETIRE_COUNT_W'(1),
           "write-through of a failed merge");
       if (ecc_pending.size() > 0) begin
         expect_true(no_alloc_seen(ecc_pending[0].part, ecc_pending[0].bucket),
@@ -768,6 +816,8 @@ module tb_tag_pipe;
           if (cmd.line_clean && locks[i].line == cmd.req.line && !locks[i].released) begin
             if (done.replay) begin
               // the lock stays until the re-run passes
+              locks[i].waiting = 1'b1;
+              locks[i].waiting_cycle = cyc;
             end else begin
               locks[i].released = 1'b1;
               locks[i].release_cycle = cyc;
@@ -814,6 +864,7 @@ module tb_tag_pipe;
     end
     if (fill_if.valid && fill_if.ready) begin
       mshr[fill_idx].fill_sent = 1'b1;
+      mshr[fill_idx].presented = 1'b1;
       fill_idx = -1;
     end
     if (fill_idx < 0) begin
@@ -860,7 +911,9 @@ module tb_tag_pipe;
       fill.data = mshr[fill_idx].buffer;
     end
     fill_if.valid <= (fill_idx >= 0);
-    fill_if.fill  <= fill;
+    fill_if.fill <= fill;
+    fill_writes   <= (fill_idx >= 0) ?
+        RETIRE_COUNT_W'(mshr[fill_idx].targets - mshr[fill_idx].read_uid.size()) : '0;
   endtask
 
   task automatic return_credits();
@@ -1036,7 +1089,8 @@ module tb_tag_pipe;
 
   task automatic wait_quiet();
     int unsigned start = cyc;
-    while (requests.size() != 0 || mshr_used() != 0 || wbb_used() != 0 || busy ||
+    while (directed.size() != 0 || req_if.valid || requests.size() != 0 || mshr_used() != 0 ||
+           wbb_used() != 0 || busy ||
            bank_queue[0].size() != 0 || bank_queue[1].size() != 0 || fill_idx >= 0 ||
            ecc_pending.size() != 0) begin
       @(posedge clk);
@@ -1241,6 +1295,56 @@ module tb_tag_pipe;
     tag_count = TAG_POOL;
     wait_quiet();
 
+    // fills whose only allowed way is locked by a partial write to a clean line:
+    // they wait for the merge report, and give up only on a lock that waits for a re-run
+    for (int round = 0; round < 2; round++) begin
+      $display("phase fills against locked ways%s", round == 0 ? "" : ", failing merges");
+      @(negedge clk);
+      for (int p = 0; p < NUM_PARTITIONS; p++) begin
+        cfg_mask[p] = 12'h001;
+      end
+      for (int k = 0; k < 2 * int'(SETS); k++) begin
+        automatic line_req_t req = '0;
+        req.op = LREQ_READ;
+        req.line = line_addr_t'({32'h00A0_0000 + 32'(k), SET_W'(k)});
+        req.bucket = bucket_of(req.line);
+        directed.push_back(req);
+      end
+      wait_quiet();
+      // with one MSHR the re-run of a failed merge waits for the fill's entry
+      bank_rate = 2;
+      fetch_delay_min = 2;
+      fetch_delay_max = 8;
+      ecc_rate = (round == 0) ? 0 : 100;
+      mshr_cap = (round == 0) ? MSHR_ENTRIES : 1;
+      for (int k = 0; k < 2 * int'(SETS); k++) begin
+        automatic line_req_t req = '0;
+        req.op = LREQ_WRITE;
+        req.line = line_addr_t'({32'h00A0_0000 + 32'(k), SET_W'(k)});
+        req.bucket = bucket_of(req.line);
+        req.mask = line_mask_t'(64'hF0);
+        req.data = {LINE_W / 32{$urandom}};
+        directed.push_back(req);
+        req = '0;
+        req.op = LREQ_READ;
+        req.line = line_addr_t'({32'h00B0_0000 + 32'(k + 64 * round), SET_W'(k)});
+        req.bucket = bucket_of(req.line);
+        directed.push_back(req);
+        wait_quiet();
+      end
+      bank_rate = 60;
+      fetch_delay_min = 4;
+      fetch_delay_max = 40;
+      ecc_rate = 0;
+      mshr_cap = MSHR_ENTRIES;
+    end
+    expect_true(fills_waited > 0 && fills_given_up > 0, "fills met locked ways");
+    @(negedge clk);
+    for (int p = 0; p < NUM_PARTITIONS; p++) begin
+      cfg_mask[p] = '1;
+    end
+    wait_quiet();
+
     hot_sets = int'(SETS);
     same_line_rate = 10;
     bank_rate = 30;
@@ -1271,8 +1375,10 @@ module tb_tag_pipe;
         "traffic mix");
     $display("issued %0d completed %0d hits %0d misses %0d evictions %0d", issued, completed, hits,
              misses, evictions);
-    $display("merges %0d re-runs %0d write-throughs %0d fills not installed %0d", merges, reruns,
-             write_throughs, fills_kept_out);
+    $display("merges %0d re-runs %0d write-throughs %0d fills not installed %0d sent back %0d",
+             merges, reruns, write_throughs, fills_kept_out, fill_retries);
+    $display("fills sent back on locks %0d, left out on re-run locks %0d", fills_waited,
+             fills_given_up);
     if (errors == 0) begin
       $display("PASS %0d checks", checks);
     end else begin

@@ -12,6 +12,9 @@ module tb_wbb;
   idl_wbb_data_if data_if ();
   idl_mem_req_if mem_req_if[NUM_MEM_PORTS] ();
   logic writeback_event;
+  logic [NUM_MEM_PORTS-1:0] retire_valid;
+  bucket_t [NUM_MEM_PORTS-1:0] retire_bucket;
+  logic [NUM_MEM_PORTS-1:0][RETIRE_COUNT_W-1:0] retire_count;
 
   logic [NUM_MEM_PORTS-1:0] req_valid;
   mem_req_t req_payload[NUM_MEM_PORTS];
@@ -26,6 +29,9 @@ module tb_wbb;
       .alloc_if       (alloc_if),
       .data_if        (data_if),
       .mem_req_if     (mem_req_if),
+      .retire_valid   (retire_valid),
+      .retire_bucket  (retire_bucket),
+      .retire_count   (retire_count),
       .writeback_event(writeback_event)
   );
 
@@ -69,12 +75,14 @@ module tb_wbb;
 
   // model
   typedef struct {
-    int         idx;
-    line_addr_t line;
-    bit         through;
-    line_data_t data;
-    line_mask_t strobe;
-    bit         poison;
+    int                        idx;
+    line_addr_t                line;
+    bit                        through;
+    line_data_t                data;
+    line_mask_t                strobe;
+    bit                        poison;
+    bucket_t                   bucket;
+    logic [RETIRE_COUNT_W-1:0] retire_count;
   } entry_m;
 
   entry_m port_q[NUM_MEM_PORTS][$];
@@ -174,6 +182,8 @@ module tb_wbb;
         e.data = bus_alloc.data;
         e.strobe = bus_alloc.strobe;
         e.poison = bus_alloc.poison;
+        e.bucket = bus_alloc.bucket;
+        e.retire_count = bus_alloc.retire_count;
         p = port_of_line(e.line);
         for (int k = 0; k < port_q[p].size(); k++) begin
           if (port_q[p][k].line == e.line) begin
@@ -208,6 +218,9 @@ module tb_wbb;
         if (port_q[p].size() > 0 && !m_data_ready[port_q[p][0].idx]) begin
           head_blocked = 1'b1;
         end
+        if (!(req_valid[p] && req_ready[p])) begin
+          check(!retire_valid[p], "retirement without a write taken");
+        end
         if (req_valid[p] && req_ready[p]) begin
           entry_m e;
           line_data_t expect_data;
@@ -226,6 +239,11 @@ module tb_wbb;
             check(req_payload[p].data == expect_data, "write data");
             check(req_payload[p].poison == (e.poison | (!e.through && m_evict_poison[e.idx])),
                   "write poison");
+            check(
+                retire_valid[p] == (e.retire_count != '0) &&
+                  (!retire_valid[p] || (retire_bucket[p] == e.bucket &&
+                                        retire_count[p] == e.retire_count)),
+                "retirement when the memory port takes the entry");
             m_live[e.idx] = 1'b0;
             last_progress = cycle;
           end
@@ -247,6 +265,8 @@ module tb_wbb;
         bus_alloc.poison = bus_alloc.data_valid && chance(10);
         bus_alloc.strobe = bus_alloc.data_valid ? line_mask_t'({$urandom, $urandom}) : '1;
         bus_alloc.data = random_line();
+        bus_alloc.bucket = bucket_t'($urandom);
+        bus_alloc.retire_count = bus_alloc.data_valid ? RETIRE_COUNT_W'($urandom) : '0;
       end
       alloc_if.valid <= bus_valid;
       alloc_if.alloc <= bus_valid ? bus_alloc : wbb_alloc_t'({$urandom, $urandom});

@@ -270,6 +270,7 @@ package idl_pkg;
     way_t move_way;
     logic line_clean;
     wbb_idx_t wbb;
+    line_addr_t evict_line;
     line_req_t req;
   } da_cmd_t;
 

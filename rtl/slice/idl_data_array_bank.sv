@@ -411,7 +411,9 @@ module idl_data_array_bank
 
   assign event_new.corrected = |d_word_corrected;
   assign event_new.uncorrectable = |d_word_uncorrectable;
-  assign event_new.line = d_cmd.req.line;
+  // an eviction reports the line it reads, not the line that replaces it
+  assign event_new.line = (d_cmd.op == DA_EVICT || d_cmd.op == DA_EVICT_WRITE) ? d_cmd.evict_line :
+      d_cmd.req.line;
   assign event_push = d_checked && (event_new.corrected || event_new.uncorrectable);
   assign event_room = (event_count + EventCountW'(r_checked) + EventCountW'(d_checked)) <
       EventCountW'(EventDepth);

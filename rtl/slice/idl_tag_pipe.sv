@@ -573,6 +573,7 @@ module idl_tag_pipe
     da_cmd.cmd.way = s5_dec.da_way;
     da_cmd.cmd.line_clean = s5_dec.da_line_clean;
     da_cmd.cmd.wbb = wbb_alloc.alloc_idx;
+    da_cmd.cmd.evict_line = s5_dec.victim_line;
     da_cmd.cmd.req = s5_op.req;
 
     mshr_cmd.valid = s5_valid && s5_dec.mshr_valid;

@@ -332,7 +332,7 @@ module tb_data_array;
         wbb_entry.unknown = uncorrectable;
         wbb_entry.poison = |uncorrectable;
         exp_wbb[bank].push_back(wbb_entry);
-        expect_event(bank, corrected, uncorrectable, cmd.req.line);
+        expect_event(bank, corrected, uncorrectable, cmd.evict_line);
         if (cmd.op == DA_EVICT_WRITE) begin
           model_write(set, way, cmd.req.data);
         end
@@ -424,6 +424,7 @@ module tb_data_array;
     next_wbb++;
     cmd.req.op = (op == DA_READ) ? LREQ_READ : LREQ_WRITE;
     cmd.req.line = {32'($urandom), 10'(set)};
+    cmd.evict_line = {32'($urandom), 10'(set)};
     {cmd.req.port, cmd.req.slot} = (PORT_W + RDB_SLOT_W)'(next_read_id);
     next_read_id++;
     cmd.req.txn = wr_txn_t'($urandom);

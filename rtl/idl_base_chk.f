@@ -1,1 +1,2 @@
 rtl/check/idl_fifo_chk.sv
+rtl/check/idl_rr_arb_chk.sv

@@ -1,18 +1,24 @@
 rtl/check/idl_fifo_chk.sv
+rtl/check/idl_rr_arb_chk.sv
 rtl/check/idl_ingress_chk.sv
 rtl/check/idl_ingress_order_chk.sv
 rtl/check/idl_ingress_rdb_chk.sv
 rtl/check/idl_ingress_wr_gather_chk.sv
 rtl/check/idl_ingress_bresp_chk.sv
+rtl/check/idl_ingress_rd_split_chk.sv
 rtl/check/idl_bucket_map_chk.sv
 rtl/check/idl_xbar_req_chk.sv
 rtl/check/idl_xbar_rsp_chk.sv
 rtl/check/idl_mem_port_chk.sv
 rtl/check/idl_regs_chk.sv
+rtl/check/idl_mem_port_rsp_chk.sv
 rtl/check/idl_tag_pipe_chk.sv
 rtl/check/idl_slice_rsp_chk.sv
 rtl/check/idl_slice_retire_chk.sv
 rtl/check/idl_slice_memmux_chk.sv
+rtl/check/idl_tag_pipe_replay_chk.sv
+rtl/check/idl_tag_pipe_lock_chk.sv
+rtl/check/idl_slice_chk.sv
 rtl/check/idl_mshr_chk.sv
 rtl/check/idl_wbb_chk.sv
 rtl/check/idl_walker_chk.sv

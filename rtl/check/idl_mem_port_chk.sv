@@ -52,6 +52,10 @@ module idl_mem_port_chk
     input logic                  m_axi_rvalid,
     input logic                  m_axi_rready,
     input logic [  MEM_ID_W-1:0] m_axi_rid,
+    input logic                  track_r_free,
+    input logic [    TrackW-1:0] track_r_idx,
+    input logic                  track_b_free,
+    input logic [    TrackW-1:0] track_b_idx,
     input logic                  m_axi_rlast,
 
     input logic fill_valid,
@@ -61,6 +65,7 @@ module idl_mem_port_chk
   // shadow of the tracker
   logic [MEM_TRACKERS-1:0] shadow_live;
   logic [MEM_TRACKERS-1:0] shadow_write;
+  logic [MEM_TRACKERS-1:0] shadow_answered;
   line_addr_t shadow_line[MEM_TRACKERS];
   int unsigned aw_ahead;
   logic r_fire;
@@ -74,16 +79,23 @@ module idl_mem_port_chk
       shadow_live <= '0;
       aw_ahead <= 0;
     end else begin
-      if (alloc_valid) begin
-        shadow_live[alloc_idx]  <= 1'b1;
-        shadow_write[alloc_idx] <= alloc_write;
-        shadow_line[alloc_idx]  <= alloc_line;
-      end
       if (r_fire) begin
-        shadow_live[TrackW'(m_axi_rid)] <= 1'b0;
+        shadow_answered[TrackW'(m_axi_rid)] <= 1'b1;
       end
       if (b_fire) begin
-        shadow_live[TrackW'(m_axi_bid)] <= 1'b0;
+        shadow_answered[TrackW'(m_axi_bid)] <= 1'b1;
+      end
+      if (alloc_valid) begin
+        shadow_answered[alloc_idx] <= 1'b0;
+        shadow_live[alloc_idx] <= 1'b1;
+        shadow_write[alloc_idx] <= alloc_write;
+        shadow_line[alloc_idx] <= alloc_line;
+      end
+      if (track_r_free) begin
+        shadow_live[track_r_idx] <= 1'b0;
+      end
+      if (track_b_free) begin
+        shadow_live[track_b_idx] <= 1'b0;
       end
       aw_ahead <= aw_ahead + ((m_axi_awvalid && m_axi_awready) ? 1 : 0) -
           ((m_axi_wvalid && m_axi_wready) ? 1 : 0);
@@ -100,8 +112,8 @@ module idl_mem_port_chk
     live_count = 0;
     for (int i = 0; i < MEM_TRACKERS; i++) begin
       alloc_line_live |= shadow_live[i] && (shadow_line[i] == alloc_line) &&
-          !(r_fire && (TrackW'(m_axi_rid) == TrackW'(i))) &&
-          !(b_fire && (TrackW'(m_axi_bid) == TrackW'(i)));
+          !(track_r_free && (track_r_idx == TrackW'(i))) &&
+          !(track_b_free && (track_b_idx == TrackW'(i)));
       live_count += 32'(shadow_live[i]);
     end
   end
@@ -159,6 +171,17 @@ module idl_mem_port_chk
   b_id_live_write :
   assert property (@(posedge clk) disable iff (!rst_n)
       b_fire |-> shadow_live[TrackW'(m_axi_bid)] && shadow_write[TrackW'(m_axi_bid)]);
+
+  // a tracker entry is freed once, after its own response
+  free_after_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (track_r_free |-> shadow_live[track_r_idx] && shadow_answered[track_r_idx]) and
+      (track_b_free |-> shadow_live[track_b_idx] && shadow_answered[track_b_idx]));
+
+  one_answer_per_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (r_fire |-> !shadow_answered[TrackW'(m_axi_rid)]) and
+      (b_fire |-> !shadow_answered[TrackW'(m_axi_bid)]));
 
   r_single_beat :
   assert property (@(posedge clk) disable iff (!rst_n) r_fire |-> m_axi_rlast);
@@ -253,6 +276,10 @@ bind idl_mem_port_chan idl_mem_port_chk #(
     .m_axi_rvalid (m_axi_rvalid),
     .m_axi_rready (m_axi_rready),
     .m_axi_rid    (m_axi_rid),
+    .track_r_free (r_free),
+    .track_r_idx  (r_free_idx),
+    .track_b_free (b_free),
+    .track_b_idx  (b_id_q),
     .m_axi_rlast  (m_axi_rlast),
     .fill_valid   (fill_valid),
     .fill_take    (fill_take)

@@ -20,9 +20,16 @@ module idl_xbar_req_chk
     input logic       [NUM_SLICES-1:0]                  out_ready,
     input line_req_t                                    out_req     [NUM_SLICES],
     input logic       [ NUM_PORTS-1:0][ NUM_SLICES-1:0] queue_empty,
+    input logic       [ NUM_PORTS-1:0][ NUM_SLICES-1:0] queue_full,
+    input logic       [ NUM_PORTS-1:0]                  stage_valid,
+    input line_req_t                                    stage_req   [ NUM_PORTS],
+    input slice_idx_t                                   stage_slice [ NUM_PORTS],
+    input logic       [ NUM_PORTS-1:0]                  stage_move,
     input logic       [NUM_SLICES-1:0]                  load,
     input logic       [NUM_SLICES-1:0][NUM_SOURCES-1:0] grant
 );
+
+  localparam int unsigned SliceW = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1;
 
   localparam int unsigned WaitW = $clog2(NUM_SOURCES + 1);
 
@@ -45,9 +52,13 @@ module idl_xbar_req_chk
 
   // port and hold-queue inputs
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    line_req_t req;
+    line_req_t  req;
+    line_req_t  staged_req;
+    slice_idx_t staged_slice;
 
     assign req = in_req[p];
+    assign staged_req = stage_req[p];
+    assign staged_slice = stage_slice[p];
 
     port_req_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -57,6 +68,47 @@ module idl_xbar_req_chk
     else begin
       failures++;
       $error("port req stable");
+    end
+
+    // a port is refused only behind a staged request whose own slice queue is full
+    port_refused_behind_full :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        in_valid[p] && !in_ready[p] |-> stage_valid[p] && queue_full[p][staged_slice[SliceW-1:0]])
+    else begin
+      failures++;
+      $error("port refused behind full");
+    end
+
+    stage_takes_lookup :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        in_valid[p] && in_ready[p] |=> stage_valid[p] && staged_slice == $past(
+        lookup_slice[p]
+    ) && staged_req == $past(
+        req
+    ))
+    else begin
+      failures++;
+      $error("stage takes lookup");
+    end
+
+    stage_holds :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        stage_valid[p] && !stage_move[p] |=> stage_valid[p] && $stable(
+        staged_slice
+    ) && $stable(
+        staged_req
+    ))
+    else begin
+      failures++;
+      $error("stage holds");
+    end
+
+    stage_moves_to_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        stage_move[p] |-> stage_valid[p] && !queue_full[p][staged_slice[SliceW-1:0]])
+    else begin
+      failures++;
+      $error("stage moves to room");
     end
 
     port_route_in_range :
@@ -175,6 +227,11 @@ bind idl_xbar_req idl_xbar_req_chk #(
     .out_ready   (out_ready),
     .out_req     (out_req),
     .queue_empty (queue_empty),
+    .queue_full  (queue_full),
+    .stage_valid (stage_valid),
+    .stage_req   (stage_req),
+    .stage_slice (stage_slice),
+    .stage_move  (stage_move),
     .load        (load),
     .grant       (grant)
 );

@@ -12,6 +12,8 @@ module idl_xbar_rsp_chk
     input logic      [ NUM_PORTS-1:0]                 out_ready,
     input line_rsp_t                                  out_rsp    [ NUM_PORTS],
     input logic      [NUM_SLICES-1:0][ NUM_PORTS-1:0] queue_empty,
+    input logic      [NUM_SLICES-1:0][ NUM_PORTS-1:0] queue_full,
+    input logic      [ NUM_PORTS-1:0]                 load,
     input logic      [ NUM_PORTS-1:0][NUM_SLICES-1:0] grant
 );
 
@@ -31,6 +33,14 @@ module idl_xbar_rsp_chk
     line_rsp_t rsp;
 
     assign rsp = in_rsp[s];
+
+    // ready follows the queue counts, never the offered response
+    slice_ready_from_counts :
+    assert property (@(posedge clk) disable iff (!rst_n) in_ready[s] == !(|queue_full[s]))
+    else begin
+      failures++;
+      $error("slice ready from counts");
+    end
 
     slice_rsp_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -80,9 +90,9 @@ module idl_xbar_rsp_chk
       always_ff @(posedge clk) begin
         if (!rst_n || queue_empty[s][p]) begin
           passed <= '0;
-        end else if (out_ready[p] && grant[p][s]) begin
+        end else if (load[p] && grant[p][s]) begin
           passed <= '0;
-        end else if (out_ready[p] && grant[p] != '0) begin
+        end else if (load[p] && grant[p] != '0) begin
           passed <= passed + 1'b1;
         end
       end
@@ -117,5 +127,7 @@ bind idl_xbar_rsp idl_xbar_rsp_chk #(
     .out_ready  (out_ready),
     .out_rsp    (out_rsp),
     .queue_empty(queue_empty),
+    .queue_full (queue_full),
+    .load       (load),
     .grant      (grant)
 );

@@ -1,7 +1,10 @@
 module idl_ingress
   import idl_pkg::*;
 #(
-    parameter int unsigned PORT_INDEX = 0
+    parameter int unsigned PORT_INDEX = 0,
+    localparam int unsigned AxiCacheW = 4,
+    localparam int unsigned AxiProtW = 3,
+    localparam int unsigned AxiQosW = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,9 +20,9 @@ module idl_ingress
     // exclusives run as normal accesses; cache, protection and QoS attributes change nothing here
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic                   s_axi_awlock,
-    input  logic [            3:0] s_axi_awcache,
-    input  logic [            2:0] s_axi_awprot,
-    input  logic [            3:0] s_axi_awqos,
+    input  logic [  AxiCacheW-1:0] s_axi_awcache,
+    input  logic [   AxiProtW-1:0] s_axi_awprot,
+    input  logic [    AxiQosW-1:0] s_axi_awqos,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic [     PART_W-1:0] s_axi_awuser,
     input  logic [ AXI_ATOP_W-1:0] s_axi_awatop,
@@ -47,9 +50,9 @@ module idl_ingress
     input  logic [AXI_BURST_W-1:0] s_axi_arburst,
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic                   s_axi_arlock,
-    input  logic [            3:0] s_axi_arcache,
-    input  logic [            2:0] s_axi_arprot,
-    input  logic [            3:0] s_axi_arqos,
+    input  logic [  AxiCacheW-1:0] s_axi_arcache,
+    input  logic [   AxiProtW-1:0] s_axi_arprot,
+    input  logic [    AxiQosW-1:0] s_axi_arqos,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic [     PART_W-1:0] s_axi_aruser,
 

@@ -1,7 +1,8 @@
 module idl_ingress_decode
   import idl_pkg::*;
 #(
-    localparam int unsigned WrapOffsW = 9
+    localparam int unsigned WrapOffsW  = 9,
+    localparam int unsigned WrapLinesW = WrapOffsW - OFFSET_W
 ) (
     input  logic [   OFFSET_W-1:0] offset,
     input  logic [  AXI_LEN_W-1:0] len,
@@ -12,14 +13,15 @@ module idl_ingress_decode
     output logic [  WrapOffsW-1:0] wrap_mask,
     output logic                   keep_first,
     output logic [  AXI_LEN_W-1:0] line_count,
-    output logic [            2:0] wrap_lines
+    output logic [ WrapLinesW-1:0] wrap_lines
 );
 
-  localparam int unsigned SPAN_W = 14;
+  // largest legal beat is 32 bytes, and a burst spans up to 256 of them
   localparam int unsigned MaxSize = 5;
+  localparam int unsigned SPAN_W = AXI_LEN_W + MaxSize + 1;
 
-  logic [5:0] step_mask;
-  logic [5:0] aligned_offset;
+  logic [OFFSET_W-1:0] step_mask;
+  logic [OFFSET_W-1:0] aligned_offset;
   logic [SPAN_W-1:0] span;
   logic [SPAN_W-1:0] container;
   logic [SPAN_W-1:0] incr_end;
@@ -29,7 +31,7 @@ module idl_ingress_decode
   logic multi_line;
 
   // bytes per beat minus one, only meaningful for legal sizes
-  assign step_mask = size_ok ? 6'((7'd1 << size[2:0]) - 7'd1) : 6'h3f;
+  assign step_mask = size_ok ? OFFSET_W'(((OFFSET_W + 1)'(1) << size) - 1'b1) : '1;
   assign size_ok = (size <= AXI_SIZE_W'(MaxSize));
 
   assign span = SPAN_W'(len) << (size_ok ? size : '0);
@@ -37,7 +39,8 @@ module idl_ingress_decode
   assign aligned_offset = offset & ~step_mask;
   assign incr_end = SPAN_W'(aligned_offset) + span;
 
-  assign wrap_len_ok = (len == 8'd1) || (len == 8'd3) || (len == 8'd7) || (len == 8'd15);
+  assign wrap_len_ok = (len == AXI_LEN_W'(1)) || (len == AXI_LEN_W'(3)) || (len == AXI_LEN_W'(7)) ||
+      (len == AXI_LEN_W'(15));
   assign wrap_align_ok = ((offset & step_mask) == '0);
   assign multi_line = (container > SPAN_W'(LINE_BYTES));
 
@@ -52,7 +55,7 @@ module idl_ingress_decode
 
     if (wrap) begin
       wrap_mask  = WrapOffsW'(container - SPAN_W'(1));
-      wrap_lines = multi_line ? 3'(container[SPAN_W-1:OFFSET_W] - 1'b1) : 3'd0;
+      wrap_lines = multi_line ? WrapLinesW'(container[SPAN_W-1:OFFSET_W] - 1'b1) : '0;
       line_count = AXI_LEN_W'(wrap_lines);
       keep_first = multi_line && (offset != '0);
     end else begin

@@ -2,7 +2,8 @@ module idl_ingress_rd_split
   import idl_pkg::*;
 #(
     parameter int unsigned SPLIT_QUEUE_DEPTH = 8,
-    localparam int unsigned WrapOffsW = 9
+    localparam int unsigned WrapOffsW = 9,
+    localparam int unsigned WrapLinesW = WrapOffsW - OFFSET_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -48,7 +49,7 @@ module idl_ingress_rd_split
     line_addr_t first_line;
     logic [AXI_LEN_W-1:0] last_idx;
     logic wrap;
-    logic [2:0] wrap_lines;
+    logic [WrapLinesW-1:0] wrap_lines;
     part_t part;
   } split_entry_t;
 
@@ -60,7 +61,7 @@ module idl_ingress_rd_split
   logic [WrapOffsW-1:0] dec_wrap_mask;
   logic dec_keep_first;
   logic [AXI_LEN_W-1:0] dec_line_count;
-  logic [2:0] dec_wrap_lines;
+  logic [WrapLinesW-1:0] dec_wrap_lines;
 
   split_entry_t push_entry;
   split_entry_t head;
@@ -73,7 +74,9 @@ module idl_ingress_rd_split
   logic [$clog2(SPLIT_QUEUE_DEPTH+1)-1:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [AXI_LEN_W-1:0] line_idx;
-  logic [2:0] wrap_low;
+  line_addr_t run_line;
+  line_addr_t step_line;
+  logic [WrapLinesW-1:0] wrap_low;
 
   idl_ingress_decode u_decode (
       .offset    (araddr[OFFSET_W-1:0]),
@@ -132,15 +135,17 @@ module idl_ingress_rd_split
   assign head = split_entry_t'(head_bits);
 
   // line walk of the head transaction
-  assign wrap_low = (head.first_line[2:0] & ~head.wrap_lines)
-                  | ((head.first_line[2:0] + line_idx[2:0]) & head.wrap_lines);
-
+  // The line after the first comes from a register that steps once per request, so the line
+  // address reaches the bucket hash without an adder in front of it.
   assign req_valid = !queue_empty && slot_free_any;
-  assign req_line = head.wrap ? {head.first_line[LINE_ADDR_W-1:3], wrap_low}
-                              : head.first_line + LINE_ADDR_W'(line_idx);
+  assign req_line = (line_idx == '0) ? head.first_line : run_line;
   assign req_part = head.part;
   assign req_txn = head.txn;
   assign req_first = (line_idx == '0);
+
+  assign wrap_low = (req_line[WrapLinesW-1:0] & ~head.wrap_lines)
+                  | ((req_line[WrapLinesW-1:0] + 1'b1) & head.wrap_lines);
+  assign step_line = head.wrap ? {req_line[LINE_ADDR_W-1:WrapLinesW], wrap_low} : req_line + 1'b1;
 
   assign pop = req_grant && (line_idx == head.last_idx);
 
@@ -149,6 +154,12 @@ module idl_ingress_rd_split
       line_idx <= '0;
     end else if (req_grant) begin
       line_idx <= pop ? '0 : line_idx + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_grant) begin
+      run_line <= step_line;
     end
   end
 

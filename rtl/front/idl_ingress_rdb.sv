@@ -57,20 +57,42 @@ module idl_ingress_rdb
   } beat_src_e;
 
   localparam int unsigned HalfW = LINE_W / 2;
+  localparam int unsigned LineBitsW = WrapOffsW - OFFSET_W;
+  localparam int unsigned AtomicCountW = $clog2(ATOMIC_QUEUE_DEPTH + 1);
 
   // per transaction beat state
   logic [WrapOffsW-1:0] beat_offset[RD_TXNS];
   logic [AXI_SIZE_W-1:0] beat_size[RD_TXNS];
   logic [WrapOffsW-1:0] wrap_mask[RD_TXNS];
   logic [AXI_LEN_W-1:0] beats_left[RD_TXNS];
-  logic [2:0] first_line_bits[RD_TXNS];
+  logic [LineBitsW-1:0] first_line_bits[RD_TXNS];
   logic [RD_TXNS-1:0] error_only;
   logic [RD_TXNS-1:0] keep_first;
-  rdb_slot_t cur_slot[RD_TXNS];
   rdb_slot_t last_slot[RD_TXNS];
   rdb_slot_t first_slot[RD_TXNS];
+  logic [RD_TXNS-1:0] park_error;
+
+  // Each transaction keeps its current line and the line after it, with their fill state, so a
+  // beat that changes line needs no lookup in the slot lists. The line after the next one is
+  // looked up in the cycle after the change, before the transaction can change line again.
+  rdb_slot_t cur_slot[RD_TXNS];
   logic [RD_TXNS-1:0] cur_valid;
   logic [RD_TXNS-1:0] cur_filled;
+  logic [RD_TXNS-1:0] cur_error;
+  rdb_slot_t next_slot[RD_TXNS];
+  logic [RD_TXNS-1:0] next_valid;
+  logic [RD_TXNS-1:0] next_filled;
+  logic [RD_TXNS-1:0] next_error;
+
+  // next beat of every transaction, formed from its own state
+  logic [WrapOffsW-1:0] t_next[RD_TXNS];
+  logic [RD_TXNS-1:0] t_last;
+  logic [RD_TXNS-1:0] t_line_change;
+  logic [RD_TXNS-1:0] t_revisit;
+  logic [RD_TXNS-1:0] t_park;
+  logic [RD_TXNS-1:0] t_tail;
+  logic [RD_TXNS-1:0] t_next_fill;
+  logic [RD_TXNS-1:0] t_beat_error;
 
   // per slot state
   logic [RDB_SLOTS-1:0] slot_free;
@@ -80,40 +102,48 @@ module idl_ingress_rdb
 
   logic [RD_TXNS-1:0] fill_hit;
   logic [RD_TXNS-1:0] beat_ready;
-  // the arbiter index is used, the one-hot grant is not
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [RD_TXNS-1:0] grant_vec;
-  logic [$clog2(ATOMIC_QUEUE_DEPTH+1)-1:0] atomic_count;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [RD_TXN_W-1:0] grant_idx;
   logic grant_any;
+  // queue occupancy is visible through full and empty
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [AtomicCountW-1:0] atomic_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic out_take;
   logic atomic_empty;
   logic atomic_pop;
   axi_id_t atomic_head;
   logic beat_fire;
+  logic [RD_TXNS-1:0] beat_at;
 
   // granted transaction
-  logic [WrapOffsW-1:0] g_offset;
-  logic [WrapOffsW-1:0] g_step;
-  logic [WrapOffsW-1:0] g_aligned;
-  logic [WrapOffsW-1:0] g_next;
   logic g_error;
   logic g_last;
-  logic g_line_change;
-  logic g_revisit;
-  logic g_park;
-  logic g_has_next;
   logic g_filled;
+  logic g_half;
+  logic g_beat_error;
+  logic g_release;
   rdb_slot_t g_slot;
   rdb_slot_t g_next_slot;
-  logic g_next_filled;
-  logic g_slot_error;
-  logic slot_release;
+  logic g_change;
+  logic g_follow;
   rdb_slot_t split_slot;
   rdb_slot_t split_last;
   logic split_cur_valid;
+
+  // slot release, one cycle after its last beat
+  logic release_q;
+  rdb_slot_t release_slot_q;
+
+  // lookup of the line after next
+  logic refill_q;
+  logic [RD_TXN_W-1:0] refill_txn_q;
+  rdb_slot_t refill_slot_q;
+  logic refill_link;
+  rdb_slot_t refill_next;
+  logic refill_filled;
+  logic refill_error;
 
   line_data_t ram_rdata;
 
@@ -123,7 +153,7 @@ module idl_ingress_rdb
   logic r_last_q;
   logic r_half_q;
   beat_src_e r_src_q;
-  logic [HalfW-1:0] r_bypass_q;
+  line_data_t r_bypass_q;
 
   // slot free list
   always_comb begin
@@ -138,7 +168,28 @@ module idl_ingress_rdb
   assign slot_free_any = |slot_free;
   assign split_slot = slot_alloc_idx;
 
+  // next beat of each transaction
+  always_comb begin
+    for (int t = 0; t < RD_TXNS; t++) begin
+      logic [WrapOffsW-1:0] step;
+      logic [WrapOffsW-1:0] aligned;
+      step = WrapOffsW'(1) << beat_size[t];
+      aligned = beat_offset[t] & ~(step - 1'b1);
+      t_next[t] = (beat_offset[t] & ~wrap_mask[t]) | ((aligned + step) & wrap_mask[t]);
+      t_last[t] = (beats_left[t] == '0);
+      t_line_change[t] = (t_next[t][WrapOffsW-1:OFFSET_W] != beat_offset[t][WrapOffsW-1:OFFSET_W]);
+      // a wrap that starts inside a line comes back to that line for its last beats
+      t_revisit[t] = keep_first[t] && (t_next[t][WrapOffsW-1:OFFSET_W] == first_line_bits[t]);
+      t_park[t] = keep_first[t] && (cur_slot[t] == first_slot[t]);
+      t_tail[t] = (cur_slot[t] == last_slot[t]);
+      t_next_fill[t] = fill_valid && next_valid[t] && (next_slot[t] == fill_slot);
+      t_beat_error[t] = cur_filled[t] ? cur_error[t] : fill_error;
+    end
+  end
+
   // readiness of each chain head
+  // Every line after the first holds at least two beats, so a transaction never changes line in
+  // two beats running and the lookup after a change is always done in time.
   always_comb begin
     for (int t = 0; t < RD_TXNS; t++) begin
       fill_hit[t] = fill_valid && cur_valid[t] && (cur_slot[t] == fill_slot);
@@ -162,61 +213,107 @@ module idl_ingress_rdb
       .grant_valid(grant_any)
   );
 
-  // next beat address of the granted transaction
+  assign beat_at = beat_fire ? grant_vec : '0;
+
+  // the granted transaction, selected by its one-hot grant
   always_comb begin
-    g_offset = beat_offset[grant_idx];
-    g_step = WrapOffsW'(1) << beat_size[grant_idx];
-    g_aligned = g_offset & ~(g_step - 1'b1);
-    g_next = (g_offset & ~wrap_mask[grant_idx]) | ((g_aligned + g_step) & wrap_mask[grant_idx]);
-    g_error = error_only[grant_idx];
-    g_last = (beats_left[grant_idx] == '0);
-    g_line_change = (g_next[WrapOffsW-1:OFFSET_W] != g_offset[WrapOffsW-1:OFFSET_W]);
-    g_slot = cur_slot[grant_idx];
-    g_filled = cur_filled[grant_idx];
-    g_slot_error = g_filled ? slot_error[g_slot] : fill_error;
-    g_has_next = (g_slot != last_slot[grant_idx]);
-    g_next_slot = slot_next[g_slot];
-    g_next_filled = slot_filled[g_next_slot] || (fill_valid && (fill_slot == g_next_slot));
-    // a wrap that starts inside a line comes back to that line for its last beats
-    g_revisit = keep_first[grant_idx] && (g_next[WrapOffsW-1:OFFSET_W] == first_line_bits[grant_idx]);
-    g_park = keep_first[grant_idx] && (g_slot == first_slot[grant_idx]);
+    g_error = 1'b0;
+    g_last = 1'b0;
+    g_filled = 1'b0;
+    g_half = 1'b0;
+    g_beat_error = 1'b0;
+    g_release = 1'b0;
+    g_change = 1'b0;
+    g_follow = 1'b0;
+    g_slot = '0;
+    g_next_slot = '0;
+    for (int t = 0; t < RD_TXNS; t++) begin
+      if (grant_vec[t]) begin
+        g_error = g_error | error_only[t];
+        g_last = g_last | t_last[t];
+        g_filled = g_filled | cur_filled[t];
+        g_half = g_half | beat_offset[t][OFFSET_W-1];
+        g_beat_error = g_beat_error | t_beat_error[t];
+        g_release = g_release | (!error_only[t] && (t_last[t] || (t_line_change[t] && !t_park[t])));
+        g_change = g_change | (!error_only[t] && !t_last[t] && t_line_change[t] && !t_revisit[t]);
+        g_follow = g_follow | next_valid[t];
+        g_slot = g_slot | cur_slot[t];
+        g_next_slot = g_next_slot | next_slot[t];
+      end
+    end
   end
 
-  assign slot_release = beat_fire && !g_error && (g_last || (g_line_change && !g_park));
   assign txn_retire = beat_fire && g_last;
   assign txn_retire_idx = grant_idx;
 
   assign split_last = last_slot[split_txn];
   assign split_cur_valid = cur_valid[split_txn];
 
+  // a line change onto the next line starts the lookup of the line after it
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refill_q <= 1'b0;
+    end else begin
+      refill_q <= beat_fire && g_change && g_follow;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_fire) begin
+      refill_txn_q  <= grant_idx;
+      refill_slot_q <= g_next_slot;
+    end
+  end
+
+  assign refill_link = refill_q && (refill_slot_q != last_slot[refill_txn_q]);
+  assign refill_next = slot_next[refill_slot_q];
+  assign refill_filled = slot_filled[refill_next] || (fill_valid && (fill_slot == refill_next));
+  assign refill_error = (fill_valid && (fill_slot == refill_next)) ? fill_error : slot_error[refill_next];
+
   // transaction state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cur_valid  <= '0;
-      cur_filled <= '0;
+      cur_valid   <= '0;
+      cur_filled  <= '0;
+      next_valid  <= '0;
+      next_filled <= '0;
     end else begin
       for (int t = 0; t < RD_TXNS; t++) begin
         if (init_valid && (init_txn == RD_TXN_W'(t))) begin
-          cur_valid[t]  <= 1'b0;
-          cur_filled[t] <= 1'b0;
+          cur_valid[t]   <= 1'b0;
+          cur_filled[t]  <= 1'b0;
+          next_valid[t]  <= 1'b0;
+          next_filled[t] <= 1'b0;
         end else begin
           if (fill_hit[t]) begin
             cur_filled[t] <= 1'b1;
           end
-          if (beat_fire && (grant_idx == RD_TXN_W'(t)) && !g_error && !g_last && g_line_change) begin
-            if (g_revisit) begin
+          if (t_next_fill[t]) begin
+            next_filled[t] <= 1'b1;
+          end
+          if (beat_at[t] && !error_only[t] && !t_last[t] && t_line_change[t]) begin
+            if (t_revisit[t]) begin
               cur_filled[t] <= 1'b1;
-            end else if (g_has_next) begin
-              cur_filled[t] <= g_next_filled;
+            end else if (next_valid[t]) begin
+              cur_filled[t] <= next_filled[t] || t_next_fill[t];
+              next_valid[t] <= 1'b0;
             end else if (split_alloc && (split_txn == RD_TXN_W'(t))) begin
               cur_filled[t] <= 1'b0;
             end else begin
               cur_valid[t] <= 1'b0;
             end
+          end else if (split_alloc && (split_txn == RD_TXN_W'(t))) begin
+            if (!cur_valid[t]) begin
+              cur_valid[t]  <= 1'b1;
+              cur_filled[t] <= 1'b0;
+            end else if (t_tail[t]) begin
+              next_valid[t]  <= 1'b1;
+              next_filled[t] <= 1'b0;
+            end
           end
-          if (split_alloc && (split_txn == RD_TXN_W'(t)) && !cur_valid[t]) begin
-            cur_valid[t]  <= 1'b1;
-            cur_filled[t] <= 1'b0;
+          if (refill_link && (refill_txn_q == RD_TXN_W'(t))) begin
+            next_valid[t]  <= 1'b1;
+            next_filled[t] <= refill_filled;
           end
         end
       end
@@ -234,14 +331,25 @@ module idl_ingress_rdb
         keep_first[t] <= init_keep_first;
         first_line_bits[t] <= init_offset[WrapOffsW-1:OFFSET_W];
       end else begin
-        if (beat_fire && (grant_idx == RD_TXN_W'(t))) begin
-          beat_offset[t] <= g_next;
+        if (fill_hit[t]) begin
+          cur_error[t] <= fill_error;
+        end
+        if (t_next_fill[t]) begin
+          next_error[t] <= fill_error;
+        end
+        if (beat_at[t]) begin
+          beat_offset[t] <= t_next[t];
           beats_left[t]  <= beats_left[t] - 1'b1;
-          if (!g_error && !g_last && g_line_change) begin
-            if (g_revisit) begin
-              cur_slot[t] <= first_slot[t];
-            end else if (g_has_next) begin
-              cur_slot[t] <= g_next_slot;
+          if (!error_only[t] && !t_last[t] && t_line_change[t]) begin
+            if (t_park[t]) begin
+              park_error[t] <= t_beat_error[t];
+            end
+            if (t_revisit[t]) begin
+              cur_slot[t]  <= first_slot[t];
+              cur_error[t] <= park_error[t];
+            end else if (next_valid[t]) begin
+              cur_slot[t]  <= next_slot[t];
+              cur_error[t] <= t_next_fill[t] ? fill_error : next_error[t];
             end else begin
               cur_slot[t] <= split_slot;
             end
@@ -254,13 +362,33 @@ module idl_ingress_rdb
           end
           if (!cur_valid[t]) begin
             cur_slot[t] <= split_slot;
+          end else if (t_tail[t] && !(beat_at[t] && t_line_change[t])) begin
+            next_slot[t] <= split_slot;
           end
+        end
+        if (refill_link && (refill_txn_q == RD_TXN_W'(t))) begin
+          next_slot[t]  <= refill_next;
+          next_error[t] <= refill_error;
         end
       end
     end
   end
 
   // slot state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_q <= 1'b0;
+    end else begin
+      release_q <= beat_fire && g_release;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_fire) begin
+      release_slot_q <= g_slot;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slot_free   <= '1;
@@ -270,7 +398,7 @@ module idl_ingress_rdb
         if (split_alloc && (split_slot == RDB_SLOT_W'(s))) begin
           slot_free[s]   <= 1'b0;
           slot_filled[s] <= 1'b0;
-        end else if (slot_release && (g_slot == RDB_SLOT_W'(s))) begin
+        end else if (release_q && (release_slot_q == RDB_SLOT_W'(s))) begin
           slot_free[s]   <= 1'b1;
           slot_filled[s] <= 1'b0;
         end else if (fill_valid && (fill_slot == RDB_SLOT_W'(s))) begin
@@ -338,9 +466,9 @@ module idl_ingress_rdb
       r_src_q  <= SRC_ZERO;
     end else if (beat_fire) begin
       r_id_q   <= txn_id[grant_idx];
-      r_resp_q <= (g_error || g_slot_error) ? RESP_SLVERR : RESP_OKAY;
+      r_resp_q <= (g_error || g_beat_error) ? RESP_SLVERR : RESP_OKAY;
       r_last_q <= g_last;
-      r_half_q <= g_offset[OFFSET_W-1];
+      r_half_q <= g_half;
       if (g_error) begin
         r_src_q <= SRC_ZERO;
       end else if (g_filled) begin
@@ -348,7 +476,14 @@ module idl_ingress_rdb
       end else begin
         r_src_q <= SRC_BYPASS;
       end
-      r_bypass_q <= g_offset[OFFSET_W-1] ? fill_data[LINE_W-1:HalfW] : fill_data[HalfW-1:0];
+    end
+  end
+
+  // The bypass copy takes every line that arrives while the output stage moves, so its load does
+  // not wait for the beat arbitration. A beat served from it always fires in the cycle of its line.
+  always_ff @(posedge clk) begin
+    if (fill_valid && out_take) begin
+      r_bypass_q <= fill_data;
     end
   end
 
@@ -360,7 +495,7 @@ module idl_ingress_rdb
   always_comb begin
     unique case (r_src_q)
       SRC_RAM:    rdata = r_half_q ? ram_rdata[LINE_W-1:HalfW] : ram_rdata[HalfW-1:0];
-      SRC_BYPASS: rdata = r_bypass_q;
+      SRC_BYPASS: rdata = r_half_q ? r_bypass_q[LINE_W-1:HalfW] : r_bypass_q[HalfW-1:0];
       default:    rdata = '0;
     endcase
   end

@@ -3,7 +3,8 @@ module idl_ingress_wr_gather
 #(
     parameter int unsigned AW_QUEUE_DEPTH = 16,
     parameter int unsigned WRITE_QUEUE_DEPTH = 4,
-    localparam int unsigned WrapOffsW = 9
+    localparam int unsigned WrapOffsW = 9,
+    localparam int unsigned WrapLinesW = WrapOffsW - OFFSET_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -91,7 +92,7 @@ module idl_ingress_wr_gather
   // the gather walks the beats itself and needs no line count
   /* verilator lint_off UNUSEDSIGNAL */
   logic [AXI_LEN_W-1:0] dec_line_count;
-  logic [2:0] dec_wrap_lines;
+  logic [WrapLinesW-1:0] dec_wrap_lines;
   /* verilator lint_on UNUSEDSIGNAL */
   logic is_atomic;
   logic atomic_read_reply;
@@ -125,9 +126,12 @@ module idl_ingress_wr_gather
   logic beat;
   addr_t beat_addr;
   logic [AXI_LEN_W-1:0] beat_count;
-  addr_t step;
-  addr_t aligned;
-  addr_t incr_next;
+  logic [WrapOffsW-1:0] step;
+  logic [WrapOffsW-1:0] aligned;
+  logic [WrapOffsW:0] low_sum;
+  logic [OFFSET_W:0] line_sum;
+  logic [WrapOffsW-1:0] next_low;
+  logic [ADDR_W-1:WrapOffsW] next_high;
   addr_t next_addr;
   logic last_beat;
   logic line_change;
@@ -155,7 +159,9 @@ module idl_ingress_wr_gather
 
   // atomics are answered here until the atomic unit takes them
   assign is_atomic = (awatop != '0);
-  assign atomic_read_reply = (awatop[5:4] == ATOP_LOAD) || (awatop == ATOP_SWAP) || (awatop == ATOP_COMPARE);
+  assign atomic_read_reply = (awatop[AXI_ATOP_W-1-:$bits(
+      ATOP_LOAD
+  )] == ATOP_LOAD) || (awatop == ATOP_SWAP) || (awatop == ATOP_COMPARE);
 
   // address acceptance
   assign awready = rst_n && txn_free_any && !aw_full;
@@ -200,15 +206,20 @@ module idl_ingress_wr_gather
 
   assign beat_addr = started ? cur_addr : aw_head.addr;
   assign beat_count = started ? beats_left : aw_head.len;
-  assign step = ADDR_W'(1) << aw_head.size;
-  assign aligned = beat_addr & ~(step - 1'b1);
-  assign incr_next = aligned + step;
-  assign next_addr = aw_head.wrap ? {beat_addr[ADDR_W-1:WrapOffsW],
-                                    (beat_addr[WrapOffsW-1:0] & ~aw_head.wrap_mask)
-                                    | (incr_next[WrapOffsW-1:0] & aw_head.wrap_mask)}
-                                 : incr_next;
+  // The next beat address is formed in its low nine bits, which decide the line change, and the
+  // carry into the upper bits only feeds the address register.
+  assign step = WrapOffsW'(1) << aw_head.size;
+  assign aligned = beat_addr[WrapOffsW-1:0] & ~(step - 1'b1);
+  assign low_sum = {1'b0, aligned} + {1'b0, step};
+  assign next_low = aw_head.wrap ? ((beat_addr[WrapOffsW-1:0] & ~aw_head.wrap_mask)
+                                   | (low_sum[WrapOffsW-1:0] & aw_head.wrap_mask))
+                                 : low_sum[WrapOffsW-1:0];
+  assign next_high = beat_addr[ADDR_W-1:WrapOffsW] + (ADDR_W - WrapOffsW)'(!aw_head.wrap && low_sum[WrapOffsW]);
+  assign next_addr = {next_high, next_low};
   assign last_beat = (beat_count == '0);
-  assign line_change = (next_addr[ADDR_W-1:OFFSET_W] != beat_addr[ADDR_W-1:OFFSET_W]);
+  assign line_sum = {1'b0, aligned[OFFSET_W-1:0]} + step[OFFSET_W:0];
+  assign line_change = aw_head.wrap ? (next_low[WrapOffsW-1:OFFSET_W] != beat_addr[WrapOffsW-1:OFFSET_W])
+                                    : line_sum[OFFSET_W];
 
   assign lane_low = beat_addr[LaneW-1:0];
   assign lane_high = aligned[LaneW-1:0] + LaneW'(step - 1'b1);

@@ -1,8 +1,10 @@
 module idl_mem_port
   import idl_pkg::*;
 #(
-    parameter int unsigned NUM_SLICES  = 16,
-    parameter int unsigned QUEUE_DEPTH = 2
+    parameter int unsigned NUM_SLICES = 16,
+    parameter int unsigned QUEUE_DEPTH = 2,
+    localparam int unsigned AxiCacheW = 4,
+    localparam int unsigned AxiProtW = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,8 +22,8 @@ module idl_mem_port
     output logic [NUM_MEM_PORTS-1:0][  AXI_LEN_W-1:0] m_axi_awlen,
     output logic [NUM_MEM_PORTS-1:0][ AXI_SIZE_W-1:0] m_axi_awsize,
     output logic [NUM_MEM_PORTS-1:0][AXI_BURST_W-1:0] m_axi_awburst,
-    output logic [NUM_MEM_PORTS-1:0][            3:0] m_axi_awcache,
-    output logic [NUM_MEM_PORTS-1:0][            2:0] m_axi_awprot,
+    output logic [NUM_MEM_PORTS-1:0][  AxiCacheW-1:0] m_axi_awcache,
+    output logic [NUM_MEM_PORTS-1:0][   AxiProtW-1:0] m_axi_awprot,
     output logic [NUM_MEM_PORTS-1:0]                  m_axi_awuser,
 
     // write data
@@ -45,8 +47,8 @@ module idl_mem_port
     output logic [NUM_MEM_PORTS-1:0][  AXI_LEN_W-1:0] m_axi_arlen,
     output logic [NUM_MEM_PORTS-1:0][ AXI_SIZE_W-1:0] m_axi_arsize,
     output logic [NUM_MEM_PORTS-1:0][AXI_BURST_W-1:0] m_axi_arburst,
-    output logic [NUM_MEM_PORTS-1:0][            3:0] m_axi_arcache,
-    output logic [NUM_MEM_PORTS-1:0][            2:0] m_axi_arprot,
+    output logic [NUM_MEM_PORTS-1:0][  AxiCacheW-1:0] m_axi_arcache,
+    output logic [NUM_MEM_PORTS-1:0][   AxiProtW-1:0] m_axi_arprot,
 
     // read data
     input  logic [NUM_MEM_PORTS-1:0]                 m_axi_rvalid,

@@ -4,7 +4,10 @@ module idl_mem_port_chan
     parameter int unsigned NUM_SLICES = 16,
     parameter int unsigned QUEUE_DEPTH = 2,
     parameter int unsigned OUT_DEPTH = 4,
-    localparam int unsigned SliceW = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1
+    localparam int unsigned SliceW = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1,
+    localparam int unsigned ShareW = 4,
+    localparam int unsigned AxiCacheW = 4,
+    localparam int unsigned AxiProtW = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,7 +19,7 @@ module idl_mem_port_chan
 
     // drain share
     input logic                  drain_share_enable,
-    input logic [           3:0] drain_share,
+    input logic [    ShareW-1:0] drain_share,
     input logic [NUM_SLICES-1:0] slice_draining,
 
     // write address
@@ -27,8 +30,8 @@ module idl_mem_port_chan
     output logic [  AXI_LEN_W-1:0] m_axi_awlen,
     output logic [ AXI_SIZE_W-1:0] m_axi_awsize,
     output logic [AXI_BURST_W-1:0] m_axi_awburst,
-    output logic [            3:0] m_axi_awcache,
-    output logic [            2:0] m_axi_awprot,
+    output logic [  AxiCacheW-1:0] m_axi_awcache,
+    output logic [   AxiProtW-1:0] m_axi_awprot,
     output logic                   m_axi_awuser,
 
     // write data
@@ -52,8 +55,8 @@ module idl_mem_port_chan
     output logic [  AXI_LEN_W-1:0] m_axi_arlen,
     output logic [ AXI_SIZE_W-1:0] m_axi_arsize,
     output logic [AXI_BURST_W-1:0] m_axi_arburst,
-    output logic [            3:0] m_axi_arcache,
-    output logic [            2:0] m_axi_arprot,
+    output logic [  AxiCacheW-1:0] m_axi_arcache,
+    output logic [   AxiProtW-1:0] m_axi_arprot,
 
     // read data
     input  logic                  m_axi_rvalid,
@@ -85,9 +88,9 @@ module idl_mem_port_chan
   localparam int unsigned CountW = $clog2(MEM_TRACKERS + 1);
   localparam int unsigned NumSlots = NUM_SLICES * QUEUE_DEPTH;
   localparam int unsigned SlotW = (NumSlots > 1) ? $clog2(NumSlots) : 1;
-  localparam int unsigned ShareW = 4;
   localparam logic [AXI_SIZE_W-1:0] LineSize = AXI_SIZE_W'(OFFSET_W);
-  localparam logic [3:0] MemCache = 4'b0011;
+  localparam logic [AxiCacheW-1:0] MemCache = AxiCacheW'('b0011);
+  localparam int unsigned PipeCountW = 2;
 
   typedef logic [TrackW-1:0] track_idx_t;
 
@@ -124,6 +127,7 @@ module idl_mem_port_chan
   logic probe_match;
   track_idx_t probe_idx;
   logic alloc_valid;
+  logic alloc_ready;
   track_idx_t alloc_idx;
   logic [CountW-1:0] free_count;
   logic r_free;
@@ -151,7 +155,7 @@ module idl_mem_port_chan
   logic arb_valid;
   logic reserve_active;
   logic [CountW-1:0] reserve_level;
-  logic [1:0] pipe_count;
+  logic [PipeCountW-1:0] pipe_count;
   logic normal_room;
   logic drain_room;
   logic priority_mode;
@@ -186,12 +190,16 @@ module idl_mem_port_chan
   // output queues
   ar_entry_t ar_push_data;
   ar_entry_t ar_head;
+  // room is counted ahead in read_pending and write_pending; the full flags feed the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic ar_full;
+  logic aw_full;
+  logic w_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic ar_empty;
   logic [OutCountW-1:0] ar_count;
   aw_entry_t aw_push_data;
   aw_entry_t aw_head;
-  logic aw_full;
   logic aw_empty;
   // every AW entry has its W entry, which leaves later, so w_count covers both
   /* verilator lint_off UNUSEDSIGNAL */
@@ -199,7 +207,6 @@ module idl_mem_port_chan
   /* verilator lint_on UNUSEDSIGNAL */
   w_entry_t w_push_data;
   w_entry_t w_head;
-  logic w_full;
   logic w_empty;
   logic [OutCountW-1:0] w_count;
   logic [OutCountW:0] read_pending;
@@ -213,8 +220,31 @@ module idl_mem_port_chan
   logic w_fire;
   logic ar_fire;
 
-  // read return
+  // downstream responses
+  typedef struct packed {
+    track_idx_t id;
+    logic [AXI_RESP_W-1:0] resp;
+    line_data_t data;
+  } r_entry_t;
+
+  localparam int unsigned RDepth = 2;
+  localparam int unsigned RCountW = $clog2(RDepth + 1);
+
+  r_entry_t r_push_data;
+  r_entry_t r_head;
+  logic r_full;
+  logic r_empty;
+  // occupancy is visible through full and empty
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [RCountW-1:0] r_count;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic r_accept;
+  logic r_take;
+  track_idx_t r_free_idx;
+  line_addr_t fill_line;
+  logic b_valid_q;
+  track_idx_t b_id_q;
+  logic [AXI_RESP_W-1:0] b_resp_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -255,15 +285,17 @@ module idl_mem_port_chan
       .alloc_line (s2_req.line),
       .alloc_slice(slice_idx_t'(s2_slice)),
       .alloc_mshr (s2_req.mshr),
+      .alloc_ready(alloc_ready),
       .alloc_idx  (alloc_idx),
       .free_count (free_count),
+      .r_look_idx (r_head.id),
       .r_free     (r_free),
-      .r_idx      (m_axi_rid),
+      .r_idx      (r_free_idx),
       .r_line     (r_line),
       .r_slice    (r_slice),
       .r_mshr     (r_mshr),
       .b_free     (b_free),
-      .b_idx      (m_axi_bid),
+      .b_idx      (b_id_q),
       .b_line     (b_line),
       .b_slice    (b_slice)
   );
@@ -273,7 +305,7 @@ module idl_mem_port_chan
   // the check pipeline, stays out, so it never holds back the other slices.
   assign reserve_active = drain_share_enable && (|slice_draining);
   assign reserve_level = reserve_active ? CountW'(MEM_RSV_TRACKERS) : '0;
-  assign pipe_count = 2'(s1_valid) + 2'(s2_valid);
+  assign pipe_count = PipeCountW'(s1_valid) + PipeCountW'(s2_valid);
   assign normal_room = free_count > reserve_level + CountW'(pipe_count);
   assign drain_room = free_count > CountW'(pipe_count);
 
@@ -371,11 +403,11 @@ module idl_mem_port_chan
   end
 
   assign s2_write = (s2_req.op == MREQ_WRITE);
-  assign s2_free_hit = (r_free && (m_axi_rid == s2_match_idx)) ||
-      (b_free && (m_axi_bid == s2_match_idx));
+  assign s2_free_hit = (r_free && (r_free_idx == s2_match_idx)) ||
+      (b_free && (b_id_q == s2_match_idx));
   assign s2_blocked = s2_queue_block || (s2_match && !s2_free_hit);
   assign s2_track_room = s2_drain ? (free_count != '0) : (free_count > reserve_level);
-  assign alloc_valid = s2_valid && !s2_blocked && s2_track_room;
+  assign alloc_valid = s2_valid && !s2_blocked && s2_track_room && alloc_ready;
 
   always_comb begin
     pop = '0;
@@ -406,8 +438,8 @@ module idl_mem_port_chan
         end
         if (s2_wait_track && (s2_slice == SliceW'(s))) begin
           wait_track[s] <= 1'b1;
-        end else if ((r_free && (m_axi_rid == wait_idx[s])) ||
-                     (b_free && (m_axi_bid == wait_idx[s]))) begin
+        end else if ((r_free && (r_free_idx == wait_idx[s])) ||
+                     (b_free && (b_id_q == wait_idx[s]))) begin
           wait_track[s] <= 1'b0;
         end
         if (s2_wait_queue && (s2_slice == SliceW'(s))) begin
@@ -518,18 +550,67 @@ module idl_mem_port_chan
   assign m_axi_wlast = 1'b1;
 
   // write response
+  // B and R are registered on input, so the tracker frees from registers and no path runs from
+  // the downstream ports into the allocation decision.
   assign m_axi_bready = running;
-  assign b_free = m_axi_bvalid && m_axi_bready;
+  assign b_free = b_valid_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      b_valid_q <= 1'b0;
+    end else begin
+      b_valid_q <= m_axi_bvalid && m_axi_bready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (m_axi_bvalid && m_axi_bready) begin
+      b_id_q   <= track_idx_t'(m_axi_bid);
+      b_resp_q <= m_axi_bresp;
+    end
+  end
 
   // read data
-  assign m_axi_rready = running && (!fill_valid || fill_take);
+  // A beat waits in the input queue until the fill register is free, reads its tracker entry as
+  // it leaves, and frees the entry in the next cycle.
+  assign m_axi_rready = running && !r_full;
   assign r_accept = m_axi_rvalid && m_axi_rready;
-  assign r_free = r_accept;
+  assign r_push_data = '{id: track_idx_t'(m_axi_rid), resp: m_axi_rresp, data: m_axi_rdata};
+  assign r_take = !r_empty && (!fill_valid || fill_take);
+
+  idl_fifo #(
+      .WIDTH($bits(r_entry_t)),
+      .DEPTH(RDepth)
+  ) u_r_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (r_accept),
+      .push_data(r_push_data),
+      .full     (r_full),
+      .pop      (r_take),
+      .pop_data (r_head),
+      .empty    (r_empty),
+      .count    (r_count)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r_free <= 1'b0;
+    end else begin
+      r_free <= r_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_take) begin
+      r_free_idx <= r_head.id;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fill_valid <= 1'b0;
-    end else if (r_accept) begin
+    end else if (r_take) begin
       fill_valid <= 1'b1;
     end else if (fill_take) begin
       fill_valid <= 1'b0;
@@ -537,20 +618,22 @@ module idl_mem_port_chan
   end
 
   always_ff @(posedge clk) begin
-    if (r_accept) begin
+    if (r_take) begin
+      fill_line  <= r_line;
       fill_slice <= r_slice;
-      fill_rsp   <= '{mshr: r_mshr, error: (m_axi_rresp != RESP_OKAY), data: m_axi_rdata};
+      fill_rsp   <= '{mshr: r_mshr, error: (r_head.resp != RESP_OKAY), data: r_head.data};
     end
   end
 
   // errors
+  // a read error is reported as its fill leaves for the slice
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       write_error <= 1'b0;
       read_error  <= 1'b0;
     end else begin
-      write_error <= b_free && (m_axi_bresp != RESP_OKAY);
-      read_error  <= r_accept && (m_axi_rresp != RESP_OKAY);
+      write_error <= b_free && (b_resp_q != RESP_OKAY);
+      read_error  <= fill_take && fill_rsp.error;
     end
   end
 
@@ -559,9 +642,9 @@ module idl_mem_port_chan
       write_error_line  <= b_line;
       write_error_slice <= b_slice;
     end
-    if (r_accept) begin
-      read_error_line  <= r_line;
-      read_error_slice <= r_slice;
+    if (fill_take) begin
+      read_error_line  <= fill_line;
+      read_error_slice <= fill_slice;
     end
   end
 

@@ -17,10 +17,12 @@ module idl_mem_port_track
     input  line_addr_t              alloc_line,
     input  slice_idx_t              alloc_slice,
     input  mshr_idx_t               alloc_mshr,
+    output logic                    alloc_ready,
     output logic       [TrackW-1:0] alloc_idx,
     output logic       [CountW-1:0] free_count,
 
-    // read data frees its entry
+    // read data looks its entry up, then frees it one cycle later
+    input  logic       [TrackW-1:0] r_look_idx,
     input  logic                    r_free,
     input  logic       [TrackW-1:0] r_idx,
     output line_addr_t              r_line,
@@ -54,13 +56,33 @@ module idl_mem_port_track
     end
   end
 
-  // lowest free entry
+  // The entry for the next allocation is picked a cycle ahead, from the entries that stay live,
+  // so the allocation writes through a registered index. An entry freed in this cycle can be
+  // picked from the next cycle on.
+  logic [MEM_TRACKERS-1:0] taken;
+  logic [TrackW-1:0] pick_idx;
+  logic pick_any;
+
+  assign taken = live | ((alloc_valid ? (MEM_TRACKERS'(1) << alloc_idx) : '0));
+
   always_comb begin
-    alloc_idx = '0;
+    pick_idx = '0;
     for (int i = MEM_TRACKERS - 1; i >= 0; i--) begin
-      if (!live[i]) begin
-        alloc_idx = TrackW'(i);
+      if (!taken[i]) begin
+        pick_idx = TrackW'(i);
       end
+    end
+  end
+
+  assign pick_any = !(&taken);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_ready <= 1'b1;
+      alloc_idx   <= '0;
+    end else begin
+      alloc_ready <= pick_any;
+      alloc_idx   <= pick_idx;
     end
   end
 
@@ -109,9 +131,9 @@ module idl_mem_port_track
   end
 
   // response lookups
-  assign r_line  = entry_line[r_idx];
-  assign r_slice = entry_slice[r_idx];
-  assign r_mshr  = entry_mshr[r_idx];
+  assign r_line  = entry_line[r_look_idx];
+  assign r_slice = entry_slice[r_look_idx];
+  assign r_mshr  = entry_mshr[r_look_idx];
   assign b_line  = entry_line[b_idx];
   assign b_slice = entry_slice[b_idx];
 

@@ -1,7 +1,10 @@
 module idl_regs
   import idl_pkg::*;
 #(
-    parameter int unsigned NUM_SLICES = 16
+    parameter int unsigned NUM_SLICES = 16,
+    localparam int unsigned ApbStrbW = APB_DATA_W / 8,
+    localparam int unsigned ApbProtW = 3,
+    localparam int unsigned ShareW = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,10 +18,10 @@ module idl_regs
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic [APB_DATA_W-1:0] pwdata,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic [           3:0] pstrb,
+    input  logic [  ApbStrbW-1:0] pstrb,
     // protection carries no meaning here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic [           2:0] pprot,
+    input  logic [  ApbProtW-1:0] pprot,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic [APB_DATA_W-1:0] prdata,
     output logic                  pready,
@@ -46,9 +49,9 @@ module idl_regs
     input logic move_rejected,
 
     // configuration
-    output way_mask_t       part_mask         [NUM_PARTITIONS],
-    output logic            drain_share_enable,
-    output logic      [3:0] drain_share
+    output way_mask_t              part_mask         [NUM_PARTITIONS],
+    output logic                   drain_share_enable,
+    output logic      [ShareW-1:0] drain_share
 );
 
   // register map
@@ -82,11 +85,20 @@ module idl_regs
   localparam int unsigned IrqMoveRejected = 6;
 
   // error types of ERR_INFO
-  localparam logic [2:0] ErrMemWrite = 3'd0;
-  localparam logic [2:0] ErrMemRead = 3'd1;
-  localparam logic [2:0] ErrEccUncorr = 3'd2;
+  localparam int unsigned WordOffsetW = $clog2(ApbStrbW);
+  localparam int unsigned ErrTypeW = 3;
+  localparam logic [ErrTypeW-1:0] ErrMemWrite = ErrTypeW'(0);
+  localparam logic [ErrTypeW-1:0] ErrMemRead = ErrTypeW'(1);
+  localparam logic [ErrTypeW-1:0] ErrEccUncorr = ErrTypeW'(2);
 
-  localparam logic [3:0] DrainShareReset = 4'd4;
+  // field positions of ERR_INFO, SLICE_STATUS and MEMPORT_CTRL
+  localparam int unsigned ErrTypeLsb = 1;
+  localparam int unsigned ErrSliceLsb = 8;
+  localparam int unsigned ErrPortLsb = 12;
+  localparam int unsigned TagsReadyLsb = 16;
+  localparam int unsigned ShareLsb = 4;
+
+  localparam logic [ShareW-1:0] DrainShareReset = ShareW'(4);
   localparam int unsigned CounterW = 32;
 
   logic running;
@@ -99,7 +111,7 @@ module idl_regs
   logic [IrqW-1:0] irq_set;
   logic [IrqW-1:0] irq_clear;
   logic err_valid;
-  logic [2:0] err_type;
+  logic [ErrTypeW-1:0] err_type;
   slice_idx_t err_slice;
   mem_port_idx_t err_port;
   line_addr_t err_line;
@@ -164,7 +176,8 @@ module idl_regs
   // slice inputs
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
     assign ecc_uncorr[s] = events[s].ecc_valid && events[s].ecc_uncorrectable;
-    assign ecc_corr[s] = events[s].ecc_valid && !events[s].ecc_uncorrectable;
+    // a line can hold a corrected and an uncorrectable word, so correction has its own pulse
+    assign ecc_corr[s] = events[s].pulse[EVT_ECC_CORR];
     assign ecc_line[s] = events[s].ecc_line;
     assign event_pulse[s] = events[s].pulse;
   end
@@ -173,7 +186,7 @@ module idl_regs
   always_comb begin
     read_value  = '0;
     read_mapped = 1'b1;
-    if (paddr[1:0] != 2'b00) begin
+    if (paddr[WordOffsetW-1:0] != '0) begin
       read_mapped = 1'b0;
     end else if (in_part_mask) begin
       read_value = APB_DATA_W'(part_mask[part_index]);
@@ -187,9 +200,20 @@ module idl_regs
         AddrIrqEnable: read_value = APB_DATA_W'(irq_enable);
         AddrErrAddrLo: read_value = {err_line[31-OFFSET_W:0], OFFSET_W'(0)};
         AddrErrAddrHi: read_value = APB_DATA_W'(err_line[LINE_ADDR_W-1-:ADDR_W-32]);
-        AddrErrInfo: read_value = {18'b0, err_port, err_slice, 4'b0, err_type, err_valid};
-        AddrSliceStatus: read_value = {16'(slice_tags_ready), 16'(slice_powered)};
-        AddrMemportCtrl: read_value = {24'b0, drain_share, 3'b0, drain_share_enable};
+        AddrErrInfo: begin
+          read_value[0] = err_valid;
+          read_value[ErrTypeLsb+:ErrTypeW] = err_type;
+          read_value[ErrSliceLsb+:SLICE_W] = err_slice;
+          read_value[ErrPortLsb+:MEM_PORT_W] = err_port;
+        end
+        AddrSliceStatus: begin
+          read_value[0+:NUM_SLICES] = slice_powered;
+          read_value[TagsReadyLsb+:NUM_SLICES] = slice_tags_ready;
+        end
+        AddrMemportCtrl: begin
+          read_value[0] = drain_share_enable;
+          read_value[ShareLsb+:ShareW] = drain_share;
+        end
         default: read_mapped = 1'b0;
       endcase
     end
@@ -292,13 +316,13 @@ module idl_regs
       drain_share_enable <= 1'b1;
       drain_share <= DrainShareReset;
     end else if (write_access) begin
-      if (in_part_mask && (paddr[1:0] == 2'b00)) begin
+      if (in_part_mask && (paddr[WordOffsetW-1:0] == '0)) begin
         part_mask[part_index] <= (part_mask[part_index] & ~byte_mask[NUM_WAYS-1:0]) |
             (pwdata[NUM_WAYS-1:0] & byte_mask[NUM_WAYS-1:0]);
       end
       if ((paddr == AddrMemportCtrl) && pstrb[0]) begin
         drain_share_enable <= pwdata[0];
-        drain_share <= pwdata[7:4];
+        drain_share <= pwdata[ShareLsb+:ShareW];
       end
     end
   end

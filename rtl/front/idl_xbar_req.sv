@@ -62,6 +62,17 @@ module idl_xbar_req
     assign out_ready[s] = slice_req[s].ready;
   end
 
+  // input stage per port
+  // The request and its looked-up slice are registered here, so the ready back to the ingress
+  // depends on this stage and the queue counts only, never on the table lookup. A request waits
+  // in the stage while its own slice queue is full, and the port's later requests to any slice
+  // wait behind it: a full slice holds back the port's traffic to other slices by at most this
+  // one request.
+  logic [NUM_PORTS-1:0] stage_valid;
+  line_req_t stage_req[NUM_PORTS];
+  slice_idx_t stage_slice[NUM_PORTS];
+  logic [NUM_PORTS-1:0] stage_move;
+
   // queue per (port, slice)
   logic [NUM_PORTS-1:0][NUM_SLICES-1:0] queue_push;
   logic [NUM_PORTS-1:0][NUM_SLICES-1:0] queue_pop;
@@ -73,11 +84,27 @@ module idl_xbar_req
     logic [NUM_SLICES-1:0] dest;
 
     assign lookup_bucket[p] = in_req[p].bucket;
-    assign dest = NUM_SLICES'(1) << lookup_slice[p];
-    assign in_ready[p] = rst_n && !(|(dest & queue_full[p]));
-    assign queue_push[p] = (in_valid[p] && in_ready[p]) ? dest : '0;
+    assign dest = NUM_SLICES'(1) << stage_slice[p];
+    assign stage_move[p] = stage_valid[p] && !(|(dest & queue_full[p]));
+    assign in_ready[p] = rst_n && (!stage_valid[p] || stage_move[p]);
+    assign queue_push[p] = stage_move[p] ? dest : '0;
     assign inc_valid[p] = in_valid[p] && in_ready[p];
     assign inc_bucket[p] = in_req[p].bucket;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        stage_valid[p] <= 1'b0;
+      end else if (in_ready[p]) begin
+        stage_valid[p] <= in_valid[p];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (in_valid[p] && in_ready[p]) begin
+        stage_req[p]   <= in_req[p];
+        stage_slice[p] <= lookup_slice[p];
+      end
+    end
 
     for (genvar s = 0; s < NUM_SLICES; s++) begin : g_queue
       logic [CountW-1:0] count;
@@ -89,7 +116,7 @@ module idl_xbar_req
           .clk      (clk),
           .rst_n    (rst_n),
           .push     (queue_push[p][s]),
-          .push_data(in_req[p]),
+          .push_data(stage_req[p]),
           .full     (queue_full[p][s]),
           .pop      (queue_pop[p][s]),
           .pop_data (queue_head[p][s]),

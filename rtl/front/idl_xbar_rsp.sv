@@ -45,11 +45,15 @@ module idl_xbar_rsp
   logic [NUM_SLICES-1:0][NUM_PORTS-1:0] queue_empty;
   logic [RspW-1:0] queue_head[NUM_SLICES][NUM_PORTS];
 
+  // A slice is ready only while every one of its port queues has room, so its ready comes from
+  // queue counts alone and no path runs from the slice's response back into its ready. A response
+  // to a full queue holds the slice's other responses back until that port serves the slice, which
+  // takes at most NUM_SLICES cycles because the ingress takes one line every cycle.
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
     logic [NUM_PORTS-1:0] dest;
 
     assign dest = NUM_PORTS'(1) << in_rsp[s].port;
-    assign in_ready[s] = rst_n && !(|(dest & queue_full[s]));
+    assign in_ready[s] = rst_n && !(|queue_full[s]);
     assign queue_push[s] = (in_valid[s] && in_ready[s]) ? dest : '0;
 
     for (genvar p = 0; p < NUM_PORTS; p++) begin : g_queue
@@ -78,7 +82,8 @@ module idl_xbar_rsp
     end
   end
 
-  // round-robin grant per port over the slices
+  // round-robin grant per port over the slices into an output register
+  logic [NUM_PORTS-1:0] load;
   logic [NUM_PORTS-1:0][NUM_SLICES-1:0] grant;
   logic [NUM_PORTS-1:0][NUM_SLICES-1:0] queue_empty_by_port;
 
@@ -88,30 +93,20 @@ module idl_xbar_rsp
     end
   end
 
+  // The port output is a register, so the slice arbitration ends here and the ingress sees a
+  // response one cycle later.
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     logic [NUM_SLICES-1:0] request;
     logic [GrantIdxW-1:0] grant_idx;
     logic grant_valid;
     logic [RspW-1:0] selected;
-    logic stalled;
-    logic [NUM_SLICES-1:0] stalled_grant;
 
-    for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice_request
-      assign queue_pop[s][p] = out_ready[p] && grant[p][s];
+    assign load[p] = !out_valid[p] || out_ready[p];
+    assign request = ~queue_empty_by_port[p];
+
+    for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice_pop
+      assign queue_pop[s][p] = load[p] && grant[p][s];
     end
-
-    // a response offered and refused stays at the output until taken
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        stalled <= 1'b0;
-        stalled_grant <= '0;
-      end else begin
-        stalled <= out_valid[p] && !out_ready[p];
-        stalled_grant <= grant[p];
-      end
-    end
-
-    assign request = stalled ? stalled_grant : ~queue_empty_by_port[p];
 
     idl_rr_arb #(
         .N(NUM_SLICES)
@@ -119,7 +114,7 @@ module idl_xbar_rsp
         .clk        (clk),
         .rst_n      (rst_n),
         .request    (request),
-        .advance    (out_ready[p]),
+        .advance    (load[p]),
         .grant      (grant[p]),
         .grant_idx  (grant_idx),
         .grant_valid(grant_valid)
@@ -132,8 +127,19 @@ module idl_xbar_rsp
       end
     end
 
-    assign out_valid[p] = grant_valid;
-    assign out_rsp[p]   = line_rsp_t'(selected);
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        out_valid[p] <= 1'b0;
+      end else if (load[p]) begin
+        out_valid[p] <= grant_valid;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (load[p] && grant_valid) begin
+        out_rsp[p] <= line_rsp_t'(selected);
+      end
+    end
 
     // the one-hot grant drives the mux
     /* verilator lint_off UNUSEDSIGNAL */

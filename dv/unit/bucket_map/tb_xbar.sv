@@ -10,8 +10,8 @@ module tb_xbar;
   localparam int unsigned LATENCY = 3;
   localparam int unsigned HISTORY = LATENCY + 1;
   // unloaded cycles from acceptance to the far side
-  localparam int unsigned REQ_LATENCY = 2;
-  localparam int unsigned RSP_LATENCY = 1;
+  localparam int unsigned REQ_LATENCY = 3;
+  localparam int unsigned RSP_LATENCY = 2;
   localparam int unsigned MAX_RETIRE = 7;
   localparam int unsigned WATCHDOG_CYCLES = 60000;
 
@@ -155,6 +155,8 @@ module tb_xbar;
   int rsp_expect[SLICES][NUM_PORTS][$];
   int req_open[NUM_PORTS][SLICES];
   int rsp_open[SLICES][NUM_PORTS];
+  // slice of the last request each port handed over, which may still sit in the input stage
+  int last_slice[NUM_PORTS];
   line_rsp_t rsp_pending[SLICES][$];
   int retire_pending[SLICES][$];
   int model[NUM_BUCKETS];
@@ -206,6 +208,7 @@ module tb_xbar;
         rsp_expect[s][p].delete();
         req_open[p][s] = 0;
         rsp_open[s][p] = 0;
+        last_slice[p] = -1;
       end
       rsp_pending[s].delete();
       retire_pending[s].delete();
@@ -236,16 +239,18 @@ module tb_xbar;
     int slice;
     int expected;
 
-    // crossbar inputs, ready must follow the queue room
+    // crossbar inputs
+    // A port may stall only behind its last request, held in the input stage while the queue of
+    // that request's slice is full, and a (port, slice) path holds at most the stage, the queue
+    // and the slice output register.
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (port_valid[p]) begin
         slice = int'(model_slice[port_data[p].bucket]);
         checks++;
-        if (req_open[p][slice] < DEPTH && !port_ready[p]) begin
-          fail($sformatf(
-               "port %0d stalled toward slice %0d with %0d queued", p, slice, req_open[p][slice]));
+        if (!port_ready[p] && (last_slice[p] < 0 || req_open[p][last_slice[p]] <= DEPTH)) begin
+          fail($sformatf("port %0d stalled with its last request's slice not full", p));
         end
-        if (req_open[p][slice] > DEPTH && port_ready[p]) begin
+        if (req_open[p][slice] > DEPTH + 1 && port_ready[p]) begin
           fail($sformatf(
                "port %0d accepted toward slice %0d with %0d queued", p, slice, req_open[p][slice]));
         end
@@ -257,6 +262,7 @@ module tb_xbar;
         sent[id].accepted = cycle;
         req_expect[p][slice].push_back(id);
         req_open[p][slice]++;
+        last_slice[p] = slice;
         model[port_data[p].bucket]++;
       end
     end
@@ -310,17 +316,25 @@ module tb_xbar;
       end
     end
 
-    // response crossbar inputs, ready follows the queue room exactly
+    // response crossbar inputs, ready follows the room of every queue of the slice exactly;
+    // a port output register holding a response of the slice no longer counts in its queue
     for (int s = 0; s < SLICES; s++) begin
       if (source_valid[s]) begin
+        bit room;
+        int queued;
+        room = 1'b1;
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          queued = rsp_open[s][p];
+          if (rsp_valid[p] && int'(rsp_data[p].data[39:32]) == s) begin
+            queued--;
+          end
+          if (queued >= DEPTH) begin
+            room = 1'b0;
+          end
+        end
         checks++;
-        if (source_ready[s] != (rsp_open[s][source_data[s].port] < DEPTH)) begin
-          fail($sformatf(
-               "slice %0d response ready %0b with %0d queued for port %0d",
-               s,
-               source_ready[s],
-               rsp_open[s][source_data[s].port],
-               source_data[s].port
+        if (source_ready[s] != room) begin
+          fail($sformatf("slice %0d response ready %0b with queue room %0b", s, source_ready[s], room
                ));
         end
       end

@@ -217,14 +217,19 @@ module tb_mem_port;
   longint last_progress;
   logic [MEM_ID_W-1:0] pending_rid[NumPorts];
 
-  // expected error report, two cycles after the response handshake
-  logic expect_werr[3];
-  logic expect_rerr[3];
-  logic expect_evalid[3];
-  logic expect_eread[3];
-  line_addr_t expect_eline[3];
-  int expect_eslice[3];
-  int expect_eport[3];
+  // expected error report: a write error three cycles after its B handshake (B is registered on
+  // input), a read error one cycle after its fill reaches the slice
+  localparam int WriteReportDelay = 3;
+  localparam int ReadReportDelay = 1;
+  logic expect_werr[WriteReportDelay+1];
+  line_addr_t expect_wline[WriteReportDelay+1];
+  int expect_wslice[WriteReportDelay+1];
+  int expect_wport[WriteReportDelay+1];
+  logic expect_rerr[ReadReportDelay+1];
+  line_addr_t expect_rline[ReadReportDelay+1];
+  int expect_rslice[ReadReportDelay+1];
+  int expect_rport[ReadReportDelay+1];
+  int mshr_port[NumSlices][MSHR_ENTRIES];
 
   function automatic line_data_t initial_line(line_addr_t line);
     line_data_t data;
@@ -336,10 +341,11 @@ module tb_mem_port;
       rsp_txn_r[p] = -1;
       rsp_txn_b[p] = -1;
     end
-    for (int k = 0; k < 3; k++) begin
-      expect_werr[k]   = 1'b0;
-      expect_rerr[k]   = 1'b0;
-      expect_evalid[k] = 1'b0;
+    foreach (expect_werr[k]) begin
+      expect_werr[k] = 1'b0;
+    end
+    foreach (expect_rerr[k]) begin
+      expect_rerr[k] = 1'b0;
     end
   endfunction
 
@@ -400,19 +406,13 @@ module tb_mem_port;
   // downstream handshakes against the order of acceptance per line
   task automatic sample_downstream();
     logic werr_any;
-    logic rerr_any;
-    for (int k = 0; k < 2; k++) begin
+    for (int k = 0; k < WriteReportDelay; k++) begin
       expect_werr[k]   = expect_werr[k+1];
-      expect_rerr[k]   = expect_rerr[k+1];
-      expect_evalid[k] = expect_evalid[k+1];
-      expect_eread[k]  = expect_eread[k+1];
-      expect_eline[k]  = expect_eline[k+1];
-      expect_eslice[k] = expect_eslice[k+1];
-      expect_eport[k]  = expect_eport[k+1];
+      expect_wline[k]  = expect_wline[k+1];
+      expect_wslice[k] = expect_wslice[k+1];
+      expect_wport[k]  = expect_wport[k+1];
     end
     werr_any = 1'b0;
-    rerr_any = 1'b0;
-    expect_evalid[2] = 1'b0;
 
     for (int p = 0; p < NumPorts; p++) begin
       // read address
@@ -534,15 +534,9 @@ module tb_mem_port;
         line_busy[p].delete(records[idx].line);
         mshr_answered[records[idx].slice][records[idx].mshr] = 1'b1;
         mshr_error[records[idx].slice][records[idx].mshr] = txns[p][id].error;
+        mshr_port[records[idx].slice][records[idx].mshr] = p;
         if (txns[p][id].error) begin
           injected_read_errors++;
-          if (!rerr_any) begin
-            expect_eline[2]  = records[idx].line;
-            expect_eslice[2] = records[idx].slice;
-            expect_eport[2]  = p;
-            expect_eread[2]  = 1'b1;
-          end
-          rerr_any = 1'b1;
         end
         txns[p].delete(id);
         rsp_txn_r[p]  = -1;
@@ -561,10 +555,9 @@ module tb_mem_port;
         if (txns[p][id].error) begin
           injected_write_errors++;
           if (!werr_any) begin
-            expect_eline[2]  = records[idx].line;
-            expect_eslice[2] = records[idx].slice;
-            expect_eport[2]  = p;
-            expect_eread[2]  = 1'b0;
+            expect_wline[WriteReportDelay]  = records[idx].line;
+            expect_wslice[WriteReportDelay] = records[idx].slice;
+            expect_wport[WriteReportDelay]  = p;
           end
           werr_any = 1'b1;
         end
@@ -575,28 +568,38 @@ module tb_mem_port;
       end
     end
 
-    expect_werr[2]   = werr_any;
-    expect_rerr[2]   = rerr_any;
-    expect_evalid[2] = werr_any || rerr_any;
+    expect_werr[WriteReportDelay] = werr_any;
   endtask
 
   task automatic check_error_report();
     check(mem_write_error == expect_werr[0], "write error pulse");
     check(mem_read_error == expect_rerr[0], "read error pulse");
-    check(mem_error_valid == expect_evalid[0], "error report valid");
+    check(mem_error_valid == (expect_werr[0] || expect_rerr[0]), "error report valid");
     if (expect_werr[0] && mem_write_error) begin
       logged_write_errors++;
     end
-    if (expect_evalid[0] && mem_error_valid) begin
-      check(mem_error_read == expect_eread[0] && int'(mem_error_port) == expect_eport[0], $sformatf(
+    if (expect_werr[0] && mem_error_valid) begin
+      check(!mem_error_read && int'(mem_error_port) == expect_wport[0], $sformatf(
             "error report type %0d port %0d", mem_error_read, mem_error_port));
-      check(mem_error_line == expect_eline[0] && int'(mem_error_slice) == expect_eslice[0],
+      check(mem_error_line == expect_wline[0] && int'(mem_error_slice) == expect_wslice[0],
+            "error line and slice");
+    end else if (expect_rerr[0] && mem_error_valid) begin
+      check(mem_error_read && int'(mem_error_port) == expect_rport[0], $sformatf(
+            "error report type %0d port %0d", mem_error_read, mem_error_port));
+      check(mem_error_line == expect_rline[0] && int'(mem_error_slice) == expect_rslice[0],
             "error line and slice");
     end
   endtask
 
   // fills back to the slices
   task automatic sample_fills();
+    for (int k = 0; k < ReadReportDelay; k++) begin
+      expect_rerr[k]   = expect_rerr[k+1];
+      expect_rline[k]  = expect_rline[k+1];
+      expect_rslice[k] = expect_rslice[k+1];
+      expect_rport[k]  = expect_rport[k+1];
+    end
+    expect_rerr[ReadReportDelay] = 1'b0;
     for (int s = 0; s < NumSlices; s++) begin
       if (fill_valid[s]) begin
         int m;
@@ -608,6 +611,14 @@ module tb_mem_port;
           idx = mshr_record[s][m];
           check(fill_rsp[s].error == mshr_error[s][m], $sformatf(
                 "fill error flag slice %0d mshr %0d", s, m));
+          // of read errors leaving together, the lowest port is logged
+          if (mshr_error[s][m] && (!expect_rerr[ReadReportDelay] ||
+                                   mshr_port[s][m] < expect_rport[ReadReportDelay])) begin
+            expect_rerr[ReadReportDelay]   = 1'b1;
+            expect_rline[ReadReportDelay]  = records[idx].line;
+            expect_rslice[ReadReportDelay] = s;
+            expect_rport[ReadReportDelay]  = mshr_port[s][m];
+          end
           if (!mshr_error[s][m]) begin
             check(fill_rsp[s].data == records[idx].expect_data, $sformatf(
                   "fill data slice %0d mshr %0d line %h", s, m, records[idx].line));

@@ -40,12 +40,16 @@ module tb_regs;
 
   idl_event_if ev_if[NumSlices] ();
   logic [NUM_EVENTS-1:0] ev_pulse[NumSlices];
+  // directed pulses, on top of the random ones
+  logic [NUM_EVENTS-1:0] ev_force[NumSlices];
+  logic [NUM_EVENTS-1:0] ev_pulse_all[NumSlices];
   logic [NumSlices-1:0] ev_ecc_valid;
   logic [NumSlices-1:0] ev_ecc_uncorr;
   line_addr_t ev_ecc_line[NumSlices];
 
   for (genvar s = 0; s < NumSlices; s++) begin : g_ev
-    assign ev_if[s].pulse = ev_pulse[s];
+    assign ev_pulse_all[s] = ev_pulse[s] | ev_force[s];
+    assign ev_if[s].pulse = ev_pulse_all[s];
     assign ev_if[s].ecc_valid = ev_ecc_valid[s];
     assign ev_if[s].ecc_line = ev_ecc_line[s];
     assign ev_if[s].ecc_uncorrectable = ev_ecc_uncorr[s];
@@ -311,7 +315,11 @@ module tb_regs;
       set[0] = mem_write_error;
       set[1] = mem_read_error;
       set[2] = |(ev_ecc_valid & ev_ecc_uncorr);
-      set[3] = |(ev_ecc_valid & ~ev_ecc_uncorr);
+      // a line with a corrected word sets ECC_CORR, even when another of its words is uncorrectable
+      set[3] = 1'b0;
+      for (int s = 0; s < NumSlices; s++) begin
+        set[3] |= ev_pulse_all[s][EVT_ECC_CORR];
+      end
       set[4] = walk_done;
       set[5] = reconfig_done;
       set[6] = move_rejected;
@@ -341,7 +349,7 @@ module tb_regs;
       end
       for (int s = 0; s < NumSlices; s++) begin
         for (int e = 0; e < NUM_EVENTS; e++) begin
-          if (ev_pulse[s][e]) begin
+          if (ev_pulse_all[s][e]) begin
             model_count[s][e] = model_count[s][e] + 1;
           end
         end
@@ -391,6 +399,7 @@ module tb_regs;
     ev_ecc_uncorr = '0;
     for (int s = 0; s < NumSlices; s++) begin
       ev_pulse[s] = '0;
+      ev_force[s] = '0;
       ev_ecc_line[s] = '0;
     end
     slice_powered = 16'hFFFF;
@@ -488,6 +497,9 @@ module tb_regs;
     read_check(RegIrqStatus);
     write_check(RegIrqStatus, 32'h2, 4'h1);
     read_check(RegIrqStatus);
+    // the random pulses above also set ECC_CORR
+    write_check(RegIrqStatus, 32'h8, 4'h1);
+    read_check(RegIrqStatus);
     check(!irq, "irq after clearing every status bit");
     write_check(RegErrInfo, 32'h1, 4'h0);
     read_check(RegErrInfo);
@@ -504,15 +516,36 @@ module tb_regs;
     ev_ecc_valid[7] = 1'b1;
     ev_ecc_uncorr[7] = 1'b1;
     ev_ecc_line[7] = 42'h2BC_DEF0_1234;
+    ev_force[7][EVT_ECC_UNCORR] = 1'b1;
     ev_ecc_valid[11] = 1'b1;
     ev_ecc_uncorr[11] = 1'b0;
+    ev_force[11][EVT_ECC_CORR] = 1'b1;
     @(negedge clk);
     ev_ecc_valid  = '0;
     ev_ecc_uncorr = '0;
+    ev_force[7]   = '0;
+    ev_force[11]  = '0;
     read_check(RegErrInfo);
     read_check(RegErrAddrLo);
     read_check(RegErrAddrHi);
     read_check(RegIrqStatus);
+
+    // one line with a corrected and an uncorrectable word sets both ECC status bits
+    write_check(RegIrqStatus, 32'hC, 4'h1);
+    read_check(RegIrqStatus);
+    check(model_status[3:2] == 2'b00, "ECC status bits cleared");
+    @(negedge clk);
+    ev_ecc_valid[3] = 1'b1;
+    ev_ecc_uncorr[3] = 1'b1;
+    ev_ecc_line[3] = 42'h155_0F0F_0F0F;
+    ev_force[3][EVT_ECC_CORR] = 1'b1;
+    ev_force[3][EVT_ECC_UNCORR] = 1'b1;
+    @(negedge clk);
+    ev_ecc_valid  = '0;
+    ev_ecc_uncorr = '0;
+    ev_force[3]   = '0;
+    read_check(RegIrqStatus);
+    check(model_status[3:2] == 2'b11, "ECC status bits of a line with both kinds of word");
 
     // maintenance and reconfiguration sources
     @(negedge clk);

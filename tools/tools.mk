@@ -6,5 +6,13 @@ SV_SIM ?= poppy sim
 SV_SIM_SEED = --seed
 SV_SIM_TOP = --top
 
+# simulator: the same command line, compiled and elaborated but not run
+SV_SIM_BUILD_ONLY ?= poppy sim --lint-only
+
 # simulator: C++ harness build, Verilator-compatible options
 CXX_SIM ?= poppy verilate
+
+# synthesis lint of the whole design: refuses latches, combinational loops, undriven and multiply driven
+# nets, also in logic that no output reads (portable); the clock gate wrapper stays a black box
+ELAB_TOOL ?= gatesyn
+ELAB = $(ELAB_TOOL) lint --top $(1) --rules chip --no-latches --portable --blackbox idl_clock_gate -f $(2)

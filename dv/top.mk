@@ -27,30 +27,7 @@ $(TOP_BUILD)/%/tb: $(TOP_DEPS)
 
 # Tests that need the full-size build run on it, the rest on the reduced one. A failing test listed in
 # the known failures still runs and is reported, but does not fail the target.
+TOP_JOBS ?= 6
+
 top-tests: top-build
-	@mkdir -p $(TOP_BUILD)/logs; \
-	passed=0; failed=0; unexpected=0; \
-	for cfg in $(TOP_CONFIGS); do \
-	  for entry in $$($(TOP_BUILD)/$$cfg/tb --list | tr ' ' ':'); do \
-	    name=$${entry%%:*}; need=$${entry##*:}; \
-	    if [ "$$cfg" = full ] && [ "$$need" != full ]; then continue; fi; \
-	    if [ "$$cfg" != full ] && [ "$$need" = full ]; then continue; fi; \
-	    log=$(TOP_BUILD)/logs/$$name.log; \
-	    timeout $(TOP_TEST_TIMEOUT) $(TOP_BUILD)/$$cfg/tb $$name > $$log 2>&1; rc=$$?; \
-	    grep -v -e '^PASS ' -e '^FAIL ' $$log | tail -n 20; \
-	    if [ $$rc -eq 0 ] && grep -q "^PASS $$name\$$" $$log; then \
-	      echo "PASS $$name"; passed=$$((passed + 1)); \
-	    else \
-	      line=$$(grep "^FAIL $$name" $$log | head -n 1); \
-	      [ -n "$$line" ] || line="FAIL $$name: exit status $$rc without a result line"; \
-	      if grep -q "^$$name[[:space:]]" $(TOP_KNOWN) 2>/dev/null; then \
-	        echo "$$line (known failure)"; \
-	      else \
-	        echo "$$line"; unexpected=$$((unexpected + 1)); \
-	      fi; \
-	      failed=$$((failed + 1)); \
-	    fi; \
-	  done; \
-	done; \
-	echo "$$passed passed, $$failed failed"; \
-	[ $$unexpected -eq 0 ]
+	@dv/run_top_tests.sh $(TOP_BUILD) $(TOP_KNOWN) $(TOP_JOBS) $(TOP_TEST_TIMEOUT) $(TOP_CONFIGS)

@@ -11,8 +11,8 @@ draw only adds rows.
 
 Only expressions are changed: the right side of an assignment, an if condition,
 a return value, or a continuation line of one of these. Comments, declarations,
-assertions, port lists, instance connections, loop headers and case labels are
-never drawn.
+assertions, port lists, instance connections, loop headers, case labels, reset
+conditions and code for simulation only are never drawn.
 """
 import argparse
 import glob
@@ -109,8 +109,23 @@ def expression_lines(path):
     skip_until_semicolon = False
     open_statement = None
     open_balance = 0
+    conditional = []
     for number, raw in enumerate(lines, 1):
         text = raw
+        # code for simulation only (`ifndef SYNTHESIS) is no part of the design
+        directive = re.match(r"^\s*`(ifdef|ifndef|elsif|else|endif)\b\s*(\w*)", text)
+        if directive:
+            word, name = directive.groups()
+            if word in ("ifdef", "ifndef"):
+                conditional.append([name == "SYNTHESIS", word == "ifndef" and name == "SYNTHESIS"])
+            elif word in ("else", "elsif") and conditional:
+                guard, skipping = conditional[-1]
+                conditional[-1][1] = guard and word == "else" and not skipping
+            elif word == "endif" and conditional:
+                conditional.pop()
+            continue
+        if any(skipping for _, skipping in conditional):
+            continue
         if in_comment:
             if "*/" not in text:
                 continue

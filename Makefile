@@ -1,0 +1,67 @@
+# Idabel-LLC build and test entry points
+
+SHELL := /bin/bash
+BUILD ?= build
+TOP ?= idl_top
+
+include tools/tools.mk
+
+RTL_F := rtl/idl_top.f
+CHK_F := rtl/idl_top_chk.f
+
+# shipped builds: full size, the two-slice proof build and the reduced layout slice
+BUILDS := full proof layout
+PARAMS_full :=
+PARAMS_proof := -GNUM_SLICES=2 -GSETS=4
+PARAMS_layout := -GSETS=64
+
+# Verilator -O0 skips the optimization passes, which add no lint findings (the same
+# warnings on every build) but doubled the time of the full build.
+VERILATOR_LINT := verilator --lint-only -Wall -O0 lint/verilator.vlt
+SLANG_LINT := slang --quiet --error-limit=0 -Werror -Wwidth-trunc -Wwidth-expand -Wimplicit-conv
+
+# units whose mutants run; a unit joins once its own tests pass
+MUTANT_UNITS := ingress bucket_map mem_port regs tag_pipe mshr wbb data_array
+MUTANT_JOBS ?= 4
+
+.PHONY: all check lint elab test unit top mutants clean
+
+all: check
+
+check: lint test elab mutants
+
+# lint: both linters on every shipped build, with the bound checkers
+lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
+
+lint-verilator-%:
+	$(VERILATOR_LINT) --top-module $(TOP) -f $(RTL_F) -f $(CHK_F) $(PARAMS_$*)
+
+lint-slang-%:
+	$(SLANG_LINT) --top $(TOP) -f $(RTL_F) -f $(CHK_F) $(PARAMS_$*)
+
+# elab: synthesis reads the full design, without the checkers
+elab:
+	$(call ELAB,$(TOP),$(RTL_F))
+
+# test: unit tests, then the top-level tests once their harness is there
+UNIT_MK := $(wildcard dv/unit/*/unit.mk)
+include $(UNIT_MK)
+UNIT_TARGETS := $(patsubst dv/unit/%/unit.mk,unit-%,$(UNIT_MK))
+
+unit: $(UNIT_TARGETS)
+
+-include dv/top.mk
+
+test: unit $(if $(wildcard dv/top.mk),top-tests)
+
+top: top-tests
+
+# mutants: deliberate one-line faults in copies of the tree, each against its unit's test
+mutants: $(addprefix unit-,$(MUTANT_UNITS))
+	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL BUILD=$(BUILD) \
+	  dv/mutants/run.sh -j $(MUTANT_JOBS) dv/mutants/mutants.tsv $(MUTANT_UNITS)
+
+-include model/model.mk
+
+clean:
+	rm -rf $(BUILD)

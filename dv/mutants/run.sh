@@ -1,0 +1,180 @@
+#!/usr/bin/env bash
+# Run the mutant table: each row's fault is applied to a copy of the tree, never to
+# rtl/ itself, and the row's test runs there. A failing test kills the mutant (the
+# testbench's cycle watchdog counts as a failure). A copy that does not build, a
+# line that is gone and a wall-clock time-out are not kills: the row did not run.
+#
+# A survivor listed in equivalent.tsv (id, module, signals left unmatched, reason)
+# is checked by eqy, module against module; a proof makes it equivalent.
+#
+# usage: dv/mutants/run.sh [-b] [-e EQUIVALENT] [-j JOBS] [-t SECONDS] [-w WAIVED] TABLE [UNIT...]
+# Only rows of the units named run; with none named, every row runs. With -b the
+# mutated copies are only built, to check new rows before the table is committed.
+set -u
+
+jobs=4
+limit=600
+waived=dv/mutants/waived.tsv
+equivalent=dv/mutants/equivalent.tsv
+build_only=0
+while getopts "be:j:t:w:" option; do
+  case $option in
+    b) build_only=1 ;;
+    e) equivalent=$OPTARG ;;
+    j) jobs=$OPTARG ;;
+    t) limit=$OPTARG ;;
+    w) waived=$OPTARG ;;
+    *) exit 2 ;;
+  esac
+done
+shift $((OPTIND - 1))
+table=${1:?table}
+shift
+units=" $* "
+
+root=$(pwd)
+work=$root/${BUILD:-build}/mutants
+make=${MAKE:-make}
+mkdir -p "$work"
+
+# eqy: the module of the copy against the same module of the tree
+prove() {
+  local copy=$1 module=$2 unmatched=$3 side tree name
+  local files
+  files=$(grep -v '^[[:space:]]*$' "$root/rtl/idl_top.f")
+  {
+    for side in gold gate; do
+      tree=$root
+      [ $side = gate ] && tree=$copy
+      echo "[$side]"
+      echo "read_slang $(echo "$files" | sed "s|^|$tree/|" | tr '\n' ' ') --top $module"
+      echo "prep -top $module"
+      echo "memory_map"
+      echo
+    done
+    echo "[match *]"
+    for name in $unmatched; do
+      echo "gold-nomatch $name"
+      echo "gate-nomatch $name"
+    done
+    echo
+    echo "[strategy sby]"
+    echo "use sby"
+    echo "depth 2"
+    echo "engine smtbmc yices"
+  } >"$copy/equivalence.eqy"
+  (cd "$copy" && eqy -j 2 -f equivalence.eqy) >"$copy/eqy.log" 2>&1
+}
+
+# one row: copy, apply, build, run; the outcome goes to $work/ID/result
+run_row() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local copy=$work/$id
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  cp -r "$root/Makefile" "$root/rtl" "$root/dv" "$root/tools" "$copy/"
+  [ -d "$root/model" ] && cp -r "$root/model" "$copy/"
+
+  local found
+  found=$(python3 "$root/dv/mutants/apply.py" "$table" "$id" "$copy" 2>&1)
+  if [ "$found" = gone ]; then
+    echo "gone: $file:$line was changed or removed since the row was drawn" >"$copy/result"
+    return
+  elif ! [[ $found =~ ^[0-9]+$ ]]; then
+    echo "not applied: $found" >"$copy/result"
+    return
+  fi
+  local moved=""
+  [ "$found" != "$line" ] && moved=" (line now $found)"
+
+  if ! (cd "$copy" && $make --no-print-directory BUILD=build 'SV_SIM=$(SV_SIM_BUILD_ONLY)' "$test") \
+    >"$copy/build.log" 2>&1; then
+    echo "not built$moved: see $copy/build.log" >"$copy/result"
+    return
+  fi
+  if [ $build_only -eq 1 ]; then
+    echo "built$moved" >"$copy/result"
+    return
+  fi
+
+  local start status
+  start=$(date +%s)
+  (cd "$copy" && timeout "$limit" $make --no-print-directory BUILD=build "$test") >"$copy/test.log" 2>&1
+  status=$?
+  local took=$(($(date +%s) - start))s
+  if [ $status -eq 0 ]; then
+    local module unmatched
+    IFS=$'\t' read -r _ module unmatched _ < <(awk -F'\t' -v id="$id" '$1 == id' "$equivalent" 2>/dev/null)
+    if [ -n "${module:-}" ] && prove "$copy" "$module" "$unmatched"; then
+      echo "equivalent$moved: $test passed in $took, eqy proved $module unchanged" >"$copy/result"
+    else
+      echo "survived$moved: $test passed in $took" >"$copy/result"
+    fi
+  elif [ $status -eq 124 ]; then
+    echo "timed out$moved: $test ran past ${limit}s" >"$copy/result"
+  else
+    echo "killed$moved: $test failed in $took" >"$copy/result"
+    rm -rf "$copy/rtl" "$copy/dv" "$copy/tools" "$copy/model" "$copy/build"
+  fi
+}
+
+ids=()
+while IFS=$'\t' read -r id file line kind old new test; do
+  case $id in "#"* | id | "") continue ;; esac
+  unit=${id%-*}
+  if [ "$units" != "  " ] && [[ $units != *" $unit "* ]]; then
+    continue
+  fi
+  ids+=("$id")
+  rm -f "$work/$id/result"
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+  run_row "$id" "$file" "$line" "$old" "$new" "$test" &
+done <"$table"
+wait
+
+if [ $build_only -eq 1 ]; then
+  status=0
+  for id in "${ids[@]}"; do
+    result=$(cat "$work/$id/result" 2>/dev/null || echo "no result")
+    echo "mutant $id: $result"
+    [[ $result == built* ]] || status=1
+  done
+  exit $status
+fi
+
+# at most two survivors may be waived, each with a reason
+waivers=0
+[ -f "$waived" ] && waivers=$(grep -cv -e '^#' -e '^[[:space:]]*$' "$waived")
+if [ "$waivers" -gt 2 ]; then
+  echo "mutants: $waived waives $waivers survivors, at most 2 may be waived"
+  exit 1
+fi
+
+killed=0
+proved=0
+survived=0
+excused=0
+missed=0
+for id in "${ids[@]}"; do
+  result=$(cat "$work/$id/result" 2>/dev/null || echo "no result")
+  case $result in
+    killed*) killed=$((killed + 1)) ;;
+    equivalent*) proved=$((proved + 1)) ;;
+    survived*)
+      reason=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$waived" 2>/dev/null)
+      if [ -n "$reason" ]; then
+        result="$result; waived: $reason"
+        excused=$((excused + 1))
+      else
+        survived=$((survived + 1))
+      fi
+      ;;
+    *) missed=$((missed + 1)) ;;
+  esac
+  echo "mutant $id: $result"
+done
+echo "mutants: $killed killed, $proved proved equivalent, $survived survived, $excused waived, $missed did not run"
+echo "mutants: $((killed + proved + excused)) passed, $((survived + missed)) failed"
+[ ${#ids[@]} -gt 0 ] && [ $survived -eq 0 ] && [ $missed -eq 0 ]

@@ -93,6 +93,11 @@ random state of every flop and RAM. A test listed in ``dv/known_failures.txt`` s
    * - ``ecc_clean_partial_write``, ``ecc_dirty_partial_write``, ``ecc_dirty_covering_write``,
        ``ecc_evict_poison``
      - writes meeting uncorrectable words in clean and dirty lines, poison on write-back
+   * - ``ecc_lock_victim``, ``ecc_evict_log``
+     - a locked line offered as the only victim of a fill (known failure, see the README), the error log of an
+       evicted line
+   * - ``busy_line_writes``
+     - eight ports writing one line under other traffic, with the completion bound on every transaction
    * - ``ecc_atomic``, ``ecc_reserve_move``
      - known failures until the atomic unit and reserve storage are built
    * - ``throughput``
@@ -119,8 +124,7 @@ they exercise.
        ``sr5_busy_line_drain``
      - the second review's cases on reserve moves during a walk, the draining mask through HELD, requests
        bound for a hold queue, and one busy line during a drain
-   * - ``drain_fill_mask_race``, ``dr3_nonfill_targets``, ``dr3_atomic_drain``, ``ecc_lock_victim``,
-       ``dr1_replay_reentry_ecc``
+   * - ``drain_fill_mask_race``, ``dr3_nonfill_targets``, ``dr3_atomic_drain``, ``dr1_replay_reentry_ecc``
      - the remaining counterexamples of the pipeline model
    * - ``power_down_atomic_in_mshr``, ``write_in_flip_cycle``, ``read_after_write_through``,
        ``drain_double_error``, ``deny_then_return``

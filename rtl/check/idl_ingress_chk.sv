@@ -85,6 +85,12 @@ module idl_ingress_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     req_valid |-> (req.op == LREQ_READ) || (req.op == LREQ_WRITE));
 
+  // fields that the operation does not use are driven to zero
+  req_unused_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid |-> req.atomic == '0 && (req.op == LREQ_READ ? (req.txn == '0 && req.mask == '0 &&
+      req.data == '0) : req.slot == '0));
+
 endmodule
 
 bind idl_ingress idl_ingress_chk #(

@@ -46,6 +46,10 @@ module idl_wbb_chk
     assert property (@(posedge clk) disable iff (!rst_n) req_valid[p] |-> mem_port_of(
         req[p].line
     ) == mem_port_idx_t'(p) && req[p].op == MREQ_WRITE);
+
+    // a write names no miss entry
+    req_no_mshr :
+    assert property (@(posedge clk) disable iff (!rst_n) req_valid[p] |-> req[p].mshr == '0);
   end
 
 endmodule

@@ -309,6 +309,7 @@ module tb_tag_pipe;
   int fetch_delay_max = 40;
   int fill_idx = -1;
   int error_rate = 0;
+  logic fetch_hold = 1'b0;
 
   function automatic int mshr_find(line_addr_t line);
     for (int i = 0; i < MSHR_ENTRIES; i++) begin
@@ -425,6 +426,7 @@ module tb_tag_pipe;
   int unsigned fill_retries = 0;
   int unsigned fills_given_up = 0;
   int unsigned fills_waited = 0;
+  int unsigned full_merges = 0;
 
   // stage 5 observation
   task automatic observe_outputs();
@@ -658,6 +660,7 @@ module tb_tag_pipe;
         merges++;
         expect_true(req.op == LREQ_READ ? read_merge_ok(entry) : write_merge_ok(entry),
                     "merge into an entry that does not take it");
+        full_merges += int'(mshr_used() == int'(MSHR_ENTRIES));
       end else begin
         expect_true(cmd.alloc, "allocation for a line without entry");
         fetch = (req.op == LREQ_READ) || !(&req.mask);
@@ -853,7 +856,7 @@ module tb_tag_pipe;
   // fetches, fill presentation and release of answered entries
   task automatic run_mshr();
     for (int i = 0; i < MSHR_ENTRIES; i++) begin
-      if (mshr[i].valid && !mshr[i].fetched && cyc >= mshr[i].ready_cycle) begin
+      if (mshr[i].valid && !mshr[i].fetched && !fetch_hold && cyc >= mshr[i].ready_cycle) begin
         mshr[i].fetched = 1'b1;
         mshr[i].error   = ($urandom_range(0, 99) < error_rate);
         mshr[i].buffer  = merge_bytes(mem_read(mshr[i].line), mshr[i].buffer, mshr[i].wmask);
@@ -1206,6 +1209,71 @@ module tb_tag_pipe;
     rst_n <= 1'b1;
     wait (init_set >= int'(SETS));
     repeat (10) @(posedge clk);
+
+    // Merges while every MSHR entry is busy, when the allocation index names a busy
+    // entry. The cache is still empty, so every line of the phase is installed by its
+    // fill and hits when it is read again.
+    $display("phase merges into a full MSHR file");
+    fetch_hold = 1'b1;
+    for (int k = 0; k <= int'(MSHR_ENTRIES); k++) begin
+      automatic line_req_t req = '0;
+      req.line = line_addr_t'({32'h00C0_0000 + 32'(k), SET_W'(k)});
+      req.bucket = bucket_of(req.line);
+      req.part = part_t'(k % PARTS);
+      if (k % 2 == 0) begin
+        req.op = LREQ_READ;
+      end else begin
+        req.op = LREQ_WRITE;
+        req.mask = line_mask_t'(64'hFF) << (8 * (k % 8));
+        req.data = {LINE_W / 32{$urandom}};
+      end
+      directed.push_back(req);
+      if (k == int'(MSHR_ENTRIES) - 1) begin
+        while (mshr_used() < int'(MSHR_ENTRIES) && cyc - last_progress < WATCHDOG) begin
+          @(posedge clk);
+        end
+        expect_true(mshr_used() == int'(MSHR_ENTRIES), "MSHR file filled");
+      end
+    end
+    // two read merges and a write merge, with no entry free
+    for (int k = 0; k < 3; k++) begin
+      automatic line_req_t req = '0;
+      req.line = line_addr_t'({32'h00C0_0000 + 32'(k * 3), SET_W'(k * 3)});
+      req.bucket = bucket_of(req.line);
+      req.part = part_t'((k * 3) % PARTS);
+      if (k == 1) begin
+        req.op = LREQ_WRITE;
+        req.mask = line_mask_t'(64'hFF00);
+        req.data = {LINE_W / 32{$urandom}};
+      end else begin
+        req.op = LREQ_READ;
+      end
+      directed.push_back(req);
+    end
+    while (full_merges < 3 && cyc - last_progress < WATCHDOG) begin
+      @(posedge clk);
+    end
+    expect_true(full_merges == 3 && mshr_used() == int'(MSHR_ENTRIES),
+                "merges while the MSHR file is full");
+    repeat (20) @(posedge clk);
+    fetch_hold = 1'b0;
+    wait_quiet();
+    begin
+      automatic int unsigned hits_before = hits;
+      automatic int unsigned misses_before = misses;
+      for (int k = 0; k <= int'(MSHR_ENTRIES); k++) begin
+        automatic line_req_t req = '0;
+        req.op = LREQ_READ;
+        req.line = line_addr_t'({32'h00C0_0000 + 32'(k), SET_W'(k)});
+        req.bucket = bucket_of(req.line);
+        expect_true(ref_lookup(req.line) >= 0, $sformatf("line %h installed by its fill", req.line
+                    ));
+        directed.push_back(req);
+      end
+      wait_quiet();
+      expect_true(hits - hits_before == MSHR_ENTRIES + 1 && misses == misses_before,
+                  "lines of the full MSHR file hit after their fills");
+    end
 
     run_phase("single ops", 400);
     wait_quiet();

@@ -48,7 +48,7 @@ module idl_slice
   end
 
   assign slice_rst_n = rst_n && powered && reset_chain[ResetStages-1];
-  assign alive = powered && slice_rst_n;
+  assign alive = slice_rst_n;
 
   idl_clock_gate u_clock_gate (
       .clk        (clk),

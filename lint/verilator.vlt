@@ -11,6 +11,13 @@ lint_off -rule UNUSEDPARAM -file "*/idl_pkg.sv" -match "*'RSV_PLRU_W'*"
 lint_off -rule UNUSEDPARAM -file "*/idl_pkg.sv" -match "*'ATOP_NONE'*"
 lint_off -rule UNUSEDPARAM -file "*/idl_pkg.sv" -match "*'ATOP_STORE'*"
 
+// register widths of the reconfiguration controller, which is not built yet
+lint_off -rule UNUSEDPARAM -file "*/idl_pkg.sv" -match "*'STEAL_W'*"
+lint_off -rule UNUSEDPARAM -file "*/idl_pkg.sv" -match "*'PCT_W'*"
+lint_off -rule UNUSEDPARAM -file "*/idl_pkg.sv" -match "*'HYST_W'*"
+lint_off -rule UNUSEDPARAM -file "*/idl_pkg.sv" -match "*'PERIOD_W'*"
+lint_off -rule UNUSEDPARAM -file "*/idl_pkg.sv" -match "*'USAGE_W'*"
+
 // the walker steal rate and the reserve enables are read by the maintenance walks and reserve storage, not built yet
 lint_off -rule UNUSEDSIGNAL -file "*/idl_cfg_if.sv" -match "*'steal_rate'*"
 lint_off -rule UNUSEDSIGNAL -file "*/idl_cfg_if.sv" -match "*'rsv_enable'*"

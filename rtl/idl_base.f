@@ -15,6 +15,9 @@ rtl/if/idl_walk_slot_if.sv
 rtl/if/idl_walker_ctl_if.sv
 rtl/if/idl_wbb_alloc_if.sv
 rtl/if/idl_wbb_data_if.sv
+rtl/if/idl_bucket_ctl_if.sv
+rtl/if/idl_slice_ctl_if.sv
+rtl/if/idl_reconfig_regs_if.sv
 rtl/common/idl_clock_gate.sv
 rtl/common/idl_fifo.sv
 rtl/common/idl_ram_1r1w.sv

@@ -214,6 +214,35 @@ package idl_pkg;
     WFILT_BUCKET = 2'd2
   } walk_filter_e;
 
+  // handoff commands to the bucket map
+  typedef enum logic [1:0] {
+    BCMD_DRAIN       = 2'd0,
+    BCMD_DRAIN_SLICE = 2'd1,
+    BCMD_HOLD        = 2'd2
+  } bucket_cmd_e;
+
+  // firmware reconfiguration commands
+  typedef enum logic [1:0] {
+    RCMD_POWER_DOWN = 2'd0,
+    RCMD_POWER_UP   = 2'd1,
+    RCMD_MOVE       = 2'd2
+  } reconfig_cmd_e;
+
+  // running sequence
+  typedef enum logic [1:0] {
+    SEQ_NONE       = 2'd0,
+    SEQ_POWER_DOWN = 2'd1,
+    SEQ_POWER_UP   = 2'd2,
+    SEQ_MOVE       = 2'd3
+  } seq_kind_e;
+
+  // reconfiguration register widths
+  localparam int unsigned STEAL_W = 4;
+  localparam int unsigned PCT_W = 8;
+  localparam int unsigned HYST_W = 4;
+  localparam int unsigned PERIOD_W = 32;
+  localparam int unsigned USAGE_W = 32;
+
   // slice event pulses, also the order of the per-slice counters
   typedef enum logic [2:0] {
     EVT_ACCESS       = 3'd0,

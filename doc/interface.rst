@@ -349,7 +349,8 @@ each ready at least one cycle in two, an accepted transaction completes (last R 
 of its address handshake (for a write, of its last W beat), where L is the number of lines of the transactions
 of the same port and direction that are outstanding when it is accepted, its own included, and S is the number
 of cycles in which its port held ``rvalid`` or ``bvalid`` while the master held ready low. Time before the
-slices finish tag initialization after a reset does not count.
+slices finish tag initialization after a reset does not count. The same bound holds while buckets move and
+slices power down or up, with the time a request spends in a hold queue included.
 
 Caching behaviour
 -----------------
@@ -420,6 +421,20 @@ fetched without install. A write hit merges into the line, sends the whole line 
 its own bytes if it was clean, and invalidates the line. A write miss goes to memory with its strobes. Later
 writes to a line whose write-through still waits in the write-back buffer merge into that entry.
 
+Maintenance walks
+-----------------
+
+A walk visits every set of one slice, and every reserve row, in the tag pipeline at a rate of one slot in STEAL
+cycles (a STEAL of 0 acts as 1). A clean writes every dirty line that its filter covers back to memory and keeps
+it valid and clean. A clean and invalidate also invalidates every covered line. Neither discards dirty data.
+The filter covers the whole slice, the lines from ``WALK_BASE`` to ``WALK_LIMIT`` inclusive (by line address),
+or the lines whose bucket is set in ``WALK_BUCKETS``. A reserve disable walk cleans and invalidates every
+reserve row of the slice and touches no normal way. Requests keep flowing during a walk, and a line written after
+its set was visited can be dirty again when the walk ends. A walk ends when its last slot has passed and the
+write-back buffer entries present then have been taken by the memory port, so at its end memory holds, for every
+covered line that was not written after its visit, the latest data. After a clean and invalidate every covered
+line that was not accessed after its visit misses.
+
 Downstream AXI behaviour
 ------------------------
 
@@ -445,7 +460,8 @@ Registers
 
 The APB port has zero wait states (``pready`` high). Registers are 32 bits, ``pstrb`` is honoured per byte on
 writable registers, an unmapped offset reads zero and answers ``pslverr``, and a write to a read-only register is
-ignored without error.
+ignored without error. Fields not listed read zero. A command register (``CMD``, ``WALK_CTRL``) acts once per
+write with all four strobes set, and reads zero.
 
 .. list-table::
    :header-rows: 1
@@ -463,14 +479,14 @@ ignored without error.
    * - 0x004
      - VERSION
      - RO
-     - 0x00010000
+     - 0x00020000
      -
    * - 0x008
      - IRQ_STATUS
      - W1C
      - 0
      - [0] MEM_WRITE_ERR, [1] MEM_READ_ERR, [2] ECC_UNCORR, [3] ECC_CORR, [4] WALK_DONE, [5] RECONFIG_DONE,
-       [6] MOVE_REJECTED
+       [6] MOVE_REJECTED, [7] CMD_REFUSED
    * - 0x00C
      - IRQ_ENABLE
      - RW
@@ -480,7 +496,7 @@ ignored without error.
      - ERR_ADDR_LO
      - RO
      - 0
-     - byte address [31:0] of the logged error, line aligned
+     - byte address [31:0] of the first logged error, line aligned
    * - 0x014
      - ERR_ADDR_HI
      - RO
@@ -491,31 +507,159 @@ ignored without error.
      - RO, bit 0 W1C
      - 0
      - [0] VALID, [3:1] TYPE (0 memory write, 1 memory read, 2 uncorrectable data), [11:8] SLICE, [13:12]
-       MEM_PORT
+       MEM_PORT, [16] OVERFLOW (another error arrived while VALID was set)
    * - 0x020
      - SLICE_STATUS
      - RO
-     -
+     - 0xFFFF0000 once the tags are initialized
      - [15:0] slice powered, [31:16] slice tags initialized
    * - 0x024
      - MEMPORT_CTRL
      - RW
      - 0x41
      - [0] DRAIN_SHARE_EN, [7:4] DRAIN_SHARE (one grant in DRAIN_SHARE for a draining slice's write-backs)
+   * - 0x028
+     - SLICE_SERVICE
+     - RO
+     - 0x0000FFFF once the tags are initialized
+     - [15:0] slice in service, [31:16] walk running on the slice
+   * - 0x02C
+     - RSV_ENABLE
+     - RW
+     - 0xFFFF
+     - [15:0] reserve storage enabled per slice
+   * - 0x030
+     - POLICY_CTRL
+     - RW
+     - 0x0C020840
+     - [0] ENABLE, [3:1] reserved, [7:4] HYSTERESIS (periods), [12:8] MIN_LIVE (slices), [23:16] LOW_PCT,
+       [31:24] HIGH_PCT
+   * - 0x034
+     - REMAP_PERIOD
+     - RW
+     - 0x000186A0
+     - [31:0] cycles per remap period; values below 1,024 act as 1,024
+   * - 0x038
+     - SEQ_CTRL
+     - RW
+     - 0x1
+     - [3:0] STEAL (steal rate of the sequencer's walks)
+   * - 0x03C
+     - SEQ_STATUS
+     - RO
+     - 0
+     - [0] BUSY, [2:1] KIND (0 none, 1 power-down, 2 power-up or return, 3 move), [7:4] SLICE, [15:8] BUCKET,
+       [16] DENIED (the last power-down ended in a Q-channel deny)
    * - 0x040 + 4p
      - PART_MASK[p], p = 0 to 15
      - RW
      - 0xFFF
      - [11:0] normal ways that partition p may allocate
-   * - 0x100 + 0x20s + 4e
-     - EVENT[s][e], s = 0 to 15, e = 0 to 7
+   * - 0x080
+     - CMD
+     - WO
+     - 0
+     - [1:0] OP (0 power down, 1 power up, 2 move bucket), [7:4] SLICE (the slice to power, or the move's
+       target), [15:8] BUCKET
+   * - 0x084
+     - WALK_CTRL
+     - WO
+     - 0
+     - [1:0] OP (1 clean, 2 clean and invalidate, 3 reserve disable), [3:2] FILTER (0 whole slice, 1 address
+       range, 2 bucket mask), [7:4] SLICE, [11:8] STEAL
+   * - 0x088
+     - WALK_BASE_LO
+     - RW
+     - 0
+     - byte address [31:0] of the first line of the range (bits [5:0] ignored)
+   * - 0x08C
+     - WALK_BASE_HI
+     - RW
+     - 0
+     - [15:0] byte address [47:32]
+   * - 0x090
+     - WALK_LIMIT_LO
+     - RW
+     - 0
+     - byte address [31:0] of the last line of the range, inclusive (bits [5:0] ignored)
+   * - 0x094
+     - WALK_LIMIT_HI
+     - RW
+     - 0
+     - [15:0] byte address [47:32]
+   * - 0x098
+     - WALK_STATUS
+     - W1C
+     - 0
+     - [15:0] DONE per slice, [31:16] REFUSED per slice
+   * - 0x0A0 + 4i
+     - WALK_BUCKETS[i], i = 0 to 7
+     - RW
+     - 0
+     - bucket mask bits 32i to 32i + 31
+   * - 0x100 + 0x40s + 4e
+     - EVENT[s][e], s = 0 to 15, e = 0 to 9
      - RO
      - 0
      - 32-bit wrapping count of event e of slice s: 0 ACCESS, 1 DIRECT_HIT, 2 INDIRECT_HIT, 3 MISS, 4 EVICT,
        5 WRITEBACK, 6 ECC_CORR (lines read with a corrected word), 7 ECC_UNCORR (lines read with an
-       uncorrectable word)
+       uncorrectable word), 8 SWAP (indirect hits moved into normal storage), 9 MOVE (normal victims moved
+       to reserve storage)
+   * - 0x500 + 4s
+     - USAGE_CUR[s], s = 0 to 15
+     - RO
+     - 0
+     - accesses of slice s in the current remap period
+   * - 0x540 + 4s
+     - USAGE_LAST[s], s = 0 to 15
+     - RO
+     - 0
+     - accesses of slice s in the last complete remap period
+   * - 0x580
+     - USAGE_TOTAL
+     - RO
+     - 0
+     - accesses of all slices in the last complete remap period
+   * - 0x600 + 4i
+     - BUCKET_TABLE[i], i = 0 to 63
+     - RO
+     - bucket b in slice b mod 16, NORMAL
+     - byte k for bucket 4i + k: [3:0] SLICE, [5:4] STATE (0 NORMAL, 1 DRAINING, 2 HELD)
+
+Each cause in ``IRQ_STATUS`` is set by its event whatever ``IRQ_ENABLE`` holds, and ``irq`` is high while any
+bit is set in both. WALK_DONE is set when a firmware walk finishes, RECONFIG_DONE when a power-down, power-up or
+firmware move finishes (a power-down that ends in a Q-channel deny included), MOVE_REJECTED when a firmware move
+is rejected and CMD_REFUSED when a power command or a walk start is refused. The sequencer's own walks set
+neither WALK_DONE nor WALK_STATUS.
 
 The C header ``rtl/include/idl_regs.h`` gives the same offsets and fields.
+
+Usage policy
+------------
+
+Each slice counts its accepted line requests in ``USAGE_CUR``. A remap period is ``REMAP_PERIOD`` cycles. At its
+end the counts move to ``USAGE_LAST``, their sum to ``USAGE_TOTAL``, and the counts restart from zero. With
+``POLICY_CTRL.ENABLE`` set, the controller then compares each in-service slice's count c against the total T:
+the slice is cold when 100 c < LOW_PCT T and hot when 100 c > HIGH_PCT T. A period with T = 0 leaves every
+streak unchanged. A slice that has been cold for HYSTERESIS consecutive periods (at least one) is powered down,
+the least used of them first, ties to the lowest slice number, when more than MIN_LIVE slices are in service
+and no sequence runs. When some in-service slice has been hot for HYSTERESIS consecutive periods and a slice is
+off, the lowest-numbered slice that is off is powered up, when no sequence runs. A decision starts at most one
+sequence per period. Clearing ENABLE stops new decisions and leaves running sequences to finish.
+
+Firmware commands
+-----------------
+
+A write to ``CMD`` starts a power-down or power-up of a slice or moves one bucket. A power-down is refused when
+a sequence runs, when the slice is not in service, or when it is the only slice in service. A power-up is
+refused when a sequence runs or the slice is powered. A refused power command changes nothing and sets
+CMD_REFUSED. A move follows `Firmware moves`_ and sets MOVE_REJECTED when it is rejected. A move also counts as
+a sequence, so it is refused with MOVE_REJECTED while another sequence runs.
+
+A write to ``WALK_CTRL`` starts a firmware walk on one slice with the range in ``WALK_BASE`` and ``WALK_LIMIT``
+or the mask in ``WALK_BUCKETS``. It is refused, with its REFUSED bit and CMD_REFUSED, when a walk runs on the
+slice, when a sequence involves the slice, or when the slice is not in service. An OP of 0 is refused the same
+way. Its DONE bit and WALK_DONE are set when the walk has finished, write-back fence included.
 
 Global reset and slice power cycle
 ----------------------------------

@@ -336,7 +336,7 @@ read beat of such a line gets SLVERR, whichever word it covers. A write into a d
 word is answered OKAY.
 
 The error log (``ERR_ADDR_LO``, ``ERR_ADDR_HI``, ``ERR_INFO``) keeps the first error until ``ERR_INFO.VALID``
-is cleared. Later errors only set their status bits.
+is cleared. Later errors only set their status bits and ``ERR_INFO.OVERFLOW``.
 
 Completion bound
 ----------------
@@ -461,7 +461,8 @@ Registers
 The APB port has zero wait states (``pready`` high). Registers are 32 bits, ``pstrb`` is honoured per byte on
 writable registers, an unmapped offset reads zero and answers ``pslverr``, and a write to a read-only register is
 ignored without error. Fields not listed read zero. A command register (``CMD``, ``WALK_CTRL``) acts once per
-write with all four strobes set, and reads zero.
+write with all four strobes set, and reads zero. A build with fewer slices keeps the same map, and the fields
+and registers of the slices it leaves out read zero.
 
 .. list-table::
    :header-rows: 1
@@ -507,11 +508,12 @@ write with all four strobes set, and reads zero.
      - RO, bit 0 W1C
      - 0
      - [0] VALID, [3:1] TYPE (0 memory write, 1 memory read, 2 uncorrectable data), [11:8] SLICE, [13:12]
-       MEM_PORT, [16] OVERFLOW (another error arrived while VALID was set)
+       MEM_PORT, [16] OVERFLOW (another error arrived while VALID was set or in the cycle it was logged,
+       cleared with VALID)
    * - 0x020
      - SLICE_STATUS
      - RO
-     - 0xFFFF0000 once the tags are initialized
+     - 0xFFFFFFFF once the tags are initialized
      - [15:0] slice powered, [31:16] slice tags initialized
    * - 0x024
      - MEMPORT_CTRL
@@ -653,13 +655,14 @@ Firmware commands
 A write to ``CMD`` starts a power-down or power-up of a slice or moves one bucket. A power-down is refused when
 a sequence runs, when the slice is not in service, or when it is the only slice in service. A power-up is
 refused when a sequence runs or the slice is powered. A refused power command changes nothing and sets
-CMD_REFUSED. A move follows `Firmware moves`_ and sets MOVE_REJECTED when it is rejected. A move also counts as
-a sequence, so it is refused with MOVE_REJECTED while another sequence runs.
+CMD_REFUSED, and so does a ``CMD`` write with an OP of 3. A move follows `Firmware moves`_ and sets
+MOVE_REJECTED when it is rejected. A move also counts as a sequence, so it is refused with MOVE_REJECTED while
+another sequence runs.
 
 A write to ``WALK_CTRL`` starts a firmware walk on one slice with the range in ``WALK_BASE`` and ``WALK_LIMIT``
 or the mask in ``WALK_BUCKETS``. It is refused, with its REFUSED bit and CMD_REFUSED, when a walk runs on the
-slice, when a sequence involves the slice, or when the slice is not in service. An OP of 0 is refused the same
-way. Its DONE bit and WALK_DONE are set when the walk has finished, write-back fence included.
+slice, when a sequence involves the slice, or when the slice is not in service. An OP of 0 or a FILTER of 3 is
+refused the same way. Its DONE bit and WALK_DONE are set when the walk has finished, write-back fence included.
 
 Global reset and slice power cycle
 ----------------------------------

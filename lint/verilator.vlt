@@ -36,3 +36,10 @@ lint_off -rule UNUSEDSIGNAL -file "*/idl_fill_if.sv" -match "*'done_installed'*"
 
 // the tag pipe acts on the replay flag of a merge report alone; the array poisons the line itself
 lint_off -rule UNUSEDSIGNAL -file "*/idl_da_merge_if.sv" -match "*'done'*"
+
+// register settings and command strobes for the reconfiguration controller, which is not built yet
+lint_off -rule UNUSEDSIGNAL -file "*/idl_reconfig_regs_if.sv" -match "*'policy_*'*"
+lint_off -rule UNUSEDSIGNAL -file "*/idl_reconfig_regs_if.sv" -match "*'remap_period'*"
+lint_off -rule UNUSEDSIGNAL -file "*/idl_reconfig_regs_if.sv" -match "*'seq_steal'*"
+lint_off -rule UNUSEDSIGNAL -file "*/idl_reconfig_regs_if.sv" -match "*'cmd_*'*"
+lint_off -rule UNUSEDSIGNAL -file "*/idl_reconfig_regs_if.sv" -match "*'walk_*'*"

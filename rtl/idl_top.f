@@ -39,6 +39,7 @@ rtl/front/idl_mem_port_track.sv
 rtl/front/idl_mem_port_chan.sv
 rtl/front/idl_mem_port_rsp.sv
 rtl/front/idl_mem_port.sv
+rtl/front/idl_regs_status.sv
 rtl/front/idl_regs.sv
 rtl/slice/idl_tag_pipe_pkg.sv
 rtl/slice/idl_tag_pipe_hazard.sv

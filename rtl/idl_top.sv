@@ -146,6 +146,10 @@ module idl_top
   way_mask_t part_mask[NUM_PARTITIONS];
   logic drain_share_enable;
   logic [3:0] drain_share;
+  logic [MAX_SLICES-1:0] rsv_enable;
+  idl_reconfig_regs_if reconfig_regs ();
+  slice_idx_t [NUM_BUCKETS-1:0] table_slice;
+  bucket_state_e [NUM_BUCKETS-1:0] table_state;
 
   logic mem_write_error;
   logic mem_read_error;
@@ -263,7 +267,7 @@ module idl_top
   assign cfg.alloc_mask = part_mask;
   assign cfg.draining = bucket_draining;
   assign cfg.steal_rate = 4'd1;
-  assign cfg.rsv_enable = '0;
+  assign cfg.rsv_enable = rsv_enable;
   assign cfg.drain_share_enable = drain_share_enable;
   assign cfg.drain_share = drain_share;
   assign cfg.slice_draining = '0;
@@ -385,6 +389,32 @@ module idl_top
       .mem_error_port (mem_error_port)
   );
 
+  // Controller side of the register interface, tied until the reconfiguration controller is built.
+  // Slices are in service once their tags are initialized, and the bucket table keeps its reset contents
+  // because nothing writes it.
+  assign reconfig_regs.slice_powered = MAX_SLICES'(slice_powered);
+  assign reconfig_regs.slice_tags_ready = MAX_SLICES'(slice_tags_ready);
+  assign reconfig_regs.slice_in_service = MAX_SLICES'(slice_tags_ready);
+  assign reconfig_regs.walk_busy = '0;
+  assign reconfig_regs.seq_busy = 1'b0;
+  assign reconfig_regs.seq_kind = SEQ_NONE;
+  assign reconfig_regs.seq_slice = '0;
+  assign reconfig_regs.seq_bucket = '0;
+  assign reconfig_regs.seq_denied = 1'b0;
+  assign reconfig_regs.usage_current = '0;
+  assign reconfig_regs.usage_last = '0;
+  assign reconfig_regs.usage_total_last = '0;
+  assign reconfig_regs.walk_done = '0;
+  assign reconfig_regs.walk_refused = '0;
+  assign reconfig_regs.seq_done = 1'b0;
+  assign reconfig_regs.move_rejected = 1'b0;
+  assign reconfig_regs.cmd_refused = 1'b0;
+
+  for (genvar bucket = 0; bucket < NUM_BUCKETS; bucket++) begin : gen_table_tie
+    assign table_slice[bucket] = SLICE_W'(bucket % NUM_SLICES);
+    assign table_state[bucket] = BKT_NORMAL;
+  end
+
   // registers
   idl_regs #(
       .NUM_SLICES(NUM_SLICES)
@@ -403,8 +433,6 @@ module idl_top
       .pslverr           (pslverr),
       .irq               (irq),
       .events            (slice_events),
-      .slice_powered     (slice_powered),
-      .slice_tags_ready  (slice_tags_ready),
       .mem_write_error   (mem_write_error),
       .mem_read_error    (mem_read_error),
       .mem_error_valid   (mem_error_valid),
@@ -412,12 +440,13 @@ module idl_top
       .mem_error_line    (mem_error_line),
       .mem_error_slice   (mem_error_slice),
       .mem_error_port    (mem_error_port),
-      .walk_done         (1'b0),
-      .reconfig_done     (1'b0),
-      .move_rejected     (1'b0),
+      .bucket_slice      (table_slice),
+      .bucket_state      (table_state),
+      .reconfig          (reconfig_regs),
       .part_mask         (part_mask),
       .drain_share_enable(drain_share_enable),
-      .drain_share       (drain_share)
+      .drain_share       (drain_share),
+      .rsv_enable        (rsv_enable)
   );
 
 endmodule

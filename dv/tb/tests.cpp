@@ -111,7 +111,7 @@ uint32_t read_event(Sim& sim, int slice, int event) { return sim.apb_read(reg_ev
 IDL_TEST(smoke, 11, false) {
   start(sim);
   expect_eq(sim.apb_read(kRegId), 0x49444C4C, "ID");
-  expect_eq(sim.apb_read(kRegVersion), 0x00010000, "VERSION");
+  expect_eq(sim.apb_read(kRegVersion), 0x00020000, "VERSION");
   const uint64_t a = kBase + 0x1000;
   run_one(sim, sim.read(0, 1, a, 1, 5));
   run_one(sim, full_line_write(sim, 0, 2, a / kLineBytes));

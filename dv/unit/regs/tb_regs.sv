@@ -2,26 +2,67 @@ module tb_regs;
   import idl_pkg::*;
 
   localparam int NumSlices = 16;
-  localparam int MaxCycles = 200000;
+  localparam int NumEvents = 10;
+  localparam int MaxCycles = 400000;
 
   // register map, written from the specification
-  localparam logic [11:0] RegId = 12'h000;
-  localparam logic [11:0] RegVersion = 12'h004;
-  localparam logic [11:0] RegIrqStatus = 12'h008;
-  localparam logic [11:0] RegIrqEnable = 12'h00C;
-  localparam logic [11:0] RegErrAddrLo = 12'h010;
-  localparam logic [11:0] RegErrAddrHi = 12'h014;
-  localparam logic [11:0] RegErrInfo = 12'h018;
-  localparam logic [11:0] RegSliceStatus = 12'h020;
-  localparam logic [11:0] RegMemportCtrl = 12'h024;
+  localparam int RegId = 'h000;
+  localparam int RegVersion = 'h004;
+  localparam int RegIrqStatus = 'h008;
+  localparam int RegIrqEnable = 'h00C;
+  localparam int RegErrAddrLo = 'h010;
+  localparam int RegErrAddrHi = 'h014;
+  localparam int RegErrInfo = 'h018;
+  localparam int RegSliceStatus = 'h020;
+  localparam int RegMemportCtrl = 'h024;
+  localparam int RegSliceService = 'h028;
+  localparam int RegRsvEnable = 'h02C;
+  localparam int RegPolicyCtrl = 'h030;
+  localparam int RegRemapPeriod = 'h034;
+  localparam int RegSeqCtrl = 'h038;
+  localparam int RegSeqStatus = 'h03C;
+  localparam int RegCmd = 'h080;
+  localparam int RegWalkCtrl = 'h084;
+  localparam int RegWalkBaseLo = 'h088;
+  localparam int RegWalkBaseHi = 'h08C;
+  localparam int RegWalkLimitLo = 'h090;
+  localparam int RegWalkLimitHi = 'h094;
+  localparam int RegWalkStatus = 'h098;
+  localparam int RegUsageTotal = 'h580;
 
-  function automatic logic [11:0] reg_part_mask(int p);
-    return 12'(12'h040 + 4 * p);
+  function automatic int reg_part_mask(int p);
+    return 'h040 + 4 * p;
   endfunction
 
-  function automatic logic [11:0] reg_event(int s, int e);
-    return 12'(12'h100 + 32 * s + 4 * e);
+  function automatic int reg_walk_buckets(int i);
+    return 'h0A0 + 4 * i;
   endfunction
+
+  function automatic int reg_event(int s, int e);
+    return 'h100 + 'h40 * s + 4 * e;
+  endfunction
+
+  function automatic int reg_usage_cur(int s);
+    return 'h500 + 4 * s;
+  endfunction
+
+  function automatic int reg_usage_last(int s);
+    return 'h540 + 4 * s;
+  endfunction
+
+  function automatic int reg_bucket_table(int i);
+    return 'h600 + 4 * i;
+  endfunction
+
+  // interrupt causes
+  localparam int IrqMemWrite = 0;
+  localparam int IrqMemRead = 1;
+  localparam int IrqEccUncorr = 2;
+  localparam int IrqEccCorr = 3;
+  localparam int IrqWalkDone = 4;
+  localparam int IrqReconfigDone = 5;
+  localparam int IrqMoveRejected = 6;
+  localparam int IrqCmdRefused = 7;
 
   logic clk;
   logic rst_n;
@@ -55,8 +96,8 @@ module tb_regs;
     assign ev_if[s].ecc_uncorrectable = ev_ecc_uncorr[s];
   end
 
-  logic [NumSlices-1:0] slice_powered;
-  logic [NumSlices-1:0] slice_tags_ready;
+  idl_reconfig_regs_if rif ();
+
   logic mem_write_error;
   logic mem_read_error;
   logic mem_error_valid;
@@ -64,12 +105,12 @@ module tb_regs;
   line_addr_t mem_error_line;
   slice_idx_t mem_error_slice;
   mem_port_idx_t mem_error_port;
-  logic walk_done;
-  logic reconfig_done;
-  logic move_rejected;
+  slice_idx_t [NUM_BUCKETS-1:0] bucket_slice;
+  bucket_state_e [NUM_BUCKETS-1:0] bucket_state;
   way_mask_t part_mask[NUM_PARTITIONS];
   logic drain_share_enable;
   logic [3:0] drain_share;
+  logic [MAX_SLICES-1:0] rsv_enable;
 
   idl_regs #(
       .NUM_SLICES(NumSlices)
@@ -88,8 +129,6 @@ module tb_regs;
       .pslverr           (pslverr),
       .irq               (irq),
       .events            (ev_if),
-      .slice_powered     (slice_powered),
-      .slice_tags_ready  (slice_tags_ready),
       .mem_write_error   (mem_write_error),
       .mem_read_error    (mem_read_error),
       .mem_error_valid   (mem_error_valid),
@@ -97,12 +136,13 @@ module tb_regs;
       .mem_error_line    (mem_error_line),
       .mem_error_slice   (mem_error_slice),
       .mem_error_port    (mem_error_port),
-      .walk_done         (walk_done),
-      .reconfig_done     (reconfig_done),
-      .move_rejected     (move_rejected),
+      .bucket_slice      (bucket_slice),
+      .bucket_state      (bucket_state),
+      .reconfig          (rif),
       .part_mask         (part_mask),
       .drain_share_enable(drain_share_enable),
-      .drain_share       (drain_share)
+      .drain_share       (drain_share),
+      .rsv_enable        (rsv_enable)
   );
 
   initial begin
@@ -114,20 +154,48 @@ module tb_regs;
 
   int checks;
   int errors;
-  longint cycle;
+  int cycle;
 
-  logic [6:0] model_enable;
-  logic [6:0] model_status;
-  logic [11:0] model_part[NUM_PARTITIONS];
-  logic model_drain_en;
-  logic [3:0] model_drain_share;
-  logic [31:0] model_count[NumSlices][NUM_EVENTS];
+  // read-write registers: value, writable bits, reset value
+  logic [31:0] rw_value[int];
+  logic [31:0] rw_bits[int];
+  logic [31:0] rw_reset[int];
+
+  logic [7:0] model_status;
+  logic [15:0] model_walk_done;
+  logic [15:0] model_walk_refused;
+  logic [31:0] model_count[NumSlices][NumEvents];
   logic model_err_valid;
+  logic model_err_overflow;
   logic [2:0] model_err_type;
   int model_err_slice;
   int model_err_port;
   line_addr_t model_err_line;
   logic pulses_on;
+
+  // refusals of malformed commands, taken one cycle after the write
+  logic pending_cmd_refused;
+  logic [15:0] pending_walk_refused;
+
+  typedef struct {
+    int due;
+    logic [1:0] op;
+    logic [3:0] slice;
+    logic [7:0] bucket;
+  } cmd_expect_t;
+
+  typedef struct {
+    int due;
+    logic [1:0] op;
+    logic [1:0] filter;
+    logic [3:0] slice;
+    logic [3:0] steal;
+  } walk_expect_t;
+
+  cmd_expect_t cmd_queue[$];
+  walk_expect_t walk_queue[$];
+  int cmd_seen;
+  int walk_seen;
 
   function automatic void check(logic ok, string what);
     checks++;
@@ -137,24 +205,52 @@ module tb_regs;
     end
   endfunction
 
-  function automatic void model_reset();
-    model_enable = '0;
-    model_status = '0;
+  function automatic void rw_define(int addr, logic [31:0] bits, logic [31:0] reset_value);
+    rw_bits[addr]  = bits;
+    rw_reset[addr] = reset_value;
+  endfunction
+
+  function automatic void model_define();
+    rw_define(RegIrqEnable, 32'h0000_00FF, 32'h0);
+    rw_define(RegMemportCtrl, 32'h0000_00F1, 32'h41);
+    rw_define(RegRsvEnable, 32'h0000_FFFF, 32'hFFFF);
+    rw_define(RegPolicyCtrl, 32'hFFFF_1FF1, 32'h0C02_0840);
+    rw_define(RegRemapPeriod, 32'hFFFF_FFFF, 32'h0001_86A0);
+    rw_define(RegSeqCtrl, 32'h0000_000F, 32'h1);
+    rw_define(RegWalkBaseLo, 32'hFFFF_FFFF, 32'h0);
+    rw_define(RegWalkBaseHi, 32'h0000_FFFF, 32'h0);
+    rw_define(RegWalkLimitLo, 32'hFFFF_FFFF, 32'h0);
+    rw_define(RegWalkLimitHi, 32'h0000_FFFF, 32'h0);
     for (int p = 0; p < NUM_PARTITIONS; p++) begin
-      model_part[p] = 12'hFFF;
+      rw_define(reg_part_mask(p), 32'h0000_0FFF, 32'hFFF);
     end
-    model_drain_en = 1'b1;
-    model_drain_share = 4'd4;
+    for (int i = 0; i < 8; i++) begin
+      rw_define(reg_walk_buckets(i), 32'hFFFF_FFFF, 32'h0);
+    end
+  endfunction
+
+  function automatic void model_reset();
+    foreach (rw_reset[a]) begin
+      rw_value[a] = rw_reset[a];
+    end
+    model_status = '0;
+    model_walk_done = '0;
+    model_walk_refused = '0;
     for (int s = 0; s < NumSlices; s++) begin
-      for (int e = 0; e < NUM_EVENTS; e++) begin
+      for (int e = 0; e < NumEvents; e++) begin
         model_count[s][e] = '0;
       end
     end
     model_err_valid = 1'b0;
-    model_err_type  = '0;
+    model_err_overflow = 1'b0;
+    model_err_type = '0;
     model_err_slice = 0;
-    model_err_port  = 0;
-    model_err_line  = '0;
+    model_err_port = 0;
+    model_err_line = '0;
+    pending_cmd_refused = 1'b0;
+    pending_walk_refused = '0;
+    cmd_queue.delete();
+    walk_queue.delete();
   endfunction
 
   function automatic logic [31:0] strobe_bits(logic [3:0] strb);
@@ -165,84 +261,267 @@ module tb_regs;
     return mask;
   endfunction
 
+  function automatic int port_of(line_addr_t line);
+    return int'(line[1:0] ^ line[11:10]);
+  endfunction
+
   // expected read value and whether the offset is mapped
-  function automatic logic expected(logic [11:0] addr, output logic [31:0] value);
-    int offset;
-    offset = int'(addr);
-    value  = '0;
-    if (offset % 4 != 0) begin
+  function automatic logic expected(int addr, output logic [31:0] value);
+    value = '0;
+    if (addr % 4 != 0) begin
       return 1'b0;
     end
-    if (offset >= 'h40 && offset < 'h80) begin
-      value = 32'(model_part[(offset-'h40)/4]);
+    if (rw_bits.exists(addr)) begin
+      value = rw_value[addr];
       return 1'b1;
     end
-    if (offset >= 'h100 && offset < 'h100 + 32 * NumSlices) begin
-      value = model_count[(offset-'h100)/32][((offset-'h100)%32)/4];
+    if (addr >= 'h100 && addr < 'h500) begin
+      int s;
+      int e;
+      s = (addr - 'h100) / 'h40;
+      e = ((addr - 'h100) % 'h40) / 4;
+      if (e >= NumEvents) begin
+        return 1'b0;
+      end
+      value = model_count[s][e];
       return 1'b1;
     end
-    case (offset)
-      'h000: value = 32'h4944_4C4C;
-      'h004: value = 32'h0001_0000;
-      'h008: value = 32'(model_status);
-      'h00C: value = 32'(model_enable);
-      'h010: value = 32'({model_err_line, 6'b0});
-      'h014: value = 32'(model_err_line[41:26]);
-      'h018:
+    if (addr >= 'h500 && addr < 'h540) begin
+      value = rif.usage_current[(addr-'h500)/4];
+      return 1'b1;
+    end
+    if (addr >= 'h540 && addr < 'h580) begin
+      value = rif.usage_last[(addr-'h540)/4];
+      return 1'b1;
+    end
+    if (addr >= 'h600 && addr < 'h700) begin
+      for (int k = 0; k < 4; k++) begin
+        int b;
+        b = (addr - 'h600) + k;
+        value[k*8+:8] = {2'b00, 2'(bucket_state[b]), 4'(bucket_slice[b])};
+      end
+      return 1'b1;
+    end
+    case (addr)
+      RegId: value = 32'h4944_4C4C;
+      RegVersion: value = 32'h0002_0000;
+      RegIrqStatus: value = 32'(model_status);
+      RegErrAddrLo: value = 32'({model_err_line, 6'b0});
+      RegErrAddrHi: value = 32'(model_err_line[41:26]);
+      RegErrInfo:
       value = 32'(model_err_valid) | (32'(model_err_type) << 1) | (32'(model_err_slice) << 8) |
-          (32'(model_err_port) << 12);
-      'h020: value = {16'(slice_tags_ready), 16'(slice_powered)};
-      'h024: value = 32'(model_drain_en) | (32'(model_drain_share) << 4);
+          (32'(model_err_port) << 12) | (32'(model_err_overflow) << 16);
+      RegSliceStatus: value = {16'(rif.slice_tags_ready), 16'(rif.slice_powered)};
+      RegSliceService: value = {16'(rif.walk_busy), 16'(rif.slice_in_service)};
+      RegSeqStatus:
+      value = 32'(rif.seq_busy) | (32'(rif.seq_kind) << 1) | (32'(rif.seq_slice) << 4) |
+          (32'(rif.seq_bucket) << 8) | (32'(rif.seq_denied) << 16);
+      RegCmd, RegWalkCtrl: value = '0;
+      RegWalkStatus: value = {model_walk_refused, model_walk_done};
+      RegUsageTotal: value = rif.usage_total_last;
       default: return 1'b0;
     endcase
     return 1'b1;
   endfunction
 
-  // effect of a write on the model
-  function automatic void model_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb);
+  // effect of a write on the model; returns whether it clears ERR_INFO.VALID
+  function automatic logic model_write(int addr, logic [31:0] data, logic [3:0] strb);
     logic [31:0] mask;
-    int offset;
-    mask   = strobe_bits(strb);
-    offset = int'(addr);
-    if (offset >= 'h40 && offset < 'h80 && offset % 4 == 0) begin
-      int p;
-      p = (offset - 'h40) / 4;
-      model_part[p] = (model_part[p] & ~mask[11:0]) | (data[11:0] & mask[11:0]);
-    end else if (offset == 'h00C) begin
-      model_enable = (model_enable & ~mask[6:0]) | (data[6:0] & mask[6:0]);
-    end else if (offset == 'h024) begin
-      if (strb[0]) begin
-        model_drain_en = data[0];
-        model_drain_share = data[7:4];
+    mask = strobe_bits(strb);
+    if (addr % 4 != 0) begin
+      return 1'b0;
+    end
+    if (rw_bits.exists(addr)) begin
+      rw_value[addr] = (rw_value[addr] & ~(mask & rw_bits[addr])) | (data & mask & rw_bits[addr]);
+    end
+    case (addr)
+      RegIrqStatus: model_status = model_status & ~(data[7:0] & mask[7:0]);
+      RegWalkStatus: begin
+        model_walk_done = model_walk_done & ~(data[15:0] & mask[15:0]);
+        model_walk_refused = model_walk_refused & ~(data[31:16] & mask[31:16]);
       end
-    end else if (offset == 'h008) begin
-      model_status = model_status & ~(data[6:0] & mask[6:0]);
-    end else if (offset == 'h018) begin
-      if (strb[0] && data[0]) begin
-        model_err_valid = 1'b0;
+      RegErrInfo: return strb[0] && data[0];
+      RegCmd: begin
+        if (strb == 4'hF) begin
+          if (data[1:0] == 2'd3) begin
+            pending_cmd_refused = 1'b1;
+          end else begin
+            cmd_queue.push_back('{cycle, data[1:0], data[7:4], data[15:8]});
+          end
+        end
+      end
+      RegWalkCtrl: begin
+        if (strb == 4'hF) begin
+          if (data[1:0] == 2'd0 || data[3:2] == 2'd3) begin
+            pending_cmd_refused = 1'b1;
+            pending_walk_refused[data[7:4]] = 1'b1;
+          end else begin
+            walk_queue.push_back('{cycle, data[1:0], data[3:2], data[7:4], data[11:8]});
+          end
+        end
+      end
+      default: ;
+    endcase
+    return 1'b0;
+  endfunction
+
+  // model of the sources: status set, first error logged, events counted
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_n) begin
+      model_reset();
+    end else begin
+      logic [7:0] set;
+      logic [15:0] walk_refused_set;
+      logic err_clear;
+      logic kept;
+      logic arrives;
+      int ecc_errors;
+      set = '0;
+      set[IrqMemWrite] = mem_write_error;
+      set[IrqMemRead] = mem_read_error;
+      set[IrqEccUncorr] = |(ev_ecc_valid & ev_ecc_uncorr);
+      for (int s = 0; s < NumSlices; s++) begin
+        set[IrqEccCorr] |= ev_pulse_all[s][EVT_ECC_CORR];
+      end
+      set[IrqWalkDone] = |rif.walk_done;
+      set[IrqReconfigDone] = rif.seq_done;
+      set[IrqMoveRejected] = rif.move_rejected;
+      set[IrqCmdRefused] = rif.cmd_refused || (|rif.walk_refused) || pending_cmd_refused;
+      walk_refused_set = rif.walk_refused | pending_walk_refused;
+      pending_cmd_refused = 1'b0;
+      pending_walk_refused = '0;
+
+      // a write in this cycle lands before the sets, so a set wins over its clear
+      err_clear = 1'b0;
+      if (psel && penable && pwrite && pready) begin
+        err_clear = model_write(int'(paddr), pwdata, pstrb);
+      end
+      model_status = model_status | set;
+      model_walk_done = model_walk_done | rif.walk_done;
+      model_walk_refused = model_walk_refused | walk_refused_set;
+
+      // error log
+      kept = model_err_valid && !err_clear;
+      ecc_errors = $countones(ev_ecc_valid & ev_ecc_uncorr);
+      arrives = mem_error_valid || ecc_errors > 0;
+      if (kept) begin
+        model_err_overflow = model_err_overflow || arrives;
+      end else begin
+        model_err_overflow = (mem_write_error && mem_read_error) ||
+            (mem_error_valid && ecc_errors > 0) || ecc_errors > 1;
+        model_err_valid = arrives;
+        if (mem_error_valid) begin
+          model_err_type  = mem_error_read ? 3'd1 : 3'd0;
+          model_err_slice = int'(mem_error_slice);
+          model_err_port  = int'(mem_error_port);
+          model_err_line  = mem_error_line;
+        end else begin
+          for (int s = NumSlices - 1; s >= 0; s--) begin
+            if (ev_ecc_valid[s] && ev_ecc_uncorr[s]) begin
+              model_err_type  = 3'd2;
+              model_err_slice = s;
+              model_err_port  = port_of(ev_ecc_line[s]);
+              model_err_line  = ev_ecc_line[s];
+            end
+          end
+        end
+      end
+
+      for (int s = 0; s < NumSlices; s++) begin
+        for (int e = 0; e < NumEvents; e++) begin
+          if (ev_pulse_all[s][e]) begin
+            model_count[s][e] = model_count[s][e] + 1;
+          end
+        end
       end
     end
-  endfunction
+  end
+
+  // outputs against the model, every cycle
+  always @(posedge clk) begin
+    #2;
+    if (rst_n) begin
+      logic [31:0] policy;
+      logic [31:0] period;
+      check(irq == |(model_status & rw_value[RegIrqEnable][7:0]), "irq against status and enable");
+      for (int p = 0; p < NUM_PARTITIONS; p++) begin
+        check(part_mask[p] == rw_value[reg_part_mask(p)][11:0], $sformatf("partition %0d mask", p));
+      end
+      check(drain_share_enable == rw_value[RegMemportCtrl][0], "drain share enable");
+      check(drain_share == rw_value[RegMemportCtrl][7:4], "drain share");
+      check(rsv_enable == rw_value[RegRsvEnable][15:0], "reserve enable");
+      policy = rw_value[RegPolicyCtrl];
+      check(rif.policy_enable == policy[0], "policy enable");
+      check(rif.policy_hysteresis == policy[7:4], "policy hysteresis");
+      check(rif.policy_min_live == policy[12:8], "policy minimum live slices");
+      check(rif.policy_low_pct == policy[23:16], "policy low percentage");
+      check(rif.policy_high_pct == policy[31:24], "policy high percentage");
+      period = rw_value[RegRemapPeriod];
+      check(rif.remap_period == (period < 1024 ? 32'd1024 : period), "remap period");
+      check(rif.seq_steal == rw_value[RegSeqCtrl][3:0], "sequencer steal rate");
+      check(rif.walk_base == {rw_value[RegWalkBaseHi][15:0], rw_value[RegWalkBaseLo][31:6]},
+            "walk base");
+      check(rif.walk_limit == {rw_value[RegWalkLimitHi][15:0], rw_value[RegWalkLimitLo][31:6]},
+            "walk limit");
+      for (int i = 0; i < 8; i++) begin
+        check(rif.walk_buckets[i*32+:32] == rw_value[reg_walk_buckets(i)], $sformatf(
+              "walk bucket mask word %0d", i));
+      end
+
+      // command strobes, one cycle after the write
+      if (rif.cmd_valid) begin
+        cmd_seen++;
+        if (cmd_queue.size() == 0) begin
+          check(1'b0, "command strobe without a command write");
+        end else begin
+          cmd_expect_t want;
+          want = cmd_queue.pop_front();
+          check(want.due == cycle, $sformatf(
+                "command strobe in cycle %0d, expected %0d", cycle, want.due));
+          check(
+              rif.cmd_op == reconfig_cmd_e'(want.op) && rif.cmd_slice == want.slice &&
+                    rif.cmd_bucket == want.bucket,
+              "command fields");
+        end
+      end
+      if (rif.walk_valid) begin
+        walk_seen++;
+        if (walk_queue.size() == 0) begin
+          check(1'b0, "walk strobe without a walk write");
+        end else begin
+          walk_expect_t want;
+          want = walk_queue.pop_front();
+          check(want.due == cycle, $sformatf(
+                "walk strobe in cycle %0d, expected %0d", cycle, want.due));
+          check(
+              rif.walk_op == walk_op_e'({1'b0, want.op}) &&
+                    rif.walk_filter == walk_filter_e'(want.filter) &&
+                    rif.walk_slice == want.slice && rif.walk_steal == want.steal,
+              "walk fields");
+        end
+      end
+      check(cmd_queue.size() == 0 || cmd_queue[0].due >= cycle, "command strobe missing");
+      check(walk_queue.size() == 0 || walk_queue[0].due >= cycle, "walk strobe missing");
+    end
+  end
 
   // APB master
 
-  task automatic apb(input logic write, input logic [11:0] addr, input logic [31:0] data,
+  task automatic apb(input logic write, input int addr, input logic [31:0] data,
                      input logic [3:0] strb, output logic [31:0] rdata, output logic err);
     @(negedge clk);
     psel = 1'b1;
     penable = 1'b0;
     pwrite = write;
-    paddr = addr;
+    paddr = 12'(addr);
     pwdata = data;
     pstrb = write ? strb : 4'b0;
     pprot = 3'($urandom);
     @(negedge clk);
     penable = 1'b1;
     #4;
-    while (!pready) begin
-      @(negedge clk);
-      #4;
-    end
+    check(pready, "pready low in an access phase");
     rdata = prdata;
     err   = pslverr;
     @(posedge clk);
@@ -252,7 +531,7 @@ module tb_regs;
     pwrite = 1'b0;
   endtask
 
-  task automatic read_check(logic [11:0] addr);
+  task automatic read_check(int addr);
     logic [31:0] data;
     logic [31:0] want;
     logic err;
@@ -263,7 +542,7 @@ module tb_regs;
     check(data == want, $sformatf("read %h gave %h, expected %h", addr, data, want));
   endtask
 
-  task automatic write_check(logic [11:0] addr, logic [31:0] data, logic [3:0] strb);
+  task automatic write_check(int addr, logic [31:0] data, logic [3:0] strb);
     logic [31:0] rdata;
     logic [31:0] want;
     logic err;
@@ -273,21 +552,22 @@ module tb_regs;
     check(err == !mapped, $sformatf("PSLVERR %0d on write of %h", err, addr));
   endtask
 
-  task automatic check_outputs();
-    for (int p = 0; p < NUM_PARTITIONS; p++) begin
-      check(part_mask[p] == model_part[p], $sformatf("partition %0d mask output", p));
-    end
-    check(drain_share_enable == model_drain_en && drain_share == model_drain_share,
-          "drain share outputs");
-  endtask
-
-  task automatic read_all();
-    for (int a = 0; a < 'h300; a += 4) begin
-      read_check(12'(a));
+  task automatic read_map();
+    for (int a = 0; a < 'h1000; a += 4) begin
+      read_check(a);
     end
   endtask
 
-  // one-cycle pulse on a status source
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic expect_status(int bit_index, logic value, string what);
+    read_check(RegIrqStatus);
+    check(model_status[bit_index] == value, what);
+  endtask
+
+  // one-cycle pulse of a memory port error
   task automatic pulse_mem_error(logic is_read, line_addr_t line, int slice, int port);
     @(negedge clk);
     mem_write_error = !is_read;
@@ -303,67 +583,73 @@ module tb_regs;
     mem_error_valid = 1'b0;
   endtask
 
-  // model of the sources: status set, first error logged
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (!rst_n) begin
-      model_reset();
-    end else begin
-      logic [6:0] set;
-      logic log_done;
-      set = '0;
-      set[0] = mem_write_error;
-      set[1] = mem_read_error;
-      set[2] = |(ev_ecc_valid & ev_ecc_uncorr);
-      // a line with a corrected word sets ECC_CORR, even when another of its words is uncorrectable
-      set[3] = 1'b0;
-      for (int s = 0; s < NumSlices; s++) begin
-        set[3] |= ev_pulse_all[s][EVT_ECC_CORR];
-      end
-      set[4] = walk_done;
-      set[5] = reconfig_done;
-      set[6] = move_rejected;
-      // a write in this cycle lands before the sets, so a set wins over its clear
-      if (psel && penable && pwrite && pready) begin
-        model_write(paddr, pwdata, pstrb);
-      end
-      model_status = model_status | set;
-      log_done = model_err_valid;
-      if (!log_done && mem_error_valid) begin
-        model_err_valid = 1'b1;
-        model_err_type = mem_error_read ? 3'd1 : 3'd0;
-        model_err_slice = int'(mem_error_slice);
-        model_err_port = int'(mem_error_port);
-        model_err_line = mem_error_line;
-        log_done = 1'b1;
-      end
-      for (int s = 0; s < NumSlices; s++) begin
-        if (!log_done && ev_ecc_valid[s] && ev_ecc_uncorr[s]) begin
-          model_err_valid = 1'b1;
-          model_err_type = 3'd2;
-          model_err_slice = s;
-          model_err_port = int'(ev_ecc_line[s][1:0] ^ ev_ecc_line[s][11:10]);
-          model_err_line = ev_ecc_line[s];
-          log_done = 1'b1;
-        end
-      end
-      for (int s = 0; s < NumSlices; s++) begin
-        for (int e = 0; e < NUM_EVENTS; e++) begin
-          if (ev_pulse_all[s][e]) begin
-            model_count[s][e] = model_count[s][e] + 1;
-          end
-        end
-      end
-    end
-  end
+  // one-cycle uncorrectable ECC report of a slice
+  task automatic pulse_ecc(int slice, line_addr_t line, logic uncorrectable, logic corrected);
+    @(negedge clk);
+    ev_ecc_valid[slice] = 1'b1;
+    ev_ecc_uncorr[slice] = uncorrectable;
+    ev_ecc_line[slice] = line;
+    ev_force[slice][EVT_ECC_UNCORR] = uncorrectable;
+    ev_force[slice][EVT_ECC_CORR] = corrected;
+    @(negedge clk);
+    ev_ecc_valid = '0;
+    ev_ecc_uncorr = '0;
+    ev_force[slice] = '0;
+  endtask
 
-  // irq follows status and enable one cycle later
-  always @(posedge clk) begin
-    #2;
-    if (rst_n) begin
-      check(irq == |(model_status & model_enable), "irq against status and enable");
+  // one-cycle pulse of an interrupt cause
+  task automatic raise_cause(int cause);
+    int slice;
+    slice = $urandom_range(NumSlices - 1);
+    case (cause)
+      IrqMemWrite:  pulse_mem_error(1'b0, 42'($urandom) << 10, slice, $urandom_range(3));
+      IrqMemRead:   pulse_mem_error(1'b1, 42'($urandom) << 10, slice, $urandom_range(3));
+      IrqEccUncorr: pulse_ecc(slice, 42'($urandom), 1'b1, 1'b0);
+      IrqEccCorr:   pulse_ecc(slice, 42'($urandom), 1'b0, 1'b1);
+      default: begin
+        @(negedge clk);
+        case (cause)
+          IrqWalkDone: rif.walk_done[slice] = 1'b1;
+          IrqReconfigDone: rif.seq_done = 1'b1;
+          IrqMoveRejected: rif.move_rejected = 1'b1;
+          default: begin
+            if ($urandom_range(1) == 0) begin
+              rif.cmd_refused = 1'b1;
+            end else begin
+              rif.walk_refused[slice] = 1'b1;
+            end
+          end
+        endcase
+        @(negedge clk);
+        rif.walk_done = '0;
+        rif.walk_refused = '0;
+        rif.seq_done = 1'b0;
+        rif.move_rejected = 1'b0;
+        rif.cmd_refused = 1'b0;
+      end
+    endcase
+  endtask
+
+  task automatic randomize_inputs();
+    rif.slice_powered = 16'($urandom);
+    rif.slice_tags_ready = 16'($urandom);
+    rif.slice_in_service = 16'($urandom);
+    rif.walk_busy = 16'($urandom);
+    rif.seq_busy = 1'($urandom);
+    rif.seq_kind = seq_kind_e'($urandom_range(3));
+    rif.seq_slice = 4'($urandom);
+    rif.seq_bucket = 8'($urandom);
+    rif.seq_denied = 1'($urandom);
+    for (int s = 0; s < MAX_SLICES; s++) begin
+      rif.usage_current[s] = $urandom;
+      rif.usage_last[s] = $urandom;
     end
-  end
+    rif.usage_total_last = $urandom;
+    for (int b = 0; b < NUM_BUCKETS; b++) begin
+      bucket_slice[b] = 4'($urandom);
+      bucket_state[b] = bucket_state_e'($urandom_range(2));
+    end
+  endtask
 
   // random event pulses
   always @(negedge clk) begin
@@ -380,13 +666,14 @@ module tb_regs;
     end
   end
 
-
   initial begin
     logic [31:0] rdata;
     logic err;
     checks = 0;
     errors = 0;
     cycle = 0;
+    cmd_seen = 0;
+    walk_seen = 0;
     pulses_on = 1'b0;
     psel = 1'b0;
     penable = 1'b0;
@@ -402,171 +689,147 @@ module tb_regs;
       ev_force[s] = '0;
       ev_ecc_line[s] = '0;
     end
-    slice_powered = 16'hFFFF;
-    slice_tags_ready = 16'h00FF;
+    rif.slice_powered = '1;
+    rif.slice_tags_ready = '1;
+    rif.slice_in_service = '1;
+    rif.walk_busy = '0;
+    rif.seq_busy = 1'b0;
+    rif.seq_kind = SEQ_NONE;
+    rif.seq_slice = '0;
+    rif.seq_bucket = '0;
+    rif.seq_denied = 1'b0;
+    rif.usage_current = '0;
+    rif.usage_last = '0;
+    rif.usage_total_last = '0;
+    rif.walk_done = '0;
+    rif.walk_refused = '0;
+    rif.seq_done = 1'b0;
+    rif.move_rejected = 1'b0;
+    rif.cmd_refused = 1'b0;
+    for (int b = 0; b < NUM_BUCKETS; b++) begin
+      bucket_slice[b] = slice_idx_t'(b % NumSlices);
+      bucket_state[b] = BKT_NORMAL;
+    end
     mem_write_error = 1'b0;
-    mem_read_error = 1'b0;
+    mem_read_error  = 1'b0;
     mem_error_valid = 1'b0;
-    mem_error_read = 1'b0;
-    mem_error_line = '0;
+    mem_error_read  = 1'b0;
+    mem_error_line  = '0;
     mem_error_slice = '0;
-    mem_error_port = '0;
-    walk_done = 1'b0;
-    reconfig_done = 1'b0;
-    move_rejected = 1'b0;
+    mem_error_port  = '0;
+    model_define();
     model_reset();
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
 
-    // reset values and the whole map, unmapped offsets included
-    read_all();
-    check_outputs();
-    foreach (part_mask[p]) begin
-      check(part_mask[p] == 12'hFFF, "partition mask reset");
+    // reset values, and every byte offset of the 4 KiB space for PSLVERR
+    read_map();
+    for (int a = 1; a < 'h1000; a += 4) begin
+      read_check(a);
+      read_check(a + 1);
+      read_check(a + 2);
     end
-    for (int a = 'h300; a < 'h1000; a += 'h24) begin
-      read_check(12'(a));
-    end
-    read_check(12'h002);
-    read_check(12'h041);
 
+    // writes to unmapped offsets answer PSLVERR and change nothing
+    for (int a = 0; a < 'h1000; a++) begin
+      logic [31:0] unused;
+      if (!expected(a, unused)) begin
+        write_check(a, $urandom, 4'hF);
+      end
+    end
     // writes to read-only registers are ignored without error
     write_check(RegId, 32'h0, 4'hF);
     write_check(RegVersion, 32'hFFFF_FFFF, 4'hF);
     write_check(RegErrAddrLo, 32'hFFFF_FFFF, 4'hF);
     write_check(RegErrAddrHi, 32'hFFFF_FFFF, 4'hF);
     write_check(RegSliceStatus, 32'hFFFF_FFFF, 4'hF);
-    write_check(reg_event(3, 2), 32'h1234_5678, 4'hF);
-    write_check(12'h01C, 32'hFFFF_FFFF, 4'hF);
-    write_check(12'h080, 32'hFFFF_FFFF, 4'hF);
-    write_check(12'h400, 32'hFFFF_FFFF, 4'hF);
-    read_all();
+    write_check(RegSliceService, 32'hFFFF_FFFF, 4'hF);
+    write_check(RegSeqStatus, 32'hFFFF_FFFF, 4'hF);
+    write_check(RegUsageTotal, 32'hFFFF_FFFF, 4'hF);
+    for (int k = 0; k < 16; k++) begin
+      write_check(reg_event($urandom_range(15), $urandom_range(9)), $urandom, 4'hF);
+      write_check(reg_usage_cur($urandom_range(15)), $urandom, 4'hF);
+      write_check(reg_usage_last($urandom_range(15)), $urandom, 4'hF);
+      write_check(reg_bucket_table($urandom_range(63)), $urandom, 4'hF);
+    end
+    read_map();
+    check(cmd_seen == 0 && walk_seen == 0, "no command strobe from unmapped or read-only writes");
 
-    // read-write registers under random data and strobes
-    for (int k = 0; k < 300; k++) begin
-      logic [11:0] addr;
-      case ($urandom_range(
-          2
-      ))
-        0: addr = RegIrqEnable;
-        1: addr = RegMemportCtrl;
-        default: addr = reg_part_mask($urandom_range(NUM_PARTITIONS - 1));
-      endcase
+    // every read-write register under random data and strobes
+    for (int k = 0; k < 600; k++) begin
+      int addrs[$];
+      int addr;
+      foreach (rw_bits[a]) begin
+        addrs.push_back(a);
+      end
+      addr = addrs[$urandom_range(addrs.size()-1)];
       write_check(addr, $urandom, 4'($urandom));
       read_check(addr);
-      check_outputs();
     end
+    // every writable bit set and cleared
+    foreach (rw_bits[a]) begin
+      write_check(a, 32'hFFFF_FFFF, 4'hF);
+      read_check(a);
+      write_check(a, 32'h0, 4'hF);
+      read_check(a);
+    end
+    // remap periods on both sides of the minimum
+    write_check(RegRemapPeriod, 32'd1023, 4'hF);
+    read_check(RegRemapPeriod);
+    write_check(RegRemapPeriod, 32'd1024, 4'hF);
+    write_check(RegRemapPeriod, 32'd1025, 4'hF);
+    write_check(RegRemapPeriod, 32'd0, 4'hF);
+    read_check(RegRemapPeriod);
     write_check(RegIrqEnable, 32'h0, 4'hF);
 
-    // slice status inputs
-    for (int k = 0; k < 8; k++) begin
-      slice_powered = 16'($urandom);
-      slice_tags_ready = 16'($urandom);
-      read_check(RegSliceStatus);
+    // status inputs from the controller and the bucket table
+    for (int k = 0; k < 6; k++) begin
+      randomize_inputs();
+      read_map();
     end
 
     // event counters
     pulses_on = 1'b1;
-    repeat (3000) @(posedge clk);
+    wait_cycles(3000);
     pulses_on = 1'b0;
-    repeat (2) @(posedge clk);
+    wait_cycles(2);
     for (int s = 0; s < NumSlices; s++) begin
-      for (int e = 0; e < NUM_EVENTS; e++) begin
+      for (int e = 0; e < NumEvents + 6; e++) begin
         read_check(reg_event(s, e));
       end
     end
+    write_check(RegIrqStatus, 32'hFF, 4'h1);
 
-    // first error logged, later ones only in status
-    write_check(RegIrqEnable, 32'h7F, 4'h1);
-    pulse_mem_error(1'b0, 42'h123_4567_89AB, 3, 2);
-    read_check(RegIrqStatus);
-    read_check(RegErrInfo);
-    read_check(RegErrAddrLo);
-    read_check(RegErrAddrHi);
-    check(irq, "irq after a write error");
-    pulse_mem_error(1'b1, 42'h3FF_0000_1111, 9, 1);
-    read_check(RegIrqStatus);
-    read_check(RegErrInfo);
-    read_check(RegErrAddrLo);
-
-    // W1C honours strobes
-    write_check(RegIrqStatus, 32'h3, 4'h0);
-    read_check(RegIrqStatus);
-    write_check(RegIrqStatus, 32'h1, 4'h1);
-    read_check(RegIrqStatus);
-    write_check(RegIrqStatus, 32'h2, 4'h1);
-    read_check(RegIrqStatus);
-    // the random pulses above also set ECC_CORR
-    write_check(RegIrqStatus, 32'h8, 4'h1);
-    read_check(RegIrqStatus);
-    check(!irq, "irq after clearing every status bit");
-    write_check(RegErrInfo, 32'h1, 4'h0);
-    read_check(RegErrInfo);
-    write_check(RegErrInfo, 32'h1, 4'h1);
-    read_check(RegErrInfo);
-
-    // read error logged after the clear, then an uncorrectable ECC line
-    pulse_mem_error(1'b1, 42'h0AA_5555_0001, 12, 3);
-    read_check(RegErrInfo);
-    read_check(RegErrAddrLo);
-    read_check(RegErrAddrHi);
-    write_check(RegErrInfo, 32'h1, 4'h1);
-    @(negedge clk);
-    ev_ecc_valid[7] = 1'b1;
-    ev_ecc_uncorr[7] = 1'b1;
-    ev_ecc_line[7] = 42'h2BC_DEF0_1234;
-    ev_force[7][EVT_ECC_UNCORR] = 1'b1;
-    ev_ecc_valid[11] = 1'b1;
-    ev_ecc_uncorr[11] = 1'b0;
-    ev_force[11][EVT_ECC_CORR] = 1'b1;
-    @(negedge clk);
-    ev_ecc_valid  = '0;
-    ev_ecc_uncorr = '0;
-    ev_force[7]   = '0;
-    ev_force[11]  = '0;
-    read_check(RegErrInfo);
-    read_check(RegErrAddrLo);
-    read_check(RegErrAddrHi);
-    read_check(RegIrqStatus);
-
-    // one line with a corrected and an uncorrectable word sets both ECC status bits
-    write_check(RegIrqStatus, 32'hC, 4'h1);
-    read_check(RegIrqStatus);
-    check(model_status[3:2] == 2'b00, "ECC status bits cleared");
-    @(negedge clk);
-    ev_ecc_valid[3] = 1'b1;
-    ev_ecc_uncorr[3] = 1'b1;
-    ev_ecc_line[3] = 42'h155_0F0F_0F0F;
-    ev_force[3][EVT_ECC_CORR] = 1'b1;
-    ev_force[3][EVT_ECC_UNCORR] = 1'b1;
-    @(negedge clk);
-    ev_ecc_valid  = '0;
-    ev_ecc_uncorr = '0;
-    ev_force[3]   = '0;
-    read_check(RegIrqStatus);
-    check(model_status[3:2] == 2'b11, "ECC status bits of a line with both kinds of word");
-
-    // maintenance and reconfiguration sources
-    @(negedge clk);
-    walk_done = 1'b1;
-    @(negedge clk);
-    walk_done = 1'b0;
-    reconfig_done = 1'b1;
-    @(negedge clk);
-    reconfig_done = 1'b0;
-    move_rejected = 1'b1;
-    @(negedge clk);
-    move_rejected = 1'b0;
-    read_check(RegIrqStatus);
-
-    // enable masks the interrupt bit by bit
-    for (int b = 0; b < 7; b++) begin
-      write_check(RegIrqEnable, 32'(1 << b), 4'h1);
-      read_check(RegIrqEnable);
+    // each cause sets its status bit whatever the enable, and raises irq only when enabled
+    for (int cause = 0; cause < 8; cause++) begin
+      write_check(RegIrqEnable, 32'hFF & ~(32'(1) << cause), 4'h1);
+      raise_cause(cause);
+      wait_cycles(2);
+      expect_status(cause, 1'b1, $sformatf("cause %0d sets its bit while disabled", cause));
+      check(!irq, $sformatf("irq low with cause %0d disabled", cause));
+      write_check(RegIrqEnable, 32'(1) << cause, 4'h1);
+      wait_cycles(2);
+      check(irq, $sformatf("irq high once cause %0d is enabled", cause));
+      write_check(RegIrqStatus, 32'hFF & ~(32'(1) << cause), 4'h1);
+      wait_cycles(2);
+      check(irq, $sformatf("irq kept by cause %0d while other bits are cleared", cause));
+      write_check(RegIrqStatus, 32'(1) << cause, 4'h0);
+      wait_cycles(2);
+      check(irq, $sformatf("irq kept by cause %0d after a write without strobes", cause));
+      write_check(RegIrqStatus, 32'(1) << cause, 4'h1);
+      wait_cycles(2);
+      expect_status(cause, 1'b0, $sformatf("cause %0d cleared", cause));
+      check(!irq, $sformatf("irq low after cause %0d is cleared", cause));
+      raise_cause(cause);
+      wait_cycles(2);
+      check(irq, $sformatf("irq high when cause %0d comes again", cause));
+      write_check(RegIrqStatus, 32'hFF, 4'h1);
+      write_check(RegErrInfo, 32'h1, 4'h1);
+      wait_cycles(2);
+      check(!irq, "irq low after clearing every bit");
     end
-    write_check(RegIrqStatus, 32'h7F, 4'h1);
-    read_check(RegIrqStatus);
+    write_check(RegIrqEnable, 32'hFF, 4'hF);
 
     // a set in the cycle of its clear is kept
     fork
@@ -579,25 +842,193 @@ module tb_regs;
         mem_write_error = 1'b0;
       end
     join
+    expect_status(IrqMemWrite, 1'b1, "status set in the cycle of its clear");
+    write_check(RegIrqStatus, 32'hFF, 4'h1);
+    write_check(RegErrInfo, 32'h1, 4'h1);
+    read_check(RegErrInfo);
+
+    // error log: first error kept, later ones set OVERFLOW
+    pulse_mem_error(1'b0, 42'h123_4567_89AB, 3, 2);
+    read_check(RegErrInfo);
+    read_check(RegErrAddrLo);
+    read_check(RegErrAddrHi);
+    check(model_err_valid && !model_err_overflow, "first error logged without overflow");
+    pulse_mem_error(1'b1, 42'h3FF_0000_1111, 9, 1);
+    read_check(RegErrInfo);
+    read_check(RegErrAddrLo);
+    read_check(RegErrAddrHi);
+    check(model_err_overflow && model_err_type == 3'd0, "second error sets overflow only");
+    pulse_ecc(5, 42'h0F0_F0F0_F0F0, 1'b1, 1'b0);
+    read_check(RegErrInfo);
+    read_check(RegErrAddrLo);
+    // VALID needs its byte strobe, and the clear takes OVERFLOW with it
+    write_check(RegErrInfo, 32'h1, 4'hE);
+    read_check(RegErrInfo);
+    write_check(RegErrInfo, 32'h1_0000, 4'hF);
+    read_check(RegErrInfo);
+    write_check(RegErrInfo, 32'h1, 4'h1);
+    read_check(RegErrInfo);
+    check(!model_err_valid && !model_err_overflow, "log cleared");
+
+    // read error logged after the clear, then an ECC error
+    pulse_mem_error(1'b1, 42'h0AA_5555_0001, 12, 3);
+    read_check(RegErrInfo);
+    read_check(RegErrAddrLo);
+    read_check(RegErrAddrHi);
+    write_check(RegErrInfo, 32'h1, 4'h1);
+    pulse_ecc(7, 42'h2BC_DEF0_1234, 1'b1, 1'b0);
+    read_check(RegErrInfo);
+    read_check(RegErrAddrLo);
+    read_check(RegErrAddrHi);
+    check(model_err_type == 3'd2 && model_err_slice == 7, "uncorrectable ECC logged");
+    write_check(RegErrInfo, 32'h1, 4'h1);
+
+    // a corrected line is not logged
+    pulse_ecc(2, 42'h111_2222_3333, 1'b0, 1'b1);
+    read_check(RegErrInfo);
+    check(!model_err_valid, "corrected line not logged");
+
+    // simultaneous errors: memory first, then the lowest slice, with OVERFLOW
+    @(negedge clk);
+    ev_ecc_valid[9]  = 1'b1;
+    ev_ecc_uncorr[9] = 1'b1;
+    ev_ecc_line[9]   = 42'h2AA_0000_0009;
+    ev_ecc_valid[4]  = 1'b1;
+    ev_ecc_uncorr[4] = 1'b1;
+    ev_ecc_line[4]   = 42'h155_0000_0004;
+    @(negedge clk);
+    ev_ecc_valid  = '0;
+    ev_ecc_uncorr = '0;
+    read_check(RegErrInfo);
+    read_check(RegErrAddrLo);
+    check(model_err_slice == 4 && model_err_overflow, "lowest slice logged, overflow set");
+    write_check(RegErrInfo, 32'h1, 4'h1);
+    fork
+      pulse_mem_error(1'b1, 42'h001_0000_00C0, 1, 0);
+      pulse_ecc(6, 42'h002_0000_0006, 1'b1, 1'b1);
+    join
+    read_check(RegErrInfo);
+    read_check(RegErrAddrLo);
+    check(model_err_type == 3'd1 && model_err_overflow, "memory error logged before ECC");
+    write_check(RegErrInfo, 32'h1, 4'h1);
+    @(negedge clk);
+    mem_write_error = 1'b1;
+    mem_read_error  = 1'b1;
+    mem_error_valid = 1'b1;
+    mem_error_read  = 1'b1;
+    mem_error_line  = 42'h0CC_0000_1000;
+    @(negedge clk);
+    mem_write_error = 1'b0;
+    mem_read_error  = 1'b0;
+    mem_error_valid = 1'b0;
+    read_check(RegErrInfo);
+    check(model_err_overflow, "read and write error in one cycle set overflow");
+
+    // an error in the cycle of the clear is logged as the new first error
+    fork
+      write_check(RegErrInfo, 32'h1, 4'h1);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        ev_ecc_valid[13]  = 1'b1;
+        ev_ecc_uncorr[13] = 1'b1;
+        ev_ecc_line[13]   = 42'h1FE_DCBA_9876;
+        @(negedge clk);
+        ev_ecc_valid  = '0;
+        ev_ecc_uncorr = '0;
+      end
+    join
+    read_check(RegErrInfo);
+    read_check(RegErrAddrLo);
+    read_check(RegErrAddrHi);
+    check(model_err_valid && model_err_slice == 13 && !model_err_overflow,
+          "error in the cycle of the clear logged");
+    write_check(RegErrInfo, 32'h1, 4'h1);
+    write_check(RegIrqStatus, 32'hFF, 4'h1);
+
+    // command strobes: only full-strobe writes act, once each
+    for (int k = 0; k < 200; k++) begin
+      logic [3:0] strb;
+      strb = ($urandom_range(3) == 0) ? 4'($urandom) : 4'hF;
+      if ($urandom_range(1) == 0) begin
+        write_check(RegCmd, $urandom, strb);
+      end else begin
+        write_check(RegWalkBaseLo + 4 * $urandom_range(3), $urandom, 4'($urandom));
+        write_check(reg_walk_buckets($urandom_range(7)), $urandom, 4'($urandom));
+        write_check(RegWalkCtrl, $urandom, strb);
+      end
+      if ($urandom_range(3) == 0) begin
+        read_check(RegCmd);
+        read_check(RegWalkCtrl);
+        read_check(RegIrqStatus);
+        read_check(RegWalkStatus);
+      end
+      if ($urandom_range(7) == 0) begin
+        write_check(RegIrqStatus, 32'hFF, 4'h1);
+        write_check(RegWalkStatus, $urandom, 4'($urandom));
+      end
+    end
+    wait_cycles(3);
     read_check(RegIrqStatus);
-    check(model_status[0], "status set in the cycle of its clear");
+    read_check(RegWalkStatus);
+    check(cmd_seen > 40 && walk_seen > 20, $sformatf(
+          "%0d command and %0d walk strobes seen", cmd_seen, walk_seen));
+    check(cmd_queue.size() == 0 && walk_queue.size() == 0, "every command strobe seen");
+
+    // malformed commands are refused here
+    write_check(RegIrqStatus, 32'hFF, 4'h1);
+    write_check(RegWalkStatus, 32'hFFFF_FFFF, 4'hF);
+    write_check(RegCmd, 32'h0000_1233, 4'hF);
+    wait_cycles(2);
+    expect_status(IrqCmdRefused, 1'b1, "CMD with OP 3 refused");
+    write_check(RegIrqStatus, 32'hFF, 4'h1);
+    write_check(RegWalkCtrl, 32'h0000_0150, 4'hF);
+    wait_cycles(2);
+    read_check(RegWalkStatus);
+    expect_status(IrqCmdRefused, 1'b1, "walk with OP 0 refused");
+    check(model_walk_refused == 16'h0020, "walk refusal on slice 5");
+    write_check(RegIrqStatus, 32'hFF, 4'h1);
+    write_check(RegWalkCtrl, 32'h0000_03ED, 4'hF);
+    wait_cycles(2);
+    read_check(RegWalkStatus);
+    expect_status(IrqCmdRefused, 1'b1, "walk with FILTER 3 refused");
+
+    // walk status from the controller, W1C per byte
+    write_check(RegWalkStatus, 32'hFFFF_FFFF, 4'hF);
+    for (int k = 0; k < 20; k++) begin
+      @(negedge clk);
+      rif.walk_done = 16'($urandom) & 16'($urandom);
+      rif.walk_refused = 16'($urandom) & 16'($urandom) & 16'($urandom);
+      @(negedge clk);
+      rif.walk_done = '0;
+      rif.walk_refused = '0;
+      read_check(RegWalkStatus);
+      read_check(RegIrqStatus);
+      write_check(RegWalkStatus, $urandom, 4'($urandom));
+      write_check(RegIrqStatus, 32'hFF, 4'h1);
+      read_check(RegWalkStatus);
+    end
+    write_check(RegWalkStatus, 32'hFFFF_FFFF, 4'hF);
+    read_check(RegWalkStatus);
 
     // reset in mid-traffic, then an access in the first cycle after it
     pulses_on = 1'b1;
     write_check(reg_part_mask(5), 32'h0, 4'hF);
     write_check(RegMemportCtrl, 32'h0, 4'h1);
-    repeat (50) @(posedge clk);
+    write_check(RegRsvEnable, 32'h0, 4'hF);
+    write_check(RegPolicyCtrl, 32'h0, 4'hF);
+    wait_cycles(50);
     #1 rst_n = 1'b0;
     pulses_on = 1'b0;
-    repeat (2) @(posedge clk);
+    wait_cycles(2);
     #1 rst_n = 1'b1;
+    randomize_inputs();
     read_check(RegId);
-    read_all();
-    check_outputs();
+    read_map();
 
-    $display("irq enable %h status %h", model_enable, model_status);
     if (errors == 0) begin
-      $display("PASS %0d checks", checks);
+      $display("PASS %0d checks in %0d cycles, %0d command and %0d walk strobes", checks, cycle,
+               cmd_seen, walk_seen);
     end else begin
       $error("FAIL %0d of %0d checks", errors, checks);
     end

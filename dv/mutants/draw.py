@@ -28,7 +28,7 @@ UNITS = [
     ("ingress", ["rtl/front/idl_ingress*.sv"], "unit-ingress"),
     ("bucket_map", ["rtl/front/idl_bucket_map.sv", "rtl/front/idl_xbar_*.sv"], "unit-bucket_map"),
     ("mem_port", ["rtl/front/idl_mem_port*.sv"], "unit-mem_port"),
-    ("regs", ["rtl/front/idl_regs.sv"], "unit-regs"),
+    ("regs", ["rtl/front/idl_regs*.sv"], "unit-regs"),
     ("tag_pipe", ["rtl/slice/idl_tag_pipe*.sv"], "unit-tag_pipe"),
     ("mshr", ["rtl/slice/idl_mshr.sv"], "unit-mshr"),
     ("wbb", ["rtl/slice/idl_wbb.sv"], "unit-wbb"),

@@ -35,8 +35,10 @@ watchdog.
        latency, backpressure on every channel, out-of-order responses and injected errors, same-line order
        downstream, trackers, drain share, error log
    * - ``unit-regs``
-     - ``idl_regs``
-     - every register, reset values, W1C, PSTRB, PSLVERR, counters, first-error log, interrupt
+     - ``idl_regs``, ``idl_regs_status``
+     - every register against a model of the specification: reset values, every writable bit under PSTRB,
+       W1C, PSLVERR on every offset of the 4 KiB space, command strobes and refused encodings, walk status,
+       counters, first-error log and overflow, each interrupt cause asserting and clearing ``irq``
    * - ``unit-tag_pipe``
      - ``idl_tag_pipe``
      - hit, miss, merge, replay, victim way, PLRU bits and issued commands against a reference tag model,
@@ -81,6 +83,10 @@ random state of every flop and RAM. A test listed in ``dv/known_failures.txt`` s
      - every atomic operation (known failure: the atomic unit is not built)
    * - ``mem_errors``
      - downstream read and write errors
+   * - ``registers``, ``registers_reconfig``
+     - the register map through the C header: reset values, read-write fields, PSLVERR, the error log, and
+       each interrupt cause asserting and clearing ``irq`` (``registers_reconfig`` takes the controller's
+       causes and is a known failure until the controller is built)
    * - ``reset``, ``rand_init``
      - global reset in mid-traffic with an access in the first cycle after it, random start state
    * - ``hitclass``, ``hitclass_normal``

@@ -145,6 +145,80 @@ module tb_regs;
       .rsv_enable        (rsv_enable)
   );
 
+  // a two-slice build on the same bus, whose missing slices read zero
+  localparam int TwoSlices = 2;
+
+  idl_event_if ev_two[TwoSlices] ();
+  idl_reconfig_regs_if rif_two ();
+  logic [APB_DATA_W-1:0] prdata_two;
+  logic pready_two;
+  logic pslverr_two;
+  logic irq_two;
+  way_mask_t part_mask_two[NUM_PARTITIONS];
+  logic drain_share_enable_two;
+  logic [3:0] drain_share_two;
+  logic [MAX_SLICES-1:0] rsv_enable_two;
+  logic [31:0] two_data;
+  logic two_err;
+
+  for (genvar s = 0; s < TwoSlices; s++) begin : g_ev_two
+    assign ev_two[s].pulse = ev_pulse_all[s];
+    assign ev_two[s].ecc_valid = ev_ecc_valid[s];
+    assign ev_two[s].ecc_line = ev_ecc_line[s];
+    assign ev_two[s].ecc_uncorrectable = ev_ecc_uncorr[s];
+  end
+
+  assign rif_two.slice_powered = rif.slice_powered;
+  assign rif_two.slice_tags_ready = rif.slice_tags_ready;
+  assign rif_two.slice_in_service = rif.slice_in_service;
+  assign rif_two.walk_busy = rif.walk_busy;
+  assign rif_two.seq_busy = rif.seq_busy;
+  assign rif_two.seq_kind = rif.seq_kind;
+  assign rif_two.seq_slice = rif.seq_slice;
+  assign rif_two.seq_bucket = rif.seq_bucket;
+  assign rif_two.seq_denied = rif.seq_denied;
+  assign rif_two.usage_current = rif.usage_current;
+  assign rif_two.usage_last = rif.usage_last;
+  assign rif_two.usage_total_last = rif.usage_total_last;
+  assign rif_two.walk_done = rif.walk_done;
+  assign rif_two.walk_refused = rif.walk_refused;
+  assign rif_two.seq_done = rif.seq_done;
+  assign rif_two.move_rejected = rif.move_rejected;
+  assign rif_two.cmd_refused = rif.cmd_refused;
+
+  idl_regs #(
+      .NUM_SLICES(TwoSlices)
+  ) u_dut_two (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .psel              (psel),
+      .penable           (penable),
+      .pwrite            (pwrite),
+      .paddr             (paddr),
+      .pwdata            (pwdata),
+      .pstrb             (pstrb),
+      .pprot             (pprot),
+      .prdata            (prdata_two),
+      .pready            (pready_two),
+      .pslverr           (pslverr_two),
+      .irq               (irq_two),
+      .events            (ev_two),
+      .mem_write_error   (mem_write_error),
+      .mem_read_error    (mem_read_error),
+      .mem_error_valid   (mem_error_valid),
+      .mem_error_read    (mem_error_read),
+      .mem_error_line    (mem_error_line),
+      .mem_error_slice   (mem_error_slice),
+      .mem_error_port    (mem_error_port),
+      .bucket_slice      (bucket_slice),
+      .bucket_state      (bucket_state),
+      .reconfig          (rif_two),
+      .part_mask         (part_mask_two),
+      .drain_share_enable(drain_share_enable_two),
+      .drain_share       (drain_share_two),
+      .rsv_enable        (rsv_enable_two)
+  );
+
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
@@ -523,7 +597,9 @@ module tb_regs;
     #4;
     check(pready, "pready low in an access phase");
     rdata = prdata;
-    err   = pslverr;
+    err = pslverr;
+    two_data = prdata_two;
+    two_err = pslverr_two;
     @(posedge clk);
     #1;
     psel = 1'b0;
@@ -540,6 +616,37 @@ module tb_regs;
     mapped = expected(addr, want);
     check(err == !mapped, $sformatf("PSLVERR %0d on read of %h", err, addr));
     check(data == want, $sformatf("read %h gave %h, expected %h", addr, data, want));
+  endtask
+
+  // registers that the two-slice build shows as the full one does, with its missing slices at zero
+  task automatic read_two_check(int addr);
+    logic [31:0] want;
+    logic mapped;
+    read_check(addr);
+    mapped = expected(addr, want);
+    if (addr >= 'h100 && addr < 'h500 && (addr - 'h100) / 'h40 >= TwoSlices) begin
+      want = '0;
+    end
+    if (addr >= 'h500 && addr < 'h580 && ((addr - 'h500) % 'h40) / 4 >= TwoSlices) begin
+      want = '0;
+    end
+    if (addr == RegSliceStatus || addr == RegSliceService) begin
+      want &= 32'h0003_0003;
+    end
+    check(two_err == !mapped, $sformatf("two-slice build: PSLVERR %0d on read of %h", two_err, addr
+          ));
+    check(two_data == want, $sformatf(
+          "two-slice build: read %h gave %h, expected %h", addr, two_data, want));
+  endtask
+
+  task automatic read_two_map();
+    for (int a = 0; a < 'h1000; a += 4) begin
+      if (a == RegIrqStatus || a == RegErrAddrLo || a == RegErrAddrHi || a == RegErrInfo ||
+          a == RegWalkStatus) begin
+        continue;
+      end
+      read_two_check(a);
+    end
   endtask
 
   task automatic write_check(int addr, logic [31:0] data, logic [3:0] strb);
@@ -788,6 +895,7 @@ module tb_regs;
       randomize_inputs();
       read_map();
     end
+    read_two_map();
 
     // event counters
     pulses_on = 1'b1;
@@ -796,7 +904,7 @@ module tb_regs;
     wait_cycles(2);
     for (int s = 0; s < NumSlices; s++) begin
       for (int e = 0; e < NumEvents + 6; e++) begin
-        read_check(reg_event(s, e));
+        read_two_check(reg_event(s, e));
       end
     end
     write_check(RegIrqStatus, 32'hFF, 4'h1);

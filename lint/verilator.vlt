@@ -36,3 +36,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/idl_fill_if.sv" -match "*'done_installed'*"
 
 // the tag pipe acts on the replay flag of a merge report alone; the array poisons the line itself
 lint_off -rule UNUSEDSIGNAL -file "*/idl_da_merge_if.sv" -match "*'done'*"
+
+// the table readback of the handoff interface feeds the reconfiguration controller, which is not built yet
+lint_off -rule UNUSEDSIGNAL -file "*/idl_bucket_ctl_if.sv" -match "*'slice'*"
+lint_off -rule UNUSEDSIGNAL -file "*/idl_bucket_ctl_if.sv" -match "*'state'*"

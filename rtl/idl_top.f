@@ -32,6 +32,7 @@ rtl/front/idl_ingress_wr_gather.sv
 rtl/front/idl_ingress_bresp.sv
 rtl/front/idl_ingress.sv
 rtl/front/idl_bucket_map.sv
+rtl/front/idl_hold_queue.sv
 rtl/front/idl_xbar_req.sv
 rtl/front/idl_xbar_rsp.sv
 rtl/front/idl_mem_port_queue.sv

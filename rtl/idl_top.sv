@@ -123,12 +123,15 @@ module idl_top
 );
 
   localparam int unsigned MemReqs = NUM_SLICES * NUM_MEM_PORTS;
+  localparam int unsigned HoldIdxW = $clog2(MAX_HOLD_QUEUES);
 
   // unit connections
   idl_cfg_if cfg ();
   idl_line_req_if port_req[NUM_PORTS] ();
   idl_line_rsp_if port_rsp[NUM_PORTS] ();
+  idl_line_req_if hold_in[MAX_HOLD_QUEUES] ();
   idl_line_req_if hold_req[MAX_HOLD_QUEUES] ();
+  idl_bucket_ctl_if bucket_ctl ();
   idl_line_req_if slice_req[NUM_SLICES] ();
   idl_line_rsp_if slice_rsp[NUM_SLICES] ();
   idl_retire_if slice_retire[NUM_SLICES] ();
@@ -138,9 +141,17 @@ module idl_top
 
   bucket_t [NUM_PORTS-1:0] lookup_bucket;
   slice_idx_t [NUM_PORTS-1:0] lookup_slice;
+  logic [NUM_PORTS-1:0] lookup_held;
+  logic [NUM_PORTS-1:0][HoldIdxW-1:0] lookup_queue;
   logic [NUM_PORTS-1:0] inc_valid;
   bucket_t [NUM_PORTS-1:0] inc_bucket;
-  logic [NUM_BUCKETS-1:0] bucket_draining;
+  logic [NUM_PORTS-1:0] bound_valid;
+  logic [NUM_PORTS-1:0][HoldIdxW-1:0] bound_queue;
+  logic [MAX_HOLD_QUEUES-1:0] hold_depart;
+  logic [MAX_HOLD_QUEUES-1:0] hold_arrive;
+  logic [MAX_HOLD_QUEUES-1:0] hold_empty;
+  logic [MAX_HOLD_QUEUES-1:0] hold_flipped;
+  slice_idx_t [MAX_HOLD_QUEUES-1:0] hold_slice;
   logic [NUM_SLICES-1:0] slice_powered;
   logic [NUM_SLICES-1:0] slice_tags_ready;
   way_mask_t part_mask[NUM_PARTITIONS];
@@ -207,33 +218,48 @@ module idl_top
     );
   end
 
-  // hold queues come with the reconfiguration controller
-  for (genvar hold = 0; hold < MAX_HOLD_QUEUES; hold++) begin : gen_hold
-    assign hold_req[hold].valid = 1'b0;
-    assign hold_req[hold].req = '0;
-  end
+  // Handoff commands come with the reconfiguration controller. Until then the command side is
+  // idle and every bucket stays NORMAL in its home slice.
+  assign bucket_ctl.cmd_valid = 1'b0;
+  assign bucket_ctl.cmd_op = BCMD_DRAIN;
+  assign bucket_ctl.cmd_bucket = '0;
+  assign bucket_ctl.cmd_slice = '0;
 
-  // bucket map and crossbars
+  // bucket map, hold queues and crossbars
   idl_bucket_map #(
       .NUM_SLICES(NUM_SLICES)
   ) u_bucket_map (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .lookup_bucket     (lookup_bucket),
-      .lookup_slice      (lookup_slice),
-      .table_write       (1'b0),
-      .table_write_bucket('0),
-      .table_write_slice ('0),
-      .table_write_state (BKT_NORMAL),
-      .port_inc_valid    (inc_valid),
-      .port_inc_bucket   (inc_bucket),
-      .hold_inc_valid    ('0),
-      .hold_inc_bucket   ('0),
-      .slice_retire      (slice_retire),
-      .draining          (bucket_draining),
-      .inflight_zero     (),
-      .inflight          ()
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ctl            (bucket_ctl),
+      .lookup_bucket  (lookup_bucket),
+      .lookup_slice   (lookup_slice),
+      .lookup_held    (lookup_held),
+      .lookup_queue   (lookup_queue),
+      .port_inc_valid (inc_valid),
+      .port_inc_bucket(inc_bucket),
+      .bound_valid    (bound_valid),
+      .bound_queue    (bound_queue),
+      .hold_depart    (hold_depart),
+      .hold_arrive    (hold_arrive),
+      .hold_empty     (hold_empty),
+      .hold_flipped   (hold_flipped),
+      .hold_slice     (hold_slice),
+      .slice_retire   (slice_retire),
+      .inflight_zero  (),
+      .inflight       ()
   );
+
+  for (genvar hold = 0; hold < MAX_HOLD_QUEUES; hold++) begin : gen_hold
+    idl_hold_queue u_hold_queue (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .push   (hold_in[hold]),
+        .pop    (hold_req[hold]),
+        .flipped(hold_flipped[hold]),
+        .empty  (hold_empty[hold])
+    );
+  end
 
   idl_xbar_req #(
       .NUM_SLICES(NUM_SLICES)
@@ -243,10 +269,17 @@ module idl_top
       .port_req     (port_req),
       .lookup_bucket(lookup_bucket),
       .lookup_slice (lookup_slice),
+      .lookup_held  (lookup_held),
+      .lookup_queue (lookup_queue),
       .inc_valid    (inc_valid),
       .inc_bucket   (inc_bucket),
+      .bound_valid  (bound_valid),
+      .bound_queue  (bound_queue),
+      .hold_in      (hold_in),
       .hold_req     (hold_req),
-      .hold_slice   ('0),
+      .hold_slice   (hold_slice),
+      .hold_depart  (hold_depart),
+      .hold_arrive  (hold_arrive),
       .slice_req    (slice_req)
   );
 
@@ -261,7 +294,7 @@ module idl_top
 
   // configuration broadcast
   assign cfg.alloc_mask = part_mask;
-  assign cfg.draining = bucket_draining;
+  assign cfg.draining = bucket_ctl.draining;
   assign cfg.steal_rate = 4'd1;
   assign cfg.rsv_enable = '0;
   assign cfg.drain_share_enable = drain_share_enable;

@@ -7,6 +7,7 @@ rtl/check/idl_ingress_wr_gather_chk.sv
 rtl/check/idl_ingress_bresp_chk.sv
 rtl/check/idl_ingress_rd_split_chk.sv
 rtl/check/idl_bucket_map_chk.sv
+rtl/check/idl_hold_queue_chk.sv
 rtl/check/idl_xbar_req_chk.sv
 rtl/check/idl_xbar_rsp_chk.sv
 rtl/check/idl_mem_port_chk.sv

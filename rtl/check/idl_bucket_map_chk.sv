@@ -5,24 +5,42 @@ module idl_bucket_map_chk
     parameter int unsigned INFLIGHT_W = 11,
     parameter int unsigned NUM_INC = NUM_PORTS + MAX_HOLD_QUEUES,
     parameter int unsigned INC_DELTA_W = 4,
-    parameter int unsigned DEC_DELTA_W = 7
+    parameter int unsigned DEC_DELTA_W = 7,
+    parameter int unsigned BOUND_W = 5,
+    parameter int unsigned BOUND_INC_W = 4
 ) (
-    input logic                                             clk,
-    input logic                                             rst_n,
-    input logic          [    NUM_INC-1:0]                  inc_valid,
-    input bucket_t       [    NUM_INC-1:0]                  inc_bucket,
-    input logic          [ NUM_SLICES-1:0]                  dec_valid,
-    input retire_t       [ NUM_SLICES-1:0]                  dec_retire,
-    input logic          [NUM_BUCKETS-1:0][INC_DELTA_W-1:0] inc_delta_q,
-    input logic          [NUM_BUCKETS-1:0][DEC_DELTA_W-1:0] dec_delta_q,
-    input logic          [NUM_BUCKETS-1:0][ INFLIGHT_W-1:0] inflight,
-    input logic          [NUM_BUCKETS-1:0]                  inflight_zero,
-    input logic          [NUM_BUCKETS-1:0]                  draining,
-    input bucket_state_e                                    table_state  [NUM_BUCKETS],
-    input slice_idx_t                                       table_slice  [NUM_BUCKETS]
+    input logic                                                 clk,
+    input logic                                                 rst_n,
+    input logic          [        NUM_INC-1:0]                  inc_valid,
+    input bucket_t       [        NUM_INC-1:0]                  inc_bucket,
+    input logic          [     NUM_SLICES-1:0]                  dec_valid,
+    input retire_t       [     NUM_SLICES-1:0]                  dec_retire,
+    input logic          [    NUM_BUCKETS-1:0][INC_DELTA_W-1:0] inc_delta_q,
+    input logic          [    NUM_BUCKETS-1:0][DEC_DELTA_W-1:0] dec_delta_q,
+    input logic          [    NUM_BUCKETS-1:0][ INFLIGHT_W-1:0] inflight,
+    input logic          [    NUM_BUCKETS-1:0]                  inflight_zero,
+    input logic          [    NUM_BUCKETS-1:0]                  draining,
+    input bucket_state_e [    NUM_BUCKETS-1:0]                  table_state,
+    input slice_idx_t    [    NUM_BUCKETS-1:0]                  table_slice,
+    input logic                                                 cmd_take,
+    input bucket_cmd_e                                          cmd_op,
+    input bucket_t                                              cmd_bucket,
+    input slice_idx_t                                           cmd_slice,
+    input logic                                                 flip_valid,
+    input bucket_t                                              flip_bucket,
+    input logic          [MAX_HOLD_QUEUES-1:0]                  queue_busy,
+    input logic          [MAX_HOLD_QUEUES-1:0]                  queue_flipped,
+    input bucket_t       [MAX_HOLD_QUEUES-1:0]                  queue_bucket,
+    input slice_idx_t    [MAX_HOLD_QUEUES-1:0]                  queue_target,
+    input logic          [MAX_HOLD_QUEUES-1:0][    BOUND_W-1:0] queue_bound,
+    input logic          [MAX_HOLD_QUEUES-1:0][BOUND_INC_W-1:0] bound_inc,
+    input logic          [MAX_HOLD_QUEUES-1:0]                  hold_arrive,
+    input logic          [MAX_HOLD_QUEUES-1:0]                  hold_empty,
+    input logic          [MAX_HOLD_QUEUES-1:0]                  leave
 );
 
   localparam int unsigned MaxInflight = (1 << INFLIGHT_W) - 1;
+  localparam int unsigned MaxBound = (1 << BOUND_W) - 1;
 
   // failed assertions, read by the unit testbenches
   int unsigned failures = 0;
@@ -145,9 +163,6 @@ module idl_bucket_map_chk
       if (int'(table_slice[b]) >= int'(NUM_SLICES)) begin
         table_bad = 1'b1;
       end
-      if (draining[b] != (table_state[b] == BKT_DRAINING)) begin
-        flags_bad = 1'b1;
-      end
       if (inflight_zero[b] != (inflight[b] == '0)) begin
         flags_bad = 1'b1;
       end
@@ -168,14 +183,198 @@ module idl_bucket_map_chk
     $error("flags match");
   end
 
+  // Raw counts take every event at once, so at a flip they show what is really in flight.
+  int raw[NUM_BUCKETS];
+  int raw_next[NUM_BUCKETS];
+
+  always_comb begin
+    raw_next = raw;
+    for (int i = 0; i < NUM_INC; i++) begin
+      if (inc_valid[i]) begin
+        raw_next[inc_bucket[i]] = raw_next[inc_bucket[i]] + 1;
+      end
+    end
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (dec_valid[s]) begin
+        raw_next[dec_retire[s].bucket] = raw_next[dec_retire[s].bucket] - int'(dec_retire[s].count);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int b = 0; b < NUM_BUCKETS; b++) begin
+        raw[b] <= 0;
+      end
+    end else begin
+      raw <= raw_next;
+    end
+  end
+
+  // the mask follows the state, and a HELD bucket owns exactly one queue
+  logic mask_bad;
+  logic queue_bad;
+
+  always_comb begin
+    int   owners;
+    logic unflipped;
+    mask_bad  = 1'b0;
+    queue_bad = 1'b0;
+    for (int b = 0; b < NUM_BUCKETS; b++) begin
+      owners = 0;
+      unflipped = 1'b0;
+      for (int h = 0; h < MAX_HOLD_QUEUES; h++) begin
+        if (queue_busy[h] && queue_bucket[h] == bucket_t'(b)) begin
+          owners++;
+          unflipped = !queue_flipped[h];
+        end
+      end
+      if (owners != ((table_state[b] == BKT_HELD) ? 1 : 0)) begin
+        queue_bad = 1'b1;
+      end
+      if (draining[b] != (table_state[b] == BKT_DRAINING ||
+                          (table_state[b] == BKT_HELD && unflipped))) begin
+        mask_bad = 1'b1;
+      end
+    end
+  end
+
+  mask_until_flip :
+  assert property (@(posedge clk) disable iff (!rst_n) !mask_bad)
+  else begin
+    failures++;
+    $error("mask until flip");
+  end
+
+  held_owns_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) !queue_bad)
+  else begin
+    failures++;
+    $error("held owns queue");
+  end
+
+  // commands the table allows
+  drain_of_normal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_take && cmd_op == BCMD_DRAIN |-> table_state[cmd_bucket] == BKT_NORMAL)
+  else begin
+    failures++;
+    $error("drain of normal");
+  end
+
+  hold_of_draining :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_take && cmd_op == BCMD_HOLD |-> table_state[cmd_bucket] == BKT_DRAINING)
+  else begin
+    failures++;
+    $error("hold of draining");
+  end
+
+  command_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_take |-> cmd_op inside {BCMD_DRAIN, BCMD_DRAIN_SLICE, BCMD_HOLD})
+  else begin
+    failures++;
+    $error("command known");
+  end
+
+  command_slice_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_take && cmd_op != BCMD_DRAIN |-> int'(cmd_slice) < int'(NUM_SLICES))
+  else begin
+    failures++;
+    $error("command slice in range");
+  end
+
+  // hold before flip: only a HELD bucket flips, with nothing of it in flight
+  logic flip_bad;
+  slice_idx_t flip_target;
+
+  always_comb begin
+    flip_bad = 1'b0;
+    flip_target = '0;
+    for (int h = 0; h < MAX_HOLD_QUEUES; h++) begin
+      if (queue_busy[h] && queue_bucket[h] == flip_bucket) begin
+        flip_target = queue_target[h];
+      end
+    end
+    if (flip_valid) begin
+      if (table_state[flip_bucket] != BKT_HELD || raw[flip_bucket] != 0 ||
+          raw_next[flip_bucket] != 0) begin
+        flip_bad = 1'b1;
+      end
+      for (int h = 0; h < MAX_HOLD_QUEUES; h++) begin
+        if (queue_busy[h] && queue_bucket[h] == flip_bucket && queue_flipped[h]) begin
+          flip_bad = 1'b1;
+        end
+      end
+    end
+  end
+
+  flip_with_nothing_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) !flip_bad)
+  else begin
+    failures++;
+    $error("flip with nothing in flight");
+  end
+
+  flip_takes_target :
+  assert property (@(posedge clk) disable iff (!rst_n) flip_valid |=> table_slice[$past(
+      flip_bucket
+  )] == $past(
+      flip_target
+  ))
+  else begin
+    failures++;
+    $error("flip takes target");
+  end
+
+  // hold-bound counts and the return to NORMAL
+  for (genvar h = 0; h < MAX_HOLD_QUEUES; h++) begin : g_queue
+    bound_no_underflow :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        int'(queue_bound[h]) + int'(bound_inc[h]) >= int'(hold_arrive[h]))
+    else begin
+      failures++;
+      $error("bound no underflow");
+    end
+
+    bound_no_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        int'(queue_bound[h]) + int'(bound_inc[h]) - int'(hold_arrive[h]) <= int'(MaxBound))
+    else begin
+      failures++;
+      $error("bound no overflow");
+    end
+
+    bound_only_while_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !queue_busy[h] |-> queue_bound[h] == '0 && bound_inc[h] == '0 && hold_empty[h])
+    else begin
+      failures++;
+      $error("bound only while held");
+    end
+
+    return_when_empty :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        leave[h] |-> queue_flipped[h] && hold_empty[h] && queue_bound[h] == '0 &&
+        bound_inc[h] == '0)
+    else begin
+      failures++;
+      $error("return when empty");
+    end
+  end
+
 endmodule
 
 bind idl_bucket_map idl_bucket_map_chk #(
-    .NUM_SLICES(NUM_SLICES),
-    .INFLIGHT_W(INFLIGHT_W),
-    .NUM_INC   (NumInc),
+    .NUM_SLICES (NUM_SLICES),
+    .INFLIGHT_W (INFLIGHT_W),
+    .NUM_INC    (NumInc),
     .INC_DELTA_W(IncDeltaW),
-    .DEC_DELTA_W(DecDeltaW)
+    .DEC_DELTA_W(DecDeltaW),
+    .BOUND_W    (BoundW),
+    .BOUND_INC_W(BoundIncW)
 ) u_bucket_map_chk (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -189,5 +388,20 @@ bind idl_bucket_map idl_bucket_map_chk #(
     .inflight_zero(inflight_zero),
     .draining     (draining),
     .table_state  (table_state),
-    .table_slice  (table_slice)
+    .table_slice  (table_slice),
+    .cmd_take     (cmd_take),
+    .cmd_op       (ctl.cmd_op),
+    .cmd_bucket   (ctl.cmd_bucket),
+    .cmd_slice    (ctl.cmd_slice),
+    .flip_valid   (ctl.flip_valid),
+    .flip_bucket  (ctl.flip_bucket),
+    .queue_busy   (queue_busy),
+    .queue_flipped(queue_flipped),
+    .queue_bucket (queue_bucket),
+    .queue_target (queue_target),
+    .queue_bound  (queue_bound),
+    .bound_inc    (bound_inc),
+    .hold_arrive  (hold_arrive),
+    .hold_empty   (hold_empty),
+    .leave        (leave)
 );

@@ -3,27 +3,38 @@ module idl_xbar_req_chk
 #(
     parameter int unsigned NUM_SLICES = MAX_SLICES,
     parameter int unsigned NUM_HOLD = MAX_HOLD_QUEUES,
-    parameter int unsigned NUM_SOURCES = NUM_PORTS + NUM_HOLD
+    parameter int unsigned NUM_SOURCES = NUM_PORTS + NUM_HOLD,
+    parameter int unsigned HOLD_IDX_W = 2
 ) (
     input logic                                         clk,
     input logic                                         rst_n,
     input logic       [ NUM_PORTS-1:0]                  in_valid,
     input logic       [ NUM_PORTS-1:0]                  in_ready,
-    input line_req_t                                    in_req      [ NUM_PORTS],
+    input line_req_t                                    in_req       [ NUM_PORTS],
     input slice_idx_t [ NUM_PORTS-1:0]                  lookup_slice,
     input logic       [ NUM_PORTS-1:0]                  inc_valid,
+    input logic       [ NUM_PORTS-1:0]                  lookup_held,
+    input logic       [ NUM_PORTS-1:0][ HOLD_IDX_W-1:0] lookup_queue,
+    input logic       [ NUM_PORTS-1:0]                  bound_valid,
+    input logic       [ NUM_PORTS-1:0][ HOLD_IDX_W-1:0] bound_queue,
+    input logic       [  NUM_HOLD-1:0]                  hold_in_valid,
+    input logic       [  NUM_HOLD-1:0]                  hold_in_ready,
+    input logic       [  NUM_HOLD-1:0][  NUM_PORTS-1:0] hold_grant,
+    input logic       [ NUM_PORTS-1:0]                  stage_held,
+    input logic       [ NUM_PORTS-1:0][ HOLD_IDX_W-1:0] stage_queue,
+    input logic       [ NUM_PORTS-1:0]                  stage_to_hold,
     input logic       [  NUM_HOLD-1:0]                  hold_valid,
     input logic       [  NUM_HOLD-1:0]                  hold_ready,
-    input line_req_t                                    hold_data   [  NUM_HOLD],
+    input line_req_t                                    hold_data    [  NUM_HOLD],
     input slice_idx_t [  NUM_HOLD-1:0]                  hold_slice,
     input logic       [NUM_SLICES-1:0]                  out_valid,
     input logic       [NUM_SLICES-1:0]                  out_ready,
-    input line_req_t                                    out_req     [NUM_SLICES],
+    input line_req_t                                    out_req      [NUM_SLICES],
     input logic       [ NUM_PORTS-1:0][ NUM_SLICES-1:0] queue_empty,
     input logic       [ NUM_PORTS-1:0][ NUM_SLICES-1:0] queue_full,
     input logic       [ NUM_PORTS-1:0]                  stage_valid,
-    input line_req_t                                    stage_req   [ NUM_PORTS],
-    input slice_idx_t                                   stage_slice [ NUM_PORTS],
+    input line_req_t                                    stage_req    [ NUM_PORTS],
+    input slice_idx_t                                   stage_slice  [ NUM_PORTS],
     input logic       [ NUM_PORTS-1:0]                  stage_move,
     input logic       [NUM_SLICES-1:0]                  load,
     input logic       [NUM_SLICES-1:0][NUM_SOURCES-1:0] grant
@@ -44,7 +55,10 @@ module idl_xbar_req_chk
   end
 
   increment_per_accept :
-  assert property (@(posedge clk) disable iff (!rst_n) inc_valid == (in_valid & in_ready))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      inc_valid == (in_valid & in_ready & ~lookup_held) &&
+      bound_valid == (in_valid & in_ready & lookup_held) &&
+      bound_queue == lookup_queue)
   else begin
     failures++;
     $error("increment per accept");
@@ -70,13 +84,37 @@ module idl_xbar_req_chk
       $error("port req stable");
     end
 
-    // a port is refused only behind a staged request whose own slice queue is full
+    // A port is refused only behind a staged request whose own slice queue is full, or whose
+    // hold queue is full or taken by another port this cycle.
     port_refused_behind_full :
     assert property (@(posedge clk) disable iff (!rst_n)
-        in_valid[p] && !in_ready[p] |-> stage_valid[p] && queue_full[p][staged_slice[SliceW-1:0]])
+        in_valid[p] && !in_ready[p] |-> stage_valid[p] &&
+        (stage_held[p] ? (!hold_in_ready[stage_queue[p]] || !hold_grant[stage_queue[p]][p]) :
+                         queue_full[p][staged_slice[SliceW-1:0]]))
     else begin
       failures++;
       $error("port refused behind full");
+    end
+
+    held_stage_moves_to_its_queue :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        stage_to_hold[p] |-> stage_valid[p] && stage_held[p] &&
+        hold_grant[stage_queue[p]][p] && hold_in_ready[stage_queue[p]])
+    else begin
+      failures++;
+      $error("held stage moves to its queue");
+    end
+
+    held_stage_keeps_queue :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        in_valid[p] && in_ready[p] |=> stage_held[p] == $past(
+        lookup_held[p]
+    ) && (!stage_held[p] || stage_queue[p] == $past(
+        lookup_queue[p]
+    )))
+    else begin
+      failures++;
+      $error("held stage keeps queue");
     end
 
     stage_takes_lookup :
@@ -105,7 +143,8 @@ module idl_xbar_req_chk
 
     stage_moves_to_room :
     assert property (@(posedge clk) disable iff (!rst_n)
-        stage_move[p] |-> stage_valid[p] && !queue_full[p][staged_slice[SliceW-1:0]])
+        stage_move[p] |-> stage_valid[p] &&
+        (stage_held[p] || !queue_full[p][staged_slice[SliceW-1:0]]))
     else begin
       failures++;
       $error("stage moves to room");
@@ -141,6 +180,24 @@ module idl_xbar_req_chk
     else begin
       failures++;
       $error("hold route in range");
+    end
+  end
+
+  // hold queue inputs: one port at a time, and only a port whose request is for that queue
+  for (genvar h = 0; h < NUM_HOLD; h++) begin : g_hold_in
+    logic [NUM_PORTS-1:0] request;
+
+    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_request
+      assign request[p] = stage_valid[p] && stage_held[p] && stage_queue[p] == HOLD_IDX_W'(h);
+    end
+
+    hold_grant_to_requester :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+        hold_grant[h]
+    ) && (hold_grant[h] & ~request) == '0 && hold_in_valid[h] == (request != '0))
+    else begin
+      failures++;
+      $error("hold grant to requester");
     end
   end
 
@@ -210,28 +267,39 @@ endmodule
 
 bind idl_xbar_req idl_xbar_req_chk #(
     .NUM_SLICES(NUM_SLICES),
-    .NUM_HOLD  (NUM_HOLD)
+    .NUM_HOLD  (NUM_HOLD),
+    .HOLD_IDX_W(HoldIdxW)
 ) u_xbar_req_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .in_valid    (in_valid),
-    .in_ready    (in_ready),
-    .in_req      (in_req),
-    .lookup_slice(lookup_slice),
-    .inc_valid   (inc_valid),
-    .hold_valid  (hold_valid),
-    .hold_ready  (hold_ready),
-    .hold_data   (hold_data),
-    .hold_slice  (hold_slice),
-    .out_valid   (out_valid),
-    .out_ready   (out_ready),
-    .out_req     (out_req),
-    .queue_empty (queue_empty),
-    .queue_full  (queue_full),
-    .stage_valid (stage_valid),
-    .stage_req   (stage_req),
-    .stage_slice (stage_slice),
-    .stage_move  (stage_move),
-    .load        (load),
-    .grant       (grant)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .in_valid     (in_valid),
+    .in_ready     (in_ready),
+    .in_req       (in_req),
+    .lookup_slice (lookup_slice),
+    .inc_valid    (inc_valid),
+    .lookup_held  (lookup_held),
+    .lookup_queue (lookup_queue),
+    .bound_valid  (bound_valid),
+    .bound_queue  (bound_queue),
+    .hold_in_valid(hold_in_valid),
+    .hold_in_ready(hold_in_ready),
+    .hold_grant   (hold_grant),
+    .stage_held   (stage_held),
+    .stage_queue  (stage_queue),
+    .stage_to_hold(stage_to_hold),
+    .hold_valid   (hold_valid),
+    .hold_ready   (hold_ready),
+    .hold_data    (hold_data),
+    .hold_slice   (hold_slice),
+    .out_valid    (out_valid),
+    .out_ready    (out_ready),
+    .out_req      (out_req),
+    .queue_empty  (queue_empty),
+    .queue_full   (queue_full),
+    .stage_valid  (stage_valid),
+    .stage_req    (stage_req),
+    .stage_slice  (stage_slice),
+    .stage_move   (stage_move),
+    .load         (load),
+    .grant        (grant)
 );

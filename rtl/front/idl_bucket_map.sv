@@ -3,31 +3,39 @@ module idl_bucket_map
 #(
     parameter int unsigned NUM_SLICES = MAX_SLICES,
     parameter int unsigned INFLIGHT_W = 11,
-    localparam int unsigned NumInc = NUM_PORTS + MAX_HOLD_QUEUES
+    localparam int unsigned NumInc = NUM_PORTS + MAX_HOLD_QUEUES,
+    localparam int unsigned HoldIdxW = $clog2(MAX_HOLD_QUEUES)
 ) (
     input logic clk,
     input logic rst_n,
 
+    // handoff commands and table readback
+    idl_bucket_ctl_if.map ctl,
+
     // route lookup, one per upstream port
-    input  bucket_t    [NUM_PORTS-1:0] lookup_bucket,
-    output slice_idx_t [NUM_PORTS-1:0] lookup_slice,
+    input  bucket_t    [NUM_PORTS-1:0]               lookup_bucket,
+    output slice_idx_t [NUM_PORTS-1:0]               lookup_slice,
+    output logic       [NUM_PORTS-1:0]               lookup_held,
+    output logic       [NUM_PORTS-1:0][HoldIdxW-1:0] lookup_queue,
 
-    // table update from the reconfiguration controller
-    input logic          table_write,
-    input bucket_t       table_write_bucket,
-    input slice_idx_t    table_write_slice,
-    input bucket_state_e table_write_state,
+    // requests routed to a slice
+    input logic    [NUM_PORTS-1:0] port_inc_valid,
+    input bucket_t [NUM_PORTS-1:0] port_inc_bucket,
 
-    // in-flight increments: routed requests and hold-queue departures
-    input logic    [      NUM_PORTS-1:0] port_inc_valid,
-    input bucket_t [      NUM_PORTS-1:0] port_inc_bucket,
-    input logic    [MAX_HOLD_QUEUES-1:0] hold_inc_valid,
-    input bucket_t [MAX_HOLD_QUEUES-1:0] hold_inc_bucket,
+    // requests sent toward a hold queue
+    input logic [NUM_PORTS-1:0]               bound_valid,
+    input logic [NUM_PORTS-1:0][HoldIdxW-1:0] bound_queue,
+
+    // hold queue traffic and control
+    input  logic       [MAX_HOLD_QUEUES-1:0] hold_depart,
+    input  logic       [MAX_HOLD_QUEUES-1:0] hold_arrive,
+    input  logic       [MAX_HOLD_QUEUES-1:0] hold_empty,
+    output logic       [MAX_HOLD_QUEUES-1:0] hold_flipped,
+    output slice_idx_t [MAX_HOLD_QUEUES-1:0] hold_slice,
 
     // in-flight decrements, one report per slice per cycle
     idl_retire_if.dst slice_retire[NUM_SLICES],
 
-    output logic [NUM_BUCKETS-1:0]                 draining,
     output logic [NUM_BUCKETS-1:0]                 inflight_zero,
     output logic [NUM_BUCKETS-1:0][INFLIGHT_W-1:0] inflight
 );
@@ -38,28 +46,206 @@ module idl_bucket_map
   localparam int unsigned GroupSize = 4;
   localparam int unsigned IncGroups = (NumInc + GroupSize - 1) / GroupSize;
   localparam int unsigned DecGroups = (NUM_SLICES + GroupSize - 1) / GroupSize;
+  localparam int unsigned BoundW = $clog2(NUM_PORTS + HOLD_QUEUE_DEPTH + 2);
+  localparam int unsigned BoundIncW = $clog2(NUM_PORTS + 1);
+  // The age of a hold counts from its first HELD cycle. The flip reads the zero flag one cycle
+  // late, so it waits one cycle more than the counter pipeline is deep.
+  localparam int unsigned SettleCycles = 3;
+  localparam int unsigned AgeW = $clog2(SettleCycles + 1);
 
   // bucket table
-  slice_idx_t table_slice[NUM_BUCKETS];
-  bucket_state_e table_state[NUM_BUCKETS];
+  slice_idx_t [NUM_BUCKETS-1:0] table_slice;
+  bucket_state_e [NUM_BUCKETS-1:0] table_state;
+  logic [NUM_BUCKETS-1:0] draining;
 
+  // hold queue ownership
+  logic [MAX_HOLD_QUEUES-1:0] queue_busy;
+  logic [MAX_HOLD_QUEUES-1:0] queue_flipped;
+  bucket_t [MAX_HOLD_QUEUES-1:0] queue_bucket;
+  slice_idx_t [MAX_HOLD_QUEUES-1:0] queue_target;
+  logic [MAX_HOLD_QUEUES-1:0][AgeW-1:0] queue_age;
+  logic [MAX_HOLD_QUEUES-1:0] queue_zero;
+  logic [MAX_HOLD_QUEUES-1:0][BoundW-1:0] queue_bound;
+  logic [MAX_HOLD_QUEUES-1:0][BoundIncW-1:0] bound_inc;
+  logic [MAX_HOLD_QUEUES-1:0] queue_settled;
+  logic [MAX_HOLD_QUEUES-1:0] flip_ready;
+  logic [MAX_HOLD_QUEUES-1:0] flip_pick;
+  logic [MAX_HOLD_QUEUES-1:0] leave;
+  logic [HoldIdxW-1:0] flip_idx;
+  logic [HoldIdxW-1:0] free_idx;
+  logic any_free;
+
+  // commands
+  logic cmd_take;
+  logic take_drain;
+  logic take_drain_slice;
+  logic take_hold;
+
+  assign ctl.cmd_ready = rst_n && (ctl.cmd_op != BCMD_HOLD || any_free);
+  assign cmd_take = ctl.cmd_valid && ctl.cmd_ready;
+  assign take_drain = cmd_take && (ctl.cmd_op == BCMD_DRAIN);
+  assign take_drain_slice = cmd_take && (ctl.cmd_op == BCMD_DRAIN_SLICE);
+  assign take_hold = cmd_take && (ctl.cmd_op == BCMD_HOLD);
+
+  always_comb begin
+    any_free = 1'b0;
+    free_idx = '0;
+    for (int h = MAX_HOLD_QUEUES - 1; h >= 0; h--) begin
+      if (!queue_busy[h]) begin
+        any_free = 1'b1;
+        free_idx = HoldIdxW'(h);
+      end
+    end
+  end
+
+  // flip, one bucket per cycle, lowest queue first
+  for (genvar h = 0; h < MAX_HOLD_QUEUES; h++) begin : g_flip_ready
+    assign queue_settled[h] = (queue_age[h] == AgeW'(SettleCycles));
+    assign flip_ready[h] = queue_busy[h] && !queue_flipped[h] && queue_settled[h] && queue_zero[h];
+  end
+
+  always_comb begin
+    flip_idx = '0;
+    for (int h = MAX_HOLD_QUEUES - 1; h >= 0; h--) begin
+      if (flip_ready[h]) begin
+        flip_idx = HoldIdxW'(h);
+      end
+    end
+  end
+
+  assign flip_pick = (|flip_ready) ? (MAX_HOLD_QUEUES'(1) << flip_idx) : '0;
+  assign ctl.flip_valid = |flip_ready;
+  assign ctl.flip_bucket = queue_bucket[flip_idx];
+
+  // hold-bound counts
+  // A count is kept per queue rather than per bucket: only a HELD bucket can have one, and it
+  // keeps its queue until the count is zero.
+  for (genvar h = 0; h < MAX_HOLD_QUEUES; h++) begin : g_bound
+    always_comb begin
+      bound_inc[h] = '0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (bound_valid[p] && bound_queue[p] == HoldIdxW'(h)) begin
+          bound_inc[h] = bound_inc[h] + 1'b1;
+        end
+      end
+    end
+
+    assign leave[h] = queue_busy[h] && queue_flipped[h] && hold_empty[h] &&
+        queue_bound[h] == '0 && bound_inc[h] == '0;
+  end
+
+  // hold queue state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queue_busy <= '0;
+      queue_flipped <= '0;
+      queue_age <= '0;
+      queue_zero <= '0;
+      queue_bound <= '0;
+    end else begin
+      for (int h = 0; h < MAX_HOLD_QUEUES; h++) begin
+        queue_zero[h]  <= inflight_zero[queue_bucket[h]];
+        queue_bound[h] <= queue_bound[h] + BoundW'(bound_inc[h]) - BoundW'(hold_arrive[h]);
+        if (take_hold && free_idx == HoldIdxW'(h)) begin
+          queue_busy[h] <= 1'b1;
+          queue_flipped[h] <= 1'b0;
+          queue_age[h] <= '0;
+        end else begin
+          if (leave[h]) begin
+            queue_busy[h] <= 1'b0;
+          end
+          if (flip_pick[h]) begin
+            queue_flipped[h] <= 1'b1;
+          end
+          if (!queue_settled[h]) begin
+            queue_age[h] <= queue_age[h] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queue_bucket <= '0;
+      queue_target <= '0;
+    end else if (take_hold) begin
+      queue_bucket[free_idx] <= ctl.cmd_bucket;
+      queue_target[free_idx] <= ctl.cmd_slice;
+    end
+  end
+
+  assign hold_flipped = queue_flipped;
+  assign hold_slice   = queue_target;
+
+  // bucket table
   for (genvar b = 0; b < NUM_BUCKETS; b++) begin : g_table
+    logic drain_hit;
+    logic hold_hit;
+    logic flip_hit;
+    logic leave_hit;
+
+    assign drain_hit = table_state[b] == BKT_NORMAL &&
+        ((take_drain && ctl.cmd_bucket == bucket_t'(b)) ||
+         (take_drain_slice && table_slice[b] == ctl.cmd_slice));
+    assign hold_hit = take_hold && ctl.cmd_bucket == bucket_t'(b) && table_state[b] == BKT_DRAINING;
+    assign flip_hit = ctl.flip_valid && ctl.flip_bucket == bucket_t'(b);
+
+    always_comb begin
+      leave_hit = 1'b0;
+      for (int h = 0; h < MAX_HOLD_QUEUES; h++) begin
+        if (leave[h] && queue_bucket[h] == bucket_t'(b)) begin
+          leave_hit = 1'b1;
+        end
+      end
+    end
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         table_slice[b] <= SLICE_W'(b % NUM_SLICES);
         table_state[b] <= BKT_NORMAL;
-      end else if (table_write && table_write_bucket == bucket_t'(b)) begin
-        table_slice[b] <= table_write_slice;
-        table_state[b] <= table_write_state;
+        draining[b] <= 1'b0;
+      end else begin
+        if (leave_hit) begin
+          table_state[b] <= BKT_NORMAL;
+        end else if (hold_hit) begin
+          table_state[b] <= BKT_HELD;
+        end else if (drain_hit) begin
+          table_state[b] <= BKT_DRAINING;
+        end
+        if (flip_hit) begin
+          table_slice[b] <= queue_target[flip_idx];
+        end
+        if (drain_hit) begin
+          draining[b] <= 1'b1;
+        end else if (flip_hit) begin
+          draining[b] <= 1'b0;
+        end
       end
     end
-
-    assign draining[b] = (table_state[b] == BKT_DRAINING);
   end
+
+  assign ctl.slice = table_slice;
+  assign ctl.state = table_state;
+  assign ctl.draining = draining;
 
   // route lookup
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_lookup
+    logic [MAX_HOLD_QUEUES-1:0] match;
+
     assign lookup_slice[p] = table_slice[lookup_bucket[p]];
+
+    always_comb begin
+      lookup_queue[p] = '0;
+      for (int h = MAX_HOLD_QUEUES - 1; h >= 0; h--) begin
+        match[h] = queue_busy[h] && queue_bucket[h] == lookup_bucket[p];
+        if (match[h]) begin
+          lookup_queue[p] = HoldIdxW'(h);
+        end
+      end
+    end
+
+    assign lookup_held[p] = |match;
   end
 
   // An increment or retirement presented in cycle t shows in inflight from cycle t + 3, so a flip
@@ -75,8 +261,8 @@ module idl_bucket_map
   logic [NUM_SLICES-1:0] dec_valid_q;
   retire_t [NUM_SLICES-1:0] dec_retire_q;
 
-  assign inc_valid  = {hold_inc_valid, port_inc_valid};
-  assign inc_bucket = {hold_inc_bucket, port_inc_bucket};
+  assign inc_valid  = {hold_depart, port_inc_valid};
+  assign inc_bucket = {queue_bucket, port_inc_bucket};
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_retire
     assign dec_valid[s]  = slice_retire[s].valid;

@@ -11,6 +11,11 @@ module tb_bucket_map;
   localparam int unsigned COUNT_LIMIT = 1800;
   localparam int unsigned WATCHDOG_CYCLES = 40000;
   localparam int unsigned HOT_BUCKETS = 4;
+  localparam int unsigned HOLD_IDX_W = $clog2(MAX_HOLD_QUEUES);
+  // cycles from the first HELD cycle until a flip may read a zero counter, and the most a flip may
+  // then lag behind with every queue ready at once
+  localparam int unsigned SETTLE = 4;
+  localparam int unsigned FLIP_SLACK = MAX_HOLD_QUEUES + 2;
 
   logic clk;
   logic rst_n;
@@ -19,14 +24,17 @@ module tb_bucket_map;
   bucket_t [NUM_PORTS-1:0] lookup_bucket;
   slice_idx_t [NUM_PORTS-1:0] lookup_slice;
   slice_idx_t [NUM_PORTS-1:0] small_lookup_slice;
-  logic table_write;
-  bucket_t table_write_bucket;
-  slice_idx_t table_write_slice;
-  bucket_state_e table_write_state;
+  logic [NUM_PORTS-1:0] lookup_held;
+  logic [NUM_PORTS-1:0][HOLD_IDX_W-1:0] lookup_queue;
+  logic [NUM_PORTS-1:0] small_lookup_held;
+  logic [NUM_PORTS-1:0][HOLD_IDX_W-1:0] small_lookup_queue;
   logic [NUM_PORTS-1:0] port_inc_valid;
   bucket_t [NUM_PORTS-1:0] port_inc_bucket;
-  logic [MAX_HOLD_QUEUES-1:0] hold_inc_valid;
-  bucket_t [MAX_HOLD_QUEUES-1:0] hold_inc_bucket;
+  logic [MAX_HOLD_QUEUES-1:0] hold_depart;
+  logic [MAX_HOLD_QUEUES-1:0] hold_flipped;
+  slice_idx_t [MAX_HOLD_QUEUES-1:0] hold_slice;
+  logic [MAX_HOLD_QUEUES-1:0] small_hold_flipped;
+  slice_idx_t [MAX_HOLD_QUEUES-1:0] small_hold_slice;
   logic [SLICES-1:0] retire_valid;
   retire_t [SLICES-1:0] retire_data;
   logic [NUM_BUCKETS-1:0] draining;
@@ -38,6 +46,15 @@ module tb_bucket_map;
 
   idl_retire_if slice_retire[SLICES] ();
   idl_retire_if small_retire[SMALL_SLICES] ();
+  idl_bucket_ctl_if ctl ();
+  idl_bucket_ctl_if small_ctl ();
+
+  assign draining = ctl.draining;
+  assign small_draining = small_ctl.draining;
+  assign small_ctl.cmd_valid = 1'b0;
+  assign small_ctl.cmd_op = BCMD_DRAIN;
+  assign small_ctl.cmd_bucket = '0;
+  assign small_ctl.cmd_slice = '0;
 
   for (genvar s = 0; s < SLICES; s++) begin : g_retire
     assign slice_retire[s].valid  = retire_valid[s];
@@ -53,22 +70,25 @@ module tb_bucket_map;
       .NUM_SLICES(SLICES),
       .INFLIGHT_W(INFLIGHT_W)
   ) u_dut (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .lookup_bucket     (lookup_bucket),
-      .lookup_slice      (lookup_slice),
-      .table_write       (table_write),
-      .table_write_bucket(table_write_bucket),
-      .table_write_slice (table_write_slice),
-      .table_write_state (table_write_state),
-      .port_inc_valid    (port_inc_valid),
-      .port_inc_bucket   (port_inc_bucket),
-      .hold_inc_valid    (hold_inc_valid),
-      .hold_inc_bucket   (hold_inc_bucket),
-      .slice_retire      (slice_retire),
-      .draining          (draining),
-      .inflight_zero     (inflight_zero),
-      .inflight          (inflight)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ctl            (ctl),
+      .lookup_bucket  (lookup_bucket),
+      .lookup_slice   (lookup_slice),
+      .lookup_held    (lookup_held),
+      .lookup_queue   (lookup_queue),
+      .port_inc_valid (port_inc_valid),
+      .port_inc_bucket(port_inc_bucket),
+      .bound_valid    ('0),
+      .bound_queue    ('0),
+      .hold_depart    (hold_depart),
+      .hold_arrive    ('0),
+      .hold_empty     ('1),
+      .hold_flipped   (hold_flipped),
+      .hold_slice     (hold_slice),
+      .slice_retire   (slice_retire),
+      .inflight_zero  (inflight_zero),
+      .inflight       (inflight)
   );
 
   // reduced build, reset mapping only
@@ -76,22 +96,25 @@ module tb_bucket_map;
       .NUM_SLICES(SMALL_SLICES),
       .INFLIGHT_W(INFLIGHT_W)
   ) u_small (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .lookup_bucket     (lookup_bucket),
-      .lookup_slice      (small_lookup_slice),
-      .table_write       (1'b0),
-      .table_write_bucket('0),
-      .table_write_slice ('0),
-      .table_write_state (BKT_NORMAL),
-      .port_inc_valid    ('0),
-      .port_inc_bucket   ('0),
-      .hold_inc_valid    ('0),
-      .hold_inc_bucket   ('0),
-      .slice_retire      (small_retire),
-      .draining          (small_draining),
-      .inflight_zero     (small_inflight_zero),
-      .inflight          (small_inflight)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ctl            (small_ctl),
+      .lookup_bucket  (lookup_bucket),
+      .lookup_slice   (small_lookup_slice),
+      .lookup_held    (small_lookup_held),
+      .lookup_queue   (small_lookup_queue),
+      .port_inc_valid ('0),
+      .port_inc_bucket('0),
+      .bound_valid    ('0),
+      .bound_queue    ('0),
+      .hold_depart    ('0),
+      .hold_arrive    ('0),
+      .hold_empty     ('1),
+      .hold_flipped   (small_hold_flipped),
+      .hold_slice     (small_hold_slice),
+      .slice_retire   (small_retire),
+      .inflight_zero  (small_inflight_zero),
+      .inflight       (small_inflight)
   );
 
   initial begin
@@ -107,25 +130,50 @@ module tb_bucket_map;
   int errors;
   slice_idx_t model_slice[NUM_BUCKETS];
   bucket_state_e model_state[NUM_BUCKETS];
+  bit model_mask[NUM_BUCKETS];
+  bit model_flipped[NUM_BUCKETS];
+  slice_idx_t model_target[NUM_BUCKETS];
+  int model_queue[NUM_BUCKETS];
+  int hold_cycle[NUM_BUCKETS];
+  int flip_wait[NUM_BUCKETS];
+  int held_count;
   bucket_t hot[HOT_BUCKETS];
+  int flips;
+  int holds;
+  int drains;
+  int full_refusals;
 
   // traffic knobs
   int inc_percent;
   int retire_percent;
   int hot_percent;
-  bit table_writes_on;
+  int cmd_percent;
+  bit commands_on;
+  bit depart_on;
   bit lookup_random;
   int sweep_base;
+
+  // the command of this cycle and the flip seen before it
+  bit cmd_accepted;
+  bit flip_seen;
+  bucket_t flip_seen_bucket;
 
   function automatic void model_reset();
     for (int b = 0; b < NUM_BUCKETS; b++) begin
       model[b] = 0;
       model_slice[b] = slice_idx_t'(b % SLICES);
       model_state[b] = BKT_NORMAL;
+      model_mask[b] = 1'b0;
+      model_flipped[b] = 1'b0;
+      model_target[b] = '0;
+      model_queue[b] = -1;
+      hold_cycle[b] = 0;
+      flip_wait[b] = -1;
       for (int h = 0; h < HISTORY; h++) begin
         history[h][b] = 0;
       end
     end
+    held_count = 0;
   endfunction
 
   task automatic fail(input string what);
@@ -146,33 +194,113 @@ module tb_bucket_map;
         fail($sformatf("bucket %0d zero flag %0b, expected count %0d", b, inflight_zero[b], expected
              ));
       end
-      if (draining[b] != (model_state[b] == BKT_DRAINING)) begin
-        fail($sformatf("bucket %0d draining flag %0b", b, draining[b]));
-      end
       if (small_inflight[b] != '0 || !small_inflight_zero[b] || small_draining[b]) begin
         fail($sformatf("reduced build bucket %0d not idle", b));
       end
     end
   endtask
 
-  task automatic check_lookups();
-    for (int p = 0; p < NUM_PORTS; p++) begin
+  // table readback, mask and flips against the model
+  task automatic check_table();
+    flip_seen = ctl.flip_valid;
+    flip_seen_bucket = ctl.flip_bucket;
+    for (int b = 0; b < NUM_BUCKETS; b++) begin
       checks++;
-      if (lookup_slice[p] != model_slice[lookup_bucket[p]]) begin
+      if (ctl.state[b] != model_state[b] || ctl.slice[b] != model_slice[b]) begin
         fail($sformatf(
-             "port %0d bucket %0d looked up slice %0d, expected %0d",
+             "bucket %0d reads state %0d slice %0d, expected state %0d slice %0d",
+             b,
+             ctl.state[b],
+             ctl.slice[b],
+             model_state[b],
+             model_slice[b]
+             ));
+      end
+      if (draining[b] != model_mask[b]) begin
+        fail($sformatf("bucket %0d mask bit %0b, expected %0b", b, draining[b], model_mask[b]));
+      end
+
+      // a HELD bucket with nothing in flight must flip soon
+      if (model_state[b] == BKT_HELD && !model_flipped[b] && model[b] == 0) begin
+        if (flip_wait[b] < 0) begin
+          flip_wait[b] = (cycle > hold_cycle[b] + SETTLE) ? cycle : hold_cycle[b] + SETTLE;
+        end
+        if (cycle > flip_wait[b] + int'(FLIP_SLACK) && !(flip_seen && flip_seen_bucket == b)) begin
+          fail($sformatf("bucket %0d held with nothing in flight since cycle %0d", b, flip_wait[b]
+               ));
+          flip_wait[b] = cycle;
+        end
+      end else begin
+        flip_wait[b] = -1;
+      end
+    end
+    if (flip_seen) begin
+      checks++;
+      if (model_state[flip_seen_bucket] != BKT_HELD || model_flipped[flip_seen_bucket]) begin
+        fail($sformatf("bucket %0d flipped without a hold", flip_seen_bucket));
+      end else if (model[flip_seen_bucket] != 0) begin
+        fail($sformatf(
+             "bucket %0d flipped with %0d in flight", flip_seen_bucket, model[flip_seen_bucket]));
+      end else if (cycle - hold_cycle[flip_seen_bucket] < int'(LATENCY)) begin
+        fail($sformatf(
+             "bucket %0d flipped %0d cycles after its hold",
+             flip_seen_bucket,
+             cycle - hold_cycle[flip_seen_bucket]
+             ));
+      end
+    end
+  endtask
+
+  task automatic check_lookups();
+    int queue;
+    bit held;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      held = (model_state[lookup_bucket[p]] == BKT_HELD);
+      checks++;
+      if (lookup_slice[p] != model_slice[lookup_bucket[p]] || lookup_held[p] != held) begin
+        fail($sformatf(
+             "port %0d bucket %0d looked up slice %0d held %0b, expected %0d %0b",
              p,
              lookup_bucket[p],
              lookup_slice[p],
-             model_slice[lookup_bucket[p]]
+             lookup_held[p],
+             model_slice[lookup_bucket[p]],
+             held
              ));
       end
+      if (held && lookup_held[p]) begin
+        queue = int'(lookup_queue[p]);
+        if (model_queue[lookup_bucket[p]] < 0) begin
+          for (int b = 0; b < NUM_BUCKETS; b++) begin
+            if (model_state[b] == BKT_HELD && model_queue[b] == queue) begin
+              fail($sformatf("buckets %0d and %0d share hold queue %0d", b, lookup_bucket[p], queue
+                   ));
+            end
+          end
+          model_queue[lookup_bucket[p]] = queue;
+        end else if (model_queue[lookup_bucket[p]] != queue) begin
+          fail($sformatf(
+               "bucket %0d moved from hold queue %0d to %0d",
+               lookup_bucket[p],
+               model_queue[lookup_bucket[p]],
+               queue
+               ));
+        end
+      end
       checks++;
-      if (int'(small_lookup_slice[p]) != int'(lookup_bucket[p]) % SMALL_SLICES) begin
+      if (int'(small_lookup_slice[p]) != int'(lookup_bucket[p]) % SMALL_SLICES || small_lookup_held[p])
+          begin
         fail($sformatf(
              "reduced build bucket %0d looked up slice %0d", lookup_bucket[p], small_lookup_slice[p]
              ));
       end
+    end
+    checks++;
+    if (ctl.cmd_ready != (ctl.cmd_op != BCMD_HOLD || held_count < int'(MAX_HOLD_QUEUES))) begin
+      fail($sformatf("command ready %0b with %0d buckets held", ctl.cmd_ready, held_count));
+    end
+    if (ctl.cmd_valid && ctl.cmd_op == BCMD_HOLD && !ctl.cmd_ready) begin
+      full_refusals++;
     end
   endtask
 
@@ -182,6 +310,49 @@ module tb_bucket_map;
     end
     return bucket_t'($urandom);
   endfunction
+
+  // a legal command for the model's table, or none
+  task automatic drive_command();
+    int choice;
+    int start;
+    bucket_t bucket;
+    bit found;
+
+    ctl.cmd_valid = 1'b0;
+    ctl.cmd_op = bucket_cmd_e'($urandom_range(2, 0));
+    ctl.cmd_bucket = bucket_t'($urandom);
+    ctl.cmd_slice = slice_idx_t'($urandom_range(SLICES - 1, 0));
+    if (!commands_on || int'($urandom_range(99, 0)) >= cmd_percent) begin
+      return;
+    end
+
+    choice = $urandom_range(99, 0);
+    if (choice < 8) begin
+      ctl.cmd_valid = 1'b1;
+      ctl.cmd_op = BCMD_DRAIN_SLICE;
+      return;
+    end
+
+    found = 1'b0;
+    start = $urandom_range(NUM_BUCKETS - 1, 0);
+    for (int k = 0; k < NUM_BUCKETS && !found; k++) begin
+      bucket = bucket_t'(start + k);
+      if ((choice < 45 && model_state[bucket] == BKT_NORMAL) ||
+          (choice >= 45 && model_state[bucket] == BKT_DRAINING)) begin
+        found = 1'b1;
+      end
+    end
+    if (!found) begin
+      return;
+    end
+    ctl.cmd_valid  = 1'b1;
+    ctl.cmd_op     = (choice < 45) ? BCMD_DRAIN : BCMD_HOLD;
+    ctl.cmd_bucket = bucket;
+    if (ctl.cmd_op == BCMD_HOLD) begin
+      ctl.cmd_slice =
+          slice_idx_t'((int'(model_slice[bucket]) + $urandom_range(SLICES - 1, 1)) % SLICES);
+    end
+  endtask
 
   // a retirement only takes requests counted before this cycle
   task automatic drive_cycle(input bit in_reset);
@@ -202,25 +373,34 @@ module tb_bucket_map;
     end
     sweep_base += NUM_PORTS;
 
-    for (int i = 0; i < NUM_INC; i++) begin
+    // requests routed to a slice never name a HELD bucket
+    for (int p = 0; p < NUM_PORTS; p++) begin
       bucket = pick_bucket();
-      if (int'($urandom_range(99, 0)) < inc_percent && model[bucket] < COUNT_LIMIT) begin
-        if (i < NUM_PORTS) begin
-          port_inc_valid[i]  = 1'b1;
-          port_inc_bucket[i] = bucket;
-        end else begin
-          hold_inc_valid[i-NUM_PORTS]  = 1'b1;
-          hold_inc_bucket[i-NUM_PORTS] = bucket;
-        end
+      port_inc_valid[p] = 1'b0;
+      port_inc_bucket[p] = bucket;
+      if (int'($urandom_range(
+              99, 0
+          )) < inc_percent && model[bucket] < COUNT_LIMIT && model_state[bucket] != BKT_HELD) begin
+        port_inc_valid[p] = 1'b1;
         if (!in_reset) begin
           model[bucket]++;
         end
-      end else if (i < NUM_PORTS) begin
-        port_inc_valid[i]  = 1'b0;
-        port_inc_bucket[i] = bucket_t'($urandom);
-      end else begin
-        hold_inc_valid[i-NUM_PORTS]  = 1'b0;
-        hold_inc_bucket[i-NUM_PORTS] = bucket_t'($urandom);
+      end
+    end
+
+    // Departures name the bucket of their queue. Outside the handoff phases they are free, so the
+    // counter pipeline sees all twelve sources; during them only a flipped queue sends.
+    for (int h = 0; h < MAX_HOLD_QUEUES; h++) begin
+      bucket = u_dut.queue_bucket[h];
+      hold_depart[h] = 1'b0;
+      if (int'($urandom_range(
+              99, 0
+          )) < inc_percent && model[bucket] < COUNT_LIMIT &&
+              (depart_on || (hold_flipped[h] && u_dut.queue_busy[h]))) begin
+        hold_depart[h] = 1'b1;
+        if (!in_reset) begin
+          model[bucket]++;
+        end
       end
     end
 
@@ -251,12 +431,51 @@ module tb_bucket_map;
       end
     end
 
-    table_write = 1'b0;
-    table_write_bucket = bucket_t'($urandom);
-    table_write_slice = slice_idx_t'($urandom_range(SLICES - 1, 0));
-    table_write_state = bucket_state_e'($urandom_range(2, 0));
-    if (table_writes_on && $urandom_range(1, 0) == 1) begin
-      table_write = 1'b1;
+    drive_command();
+  endtask
+
+  // table changes at the clock edge: the command on the state before it, returns, then the flip
+  task automatic update_table();
+    if (cmd_accepted) begin
+      case (ctl.cmd_op)
+        BCMD_DRAIN: begin
+          model_state[ctl.cmd_bucket] = BKT_DRAINING;
+          model_mask[ctl.cmd_bucket]  = 1'b1;
+          drains++;
+        end
+        BCMD_DRAIN_SLICE: begin
+          for (int b = 0; b < NUM_BUCKETS; b++) begin
+            if (model_state[b] == BKT_NORMAL && model_slice[b] == ctl.cmd_slice) begin
+              model_state[b] = BKT_DRAINING;
+              model_mask[b]  = 1'b1;
+              drains++;
+            end
+          end
+        end
+        default: begin
+          model_state[ctl.cmd_bucket] = BKT_HELD;
+          model_target[ctl.cmd_bucket] = ctl.cmd_slice;
+          model_flipped[ctl.cmd_bucket] = 1'b0;
+          model_queue[ctl.cmd_bucket] = -1;
+          hold_cycle[ctl.cmd_bucket] = cycle;
+          held_count++;
+          holds++;
+        end
+      endcase
+    end
+    for (int b = 0; b < NUM_BUCKETS; b++) begin
+      if (model_state[b] == BKT_HELD && model_flipped[b]) begin
+        model_state[b]   = BKT_NORMAL;
+        model_flipped[b] = 1'b0;
+        model_queue[b]   = -1;
+        held_count--;
+      end
+    end
+    if (flip_seen) begin
+      model_slice[flip_seen_bucket] = model_target[flip_seen_bucket];
+      model_mask[flip_seen_bucket] = 1'b0;
+      model_flipped[flip_seen_bucket] = 1'b1;
+      flips++;
     end
   endtask
 
@@ -264,15 +483,22 @@ module tb_bucket_map;
   task automatic step(input bit in_reset);
     @(negedge clk);
     check_counters();
+    if (!in_reset && rst_n) begin
+      check_table();
+    end else begin
+      flip_seen = 1'b0;
+    end
     rst_n = !in_reset;
     drive_cycle(in_reset);
     #1;
-    check_lookups();
+    cmd_accepted = ctl.cmd_valid && ctl.cmd_ready;
+    if (!in_reset) begin
+      check_lookups();
+    end
     if (in_reset) begin
       model_reset();
-    end else if (table_write) begin
-      model_slice[table_write_bucket] = table_write_slice;
-      model_state[table_write_bucket] = table_write_state;
+    end else begin
+      update_table();
     end
     for (int b = 0; b < NUM_BUCKETS; b++) begin
       history[cycle%HISTORY][b] = model[b];
@@ -302,16 +528,21 @@ module tb_bucket_map;
 
   task automatic drain_all();
     int total;
+    int held;
     inc_percent = 0;
     retire_percent = 100;
     hot_percent = 0;
     do begin
       run(1);
       total = 0;
+      held  = 0;
       for (int b = 0; b < NUM_BUCKETS; b++) begin
         total += model[b];
+        if (model_state[b] == BKT_HELD) begin
+          held++;
+        end
       end
-    end while (total > 0);
+    end while (total > 0 || held > 0);
     run(LATENCY + 1);
     for (int b = 0; b < NUM_BUCKETS; b++) begin
       checks++;
@@ -321,7 +552,7 @@ module tb_bucket_map;
     end
   endtask
 
-  // saturation: every source on one bucket, then every slice retires it
+  // saturation: every port on one bucket, then every slice retires it
   task automatic saturate(input bucket_t bucket);
     hot[0] = bucket;
     hot[1] = bucket;
@@ -330,7 +561,7 @@ module tb_bucket_map;
     hot_percent = 100;
     inc_percent = 100;
     retire_percent = 0;
-    run(COUNT_LIMIT / NUM_INC + 10);
+    run(COUNT_LIMIT / NUM_PORTS + 10);
     checks++;
     if (int'(inflight[bucket]) < COUNT_LIMIT - NUM_INC) begin
       fail($sformatf("saturated bucket reached only %0d", inflight[bucket]));
@@ -358,28 +589,36 @@ module tb_bucket_map;
     cycle = 0;
     checks = 0;
     errors = 0;
+    flips = 0;
+    holds = 0;
+    drains = 0;
+    full_refusals = 0;
     rst_n = 1'b0;
     inc_percent = 0;
     retire_percent = 0;
     hot_percent = 0;
-    table_writes_on = 1'b0;
+    cmd_percent = 0;
+    commands_on = 1'b0;
+    depart_on = 1'b1;
     lookup_random = 1'b1;
     sweep_base = 0;
+    cmd_accepted = 1'b0;
+    flip_seen = 1'b0;
+    flip_seen_bucket = '0;
     for (int h = 0; h < HOT_BUCKETS; h++) begin
       hot[h] = bucket_t'($urandom);
     end
     model_reset();
-    table_write = 1'b0;
     port_inc_valid = '0;
-    hold_inc_valid = '0;
+    hold_depart = '0;
     retire_valid = '0;
     lookup_bucket = '0;
     retire_data = '0;
     port_inc_bucket = '0;
-    hold_inc_bucket = '0;
-    table_write_bucket = '0;
-    table_write_slice = '0;
-    table_write_state = BKT_NORMAL;
+    ctl.cmd_valid = 1'b0;
+    ctl.cmd_op = BCMD_DRAIN;
+    ctl.cmd_bucket = '0;
+    ctl.cmd_slice = '0;
 
     // reset and reset mapping
     reset_for(4);
@@ -401,24 +640,36 @@ module tb_bucket_map;
     saturate(bucket_t'(8'ha5));
     saturate(bucket_t'(8'h00));
 
-    // table updates under traffic
+    // handoffs under traffic, slow retirement first so that every queue gets taken
     for (int h = 0; h < HOT_BUCKETS; h++) begin
       hot[h] = bucket_t'($urandom);
     end
+    depart_on = 1'b0;
+    commands_on = 1'b1;
     hot_percent = 30;
     inc_percent = 50;
+    retire_percent = 10;
+    cmd_percent = 40;
+    run(1500);
     retire_percent = 45;
-    table_writes_on = 1'b1;
-    run(1000);
-    table_writes_on = 1'b0;
+    cmd_percent = 20;
+    run(3000);
+    commands_on = 1'b0;
+    drain_all();
 
-    // reset in mid-traffic, with traffic in the first cycle after it
+    // reset in mid-traffic and mid-handoff, with traffic in the first cycle after it
+    commands_on = 1'b1;
+    inc_percent = 50;
+    retire_percent = 30;
+    run(300);
     reset_for(2);
     inc_percent = 100;
     run(1);
     inc_percent = 50;
     run(200);
     reset_for(1);
+    commands_on = 1'b0;
+    depart_on   = 1'b1;
     run(20);
     inc_percent = 0;
     retire_percent = 0;
@@ -431,6 +682,12 @@ module tb_bucket_map;
     run(2000);
     drain_all();
 
+    $display("%0d drains, %0d holds, %0d flips, %0d holds refused for want of a queue", drains,
+             holds, flips, full_refusals);
+    checks++;
+    if (holds < 100 || flips < 100 || full_refusals == 0) begin
+      fail("too few handoffs");
+    end
     errors += u_dut.u_bucket_map_chk.failures + u_small.u_bucket_map_chk.failures;
     if (errors == 0) begin
       $display("PASS %0d checks", checks);

@@ -4,7 +4,8 @@ module tb_xbar;
   parameter int unsigned SLICES = 16;
   localparam int unsigned DEPTH = 2;
   localparam int unsigned HOLDS = MAX_HOLD_QUEUES;
-  localparam int unsigned SOURCES = NUM_PORTS + HOLDS;
+  localparam int unsigned HOLD_DEPTH = HOLD_QUEUE_DEPTH;
+  localparam int unsigned HOLD_IDX_W = $clog2(HOLDS);
   localparam int unsigned INFLIGHT_W = 11;
   // a counter shows the events of cycle t from cycle t + 3
   localparam int unsigned LATENCY = 3;
@@ -13,29 +14,37 @@ module tb_xbar;
   localparam int unsigned REQ_LATENCY = 3;
   localparam int unsigned RSP_LATENCY = 2;
   localparam int unsigned MAX_RETIRE = 7;
-  localparam int unsigned WATCHDOG_CYCLES = 60000;
+  localparam int unsigned HOT_BUCKETS = 6;
+  // a HELD bucket with nothing in flight flips within this many cycles of its hold settling
+  localparam int unsigned FLIP_LIMIT = 12;
+  localparam int unsigned WATCHDOG_CYCLES = 80000;
 
   logic clk;
   logic rst_n;
 
   // fabric under test
   idl_line_req_if port_req[NUM_PORTS] ();
+  idl_line_req_if hold_in[HOLDS] ();
   idl_line_req_if hold_req[HOLDS] ();
   idl_line_req_if slice_req[SLICES] ();
   idl_line_rsp_if slice_rsp[SLICES] ();
   idl_line_rsp_if port_rsp[NUM_PORTS] ();
   idl_retire_if slice_retire[SLICES] ();
+  idl_bucket_ctl_if ctl ();
 
   bucket_t [NUM_PORTS-1:0] lookup_bucket;
   slice_idx_t [NUM_PORTS-1:0] lookup_slice;
+  logic [NUM_PORTS-1:0] lookup_held;
+  logic [NUM_PORTS-1:0][HOLD_IDX_W-1:0] lookup_queue;
   logic [NUM_PORTS-1:0] inc_valid;
   bucket_t [NUM_PORTS-1:0] inc_bucket;
-  logic [HOLDS-1:0] hold_inc_valid;
-  bucket_t [HOLDS-1:0] hold_inc_bucket;
-  logic table_write;
-  bucket_t table_write_bucket;
-  slice_idx_t table_write_slice;
-  logic [NUM_BUCKETS-1:0] draining;
+  logic [NUM_PORTS-1:0] bound_valid;
+  logic [NUM_PORTS-1:0][HOLD_IDX_W-1:0] bound_queue;
+  logic [HOLDS-1:0] hold_depart;
+  logic [HOLDS-1:0] hold_arrive;
+  logic [HOLDS-1:0] hold_empty;
+  logic [HOLDS-1:0] hold_flipped;
+  slice_idx_t [HOLDS-1:0] hold_slice;
   logic [NUM_BUCKETS-1:0] inflight_zero;
   logic [NUM_BUCKETS-1:0][INFLIGHT_W-1:0] inflight;
 
@@ -43,10 +52,12 @@ module tb_xbar;
   logic [NUM_PORTS-1:0] port_valid;
   line_req_t port_data[NUM_PORTS];
   logic [NUM_PORTS-1:0] port_ready;
-  logic [HOLDS-1:0] hold_valid;
-  line_req_t hold_data[HOLDS];
-  logic [HOLDS-1:0] hold_ready;
-  slice_idx_t [HOLDS-1:0] hold_slice;
+  logic [HOLDS-1:0] push_valid;
+  logic [HOLDS-1:0] push_ready;
+  line_req_t push_data[HOLDS];
+  logic [HOLDS-1:0] pop_valid;
+  logic [HOLDS-1:0] pop_ready;
+  line_req_t pop_data[HOLDS];
   logic [SLICES-1:0] sink_valid;
   line_req_t sink_data[SLICES];
   logic [SLICES-1:0] sink_ready;
@@ -69,11 +80,21 @@ module tb_xbar;
   end
 
   for (genvar h = 0; h < HOLDS; h++) begin : g_hold
-    assign hold_req[h].valid = hold_valid[h];
-    assign hold_req[h].req = hold_data[h];
-    assign hold_ready[h] = hold_req[h].ready;
-    assign hold_inc_valid[h] = hold_valid[h] && hold_ready[h];
-    assign hold_inc_bucket[h] = hold_data[h].bucket;
+    assign push_valid[h] = hold_in[h].valid;
+    assign push_ready[h] = hold_in[h].ready;
+    assign push_data[h]  = hold_in[h].req;
+    assign pop_valid[h]  = hold_req[h].valid;
+    assign pop_ready[h]  = hold_req[h].ready;
+    assign pop_data[h]   = hold_req[h].req;
+
+    idl_hold_queue u_hold_queue (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .push   (hold_in[h]),
+        .pop    (hold_req[h]),
+        .flipped(hold_flipped[h]),
+        .empty  (hold_empty[h])
+    );
   end
 
   for (genvar s = 0; s < SLICES; s++) begin : g_slice
@@ -91,22 +112,25 @@ module tb_xbar;
       .NUM_SLICES(SLICES),
       .INFLIGHT_W(INFLIGHT_W)
   ) u_bucket_map (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .lookup_bucket     (lookup_bucket),
-      .lookup_slice      (lookup_slice),
-      .table_write       (table_write),
-      .table_write_bucket(table_write_bucket),
-      .table_write_slice (table_write_slice),
-      .table_write_state (BKT_NORMAL),
-      .port_inc_valid    (inc_valid),
-      .port_inc_bucket   (inc_bucket),
-      .hold_inc_valid    (hold_inc_valid),
-      .hold_inc_bucket   (hold_inc_bucket),
-      .slice_retire      (slice_retire),
-      .draining          (draining),
-      .inflight_zero     (inflight_zero),
-      .inflight          (inflight)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ctl            (ctl),
+      .lookup_bucket  (lookup_bucket),
+      .lookup_slice   (lookup_slice),
+      .lookup_held    (lookup_held),
+      .lookup_queue   (lookup_queue),
+      .port_inc_valid (inc_valid),
+      .port_inc_bucket(inc_bucket),
+      .bound_valid    (bound_valid),
+      .bound_queue    (bound_queue),
+      .hold_depart    (hold_depart),
+      .hold_arrive    (hold_arrive),
+      .hold_empty     (hold_empty),
+      .hold_flipped   (hold_flipped),
+      .hold_slice     (hold_slice),
+      .slice_retire   (slice_retire),
+      .inflight_zero  (inflight_zero),
+      .inflight       (inflight)
   );
 
   idl_xbar_req #(
@@ -119,10 +143,17 @@ module tb_xbar;
       .port_req     (port_req),
       .lookup_bucket(lookup_bucket),
       .lookup_slice (lookup_slice),
+      .lookup_held  (lookup_held),
+      .lookup_queue (lookup_queue),
       .inc_valid    (inc_valid),
       .inc_bucket   (inc_bucket),
+      .bound_valid  (bound_valid),
+      .bound_queue  (bound_queue),
+      .hold_in      (hold_in),
       .hold_req     (hold_req),
       .hold_slice   (hold_slice),
+      .hold_depart  (hold_depart),
+      .hold_arrive  (hold_arrive),
       .slice_req    (slice_req)
   );
 
@@ -143,46 +174,82 @@ module tb_xbar;
 
   // reference state
   typedef struct {
-    int source;
-    int slice;
     int port;
+    int slice;
     int bucket;
     int accepted;
+    bit held;
+    bit pushed;
   } sent_t;
 
   sent_t sent[int];
-  int req_expect[SOURCES][SLICES][$];
+  // direct requests per (port, slice), and every request per (port, bucket), in acceptance order
+  int req_expect[NUM_PORTS][SLICES][$];
+  int bucket_expect[NUM_PORTS][NUM_BUCKETS][$];
   int rsp_expect[SLICES][NUM_PORTS][$];
   int req_open[NUM_PORTS][SLICES];
   int rsp_open[SLICES][NUM_PORTS];
-  // slice of the last request each port handed over, which may still sit in the input stage
-  int last_slice[NUM_PORTS];
+  // the last request each port handed over, which may still sit in the input stage
+  int last_id[NUM_PORTS];
   line_rsp_t rsp_pending[SLICES][$];
   int retire_pending[SLICES][$];
+
+  // bucket model
   int model[NUM_BUCKETS];
   int history[HISTORY][NUM_BUCKETS];
+  int bound[NUM_BUCKETS];
+  // requests of a bucket routed to, or sent from a hold queue to, each slice and not yet retired
+  int pending[NUM_BUCKETS][SLICES];
   slice_idx_t model_slice[NUM_BUCKETS];
+  bucket_state_e model_state[NUM_BUCKETS];
+  bit model_mask[NUM_BUCKETS];
+  bit model_flipped[NUM_BUCKETS];
+  slice_idx_t model_target[NUM_BUCKETS];
+  int hold_cycle[NUM_BUCKETS];
+  int flip_wait[NUM_BUCKETS];
+  int queue_of[NUM_BUCKETS];
+  int queue_fill[HOLDS];
+  int held_count;
+  bucket_t hot[HOT_BUCKETS];
+
   int next_id;
   int cycle;
   int checks;
   int errors;
   int req_delivered;
   int rsp_delivered;
+  int held_delivered;
+  int flips;
+  int returns;
+  int full_stalls;
+  int mask_arrivals;
 
   // traffic knobs
   int port_percent;
-  int hold_percent;
   int sink_percent;
   int source_percent;
   int rsp_ready_percent;
   int retire_percent;
+  int hot_percent;
+  int cmd_percent;
+  int force_bucket;
   logic [SLICES-1:0] sink_blocked;
+  logic [SLICES-1:0] retire_blocked;
   logic [NUM_PORTS-1:0] port_enable;
   logic [NUM_PORTS-1:0] port_taken;
-  logic [HOLDS-1:0] hold_taken;
   logic [SLICES-1:0] source_taken;
-  bit table_writes_on;
+  bit commands_on;
   bit check_latency;
+
+  // a directed command waits here until it is taken
+  bit order_valid;
+  bucket_cmd_e order_op;
+  bucket_t order_bucket;
+  slice_idx_t order_slice;
+
+  // what the map did this cycle, seen before the edge
+  bit flip_seen;
+  bucket_t flip_seen_bucket;
 
   task automatic fail(input string what);
     errors++;
@@ -193,91 +260,264 @@ module tb_xbar;
   function automatic void model_reset();
     for (int b = 0; b < NUM_BUCKETS; b++) begin
       model[b] = 0;
+      bound[b] = 0;
       model_slice[b] = slice_idx_t'(b % SLICES);
+      model_state[b] = BKT_NORMAL;
+      model_mask[b] = 1'b0;
+      model_flipped[b] = 1'b0;
+      model_target[b] = '0;
+      hold_cycle[b] = 0;
+      flip_wait[b] = -1;
+      queue_of[b] = -1;
       for (int h = 0; h < HISTORY; h++) begin
         history[h][b] = 0;
       end
-    end
-    for (int i = 0; i < SOURCES; i++) begin
       for (int s = 0; s < SLICES; s++) begin
-        req_expect[i][s].delete();
+        pending[b][s] = 0;
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        bucket_expect[p][b].delete();
       end
     end
+    for (int h = 0; h < HOLDS; h++) begin
+      queue_fill[h] = 0;
+    end
+    held_count = 0;
     for (int s = 0; s < SLICES; s++) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
+        req_expect[p][s].delete();
         rsp_expect[s][p].delete();
         req_open[p][s] = 0;
         rsp_open[s][p] = 0;
-        last_slice[p] = -1;
+        last_id[p] = -1;
       end
       rsp_pending[s].delete();
       retire_pending[s].delete();
     end
   endfunction
 
-  function automatic line_req_t new_request(input int source, input int port);
+  function automatic line_req_t new_request(input int port);
     line_req_t req;
     req = line_req_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
     req.data[31:0] = 32'(next_id);
     req.port = port_idx_t'(port);
-    req.bucket = bucket_t'($urandom);
+    if (force_bucket >= 0) begin
+      req.bucket = bucket_t'(force_bucket);
+    end else if (int'($urandom_range(99, 0)) < hot_percent) begin
+      req.bucket = hot[$urandom_range(HOT_BUCKETS-1, 0)];
+    end else begin
+      req.bucket = bucket_t'($urandom);
+    end
     sent[next_id] = '{
-        source: source,
-        slice: -1,
         port: port,
+        slice: -1,
         bucket: int'(req.bucket),
-        accepted: -1
+        accepted: -1,
+        held: 1'b0,
+        pushed: 1'b0
     };
     next_id++;
     return req;
   endfunction
 
+  // table readback, mask, hold-bound counts and the flip, against the model
+  task automatic check_table();
+    int queue_bucket;
+    flip_seen = ctl.flip_valid;
+    flip_seen_bucket = ctl.flip_bucket;
+    for (int b = 0; b < NUM_BUCKETS; b++) begin
+      checks++;
+      if (ctl.state[b] != model_state[b] || ctl.slice[b] != model_slice[b]) begin
+        fail($sformatf(
+             "bucket %0d reads state %0d slice %0d, expected state %0d slice %0d",
+             b,
+             ctl.state[b],
+             ctl.slice[b],
+             model_state[b],
+             model_slice[b]
+             ));
+      end
+      if (ctl.draining[b] != model_mask[b]) begin
+        fail($sformatf("bucket %0d mask bit %0b, expected %0b", b, ctl.draining[b], model_mask[b]));
+      end
+      if (model_state[b] != BKT_HELD && bound[b] != 0) begin
+        fail($sformatf("bucket %0d has %0d hold-bound requests but is not HELD", b, bound[b]));
+      end
+      if (model_state[b] == BKT_HELD && !model_flipped[b] && model[b] == 0) begin
+        if (flip_wait[b] < 0) begin
+          flip_wait[b] = (cycle > hold_cycle[b] + 4) ? cycle : hold_cycle[b] + 4;
+        end
+        if (cycle > flip_wait[b] + int'(FLIP_LIMIT) && !(flip_seen && flip_seen_bucket == b)) begin
+          fail($sformatf("bucket %0d held with nothing in flight since cycle %0d", b, flip_wait[b]
+               ));
+          flip_wait[b] = cycle;
+        end
+      end else begin
+        flip_wait[b] = -1;
+      end
+    end
+
+    // the map keeps its counts per queue
+    for (int h = 0; h < HOLDS; h++) begin
+      if (u_bucket_map.queue_busy[h]) begin
+        queue_bucket = int'(u_bucket_map.queue_bucket[h]);
+        checks++;
+        if (int'(u_bucket_map.queue_bound[h]) != bound[queue_bucket]) begin
+          fail($sformatf(
+               "hold-bound count of bucket %0d is %0d, expected %0d",
+               queue_bucket,
+               u_bucket_map.queue_bound[h],
+               bound[queue_bucket]
+               ));
+        end
+      end
+    end
+
+    if (flip_seen) begin
+      checks++;
+      if (model_state[flip_seen_bucket] != BKT_HELD || model_flipped[flip_seen_bucket]) begin
+        fail($sformatf("bucket %0d flipped without a hold", flip_seen_bucket));
+      end else if (model[flip_seen_bucket] != 0) begin
+        fail($sformatf(
+             "bucket %0d flipped with %0d in flight", flip_seen_bucket, model[flip_seen_bucket]));
+      end else if (cycle - hold_cycle[flip_seen_bucket] < int'(LATENCY)) begin
+        fail($sformatf(
+             "bucket %0d flipped %0d cycles after its hold",
+             flip_seen_bucket,
+             cycle - hold_cycle[flip_seen_bucket]
+             ));
+      end
+    end
+
+    checks++;
+    if (ctl.cmd_ready != (ctl.cmd_op != BCMD_HOLD || held_count < int'(HOLDS))) begin
+      fail($sformatf("command ready %0b with %0d buckets held", ctl.cmd_ready, held_count));
+    end
+  endtask
+
   // observe every transfer of this cycle, just before the clock edge
   task automatic observe();
     int id;
-    int source;
     int slice;
     int expected;
+    int bucket;
+    int fill_now[HOLDS];
+    int bound_now[NUM_BUCKETS];
+    int held_accepts[NUM_BUCKETS];
+    int pushed_bucket[HOLDS];
+    bit legal;
+
+    fill_now  = queue_fill;
+    bound_now = bound;
+    for (int b = 0; b < NUM_BUCKETS; b++) begin
+      held_accepts[b] = 0;
+    end
+
+    // pushes into the hold queues, one bucket per queue
+    for (int h = 0; h < HOLDS; h++) begin
+      pushed_bucket[h] = -1;
+      if (push_valid[h] && push_ready[h]) begin
+        id = int'(push_data[h].data[31:0]);
+        checks++;
+        if (!sent.exists(id) || !sent[id].held || sent[id].pushed) begin
+          fail($sformatf("hold queue %0d took request %0d, not held or pushed twice", h, id));
+          continue;
+        end
+        bucket = sent[id].bucket;
+        pushed_bucket[h] = bucket;
+        if (queue_of[bucket] < 0) begin
+          for (int b = 0; b < NUM_BUCKETS; b++) begin
+            if (queue_of[b] == h) begin
+              fail($sformatf("buckets %0d and %0d share hold queue %0d", b, bucket, h));
+            end
+          end
+          queue_of[bucket] = h;
+        end else if (queue_of[bucket] != h) begin
+          fail($sformatf(
+               "bucket %0d pushed into queue %0d, its queue is %0d", bucket, h, queue_of[bucket]));
+        end
+        sent[id].pushed = 1'b1;
+        queue_fill[h]++;
+      end
+    end
 
     // crossbar inputs
     // A port may stall only behind its last request, held in the input stage while the queue of
-    // that request's slice is full, and a (port, slice) path holds at most the stage, the queue
-    // and the slice output register.
+    // that request's slice is full, or while its hold queue is full or taken by another port.
     for (int p = 0; p < NUM_PORTS; p++) begin
+      if (port_valid[p] && !port_ready[p]) begin
+        legal = 1'b0;
+        if (last_id[p] >= 0 && !sent[last_id[p]].held) begin
+          legal = req_open[p][sent[last_id[p]].slice] > DEPTH;
+        end else if (last_id[p] >= 0 && !sent[last_id[p]].pushed) begin
+          bucket = sent[last_id[p]].bucket;
+          for (int h = 0; h < HOLDS; h++) begin
+            if (pushed_bucket[h] == bucket) begin
+              legal = 1'b1;
+            end
+          end
+          if (queue_of[bucket] >= 0 && fill_now[queue_of[bucket]] == HOLD_DEPTH) begin
+            legal = 1'b1;
+            full_stalls++;
+          end
+        end
+        checks++;
+        if (!legal) begin
+          fail($sformatf("port %0d stalled with no full queue ahead", p));
+        end
+      end
       if (port_valid[p]) begin
         slice = int'(model_slice[port_data[p].bucket]);
-        checks++;
-        if (!port_ready[p] && (last_slice[p] < 0 || req_open[p][last_slice[p]] <= DEPTH)) begin
-          fail($sformatf("port %0d stalled with its last request's slice not full", p));
-        end
-        if (req_open[p][slice] > DEPTH + 1 && port_ready[p]) begin
+        if (model_state[port_data[p].bucket] != BKT_HELD && req_open[p][slice] > DEPTH + 1 &&
+            port_ready[p]) begin
           fail($sformatf(
                "port %0d accepted toward slice %0d with %0d queued", p, slice, req_open[p][slice]));
         end
       end
       if (port_valid[p] && port_ready[p]) begin
         id = int'(port_data[p].data[31:0]);
-        slice = int'(model_slice[port_data[p].bucket]);
-        sent[id].slice = slice;
+        bucket = int'(port_data[p].bucket);
         sent[id].accepted = cycle;
-        req_expect[p][slice].push_back(id);
-        req_open[p][slice]++;
-        last_slice[p] = slice;
-        model[port_data[p].bucket]++;
-      end
-    end
-    for (int h = 0; h < HOLDS; h++) begin
-      if (hold_valid[h] && hold_ready[h]) begin
-        id = int'(hold_data[h].data[31:0]);
-        slice = int'(hold_slice[h]);
-        sent[id].slice = slice;
-        sent[id].accepted = cycle;
-        req_expect[NUM_PORTS+h][slice].push_back(id);
-        model[hold_data[h].bucket]++;
+        bucket_expect[p][bucket].push_back(id);
+        last_id[p] = id;
+        if (model_state[bucket] == BKT_HELD) begin
+          sent[id].held  = 1'b1;
+          sent[id].slice = int'(model_target[bucket]);
+          bound[bucket]++;
+          held_accepts[bucket]++;
+        end else begin
+          slice = int'(model_slice[bucket]);
+          sent[id].slice = slice;
+          req_expect[p][slice].push_back(id);
+          req_open[p][slice]++;
+          pending[bucket][slice]++;
+          model[bucket]++;
+        end
       end
     end
 
-    // slices receive in order per source
+    // departures from the hold queues, counted like routed requests
+    for (int h = 0; h < HOLDS; h++) begin
+      if (pop_valid[h] && pop_ready[h]) begin
+        id = int'(pop_data[h].data[31:0]);
+        checks++;
+        if (!sent.exists(id) || !sent[id].pushed) begin
+          fail($sformatf("hold queue %0d sent unknown request %0d", h, id));
+          continue;
+        end
+        bucket = sent[id].bucket;
+        if (!model_flipped[bucket] || int'(hold_slice[h]) != int'(model_slice[bucket])) begin
+          fail($sformatf(
+               "bucket %0d left its hold queue for slice %0d before its flip", bucket, hold_slice[h]
+               ));
+        end
+        queue_fill[h]--;
+        pending[bucket][sent[id].slice]++;
+        model[bucket]++;
+      end
+    end
+
+    // slices receive in order per port and bucket, and a bucket only where nothing of it is left
     for (int s = 0; s < SLICES; s++) begin
       if (sink_valid[s] && sink_ready[s]) begin
         id = int'(sink_data[s].data[31:0]);
@@ -286,33 +526,70 @@ module tb_xbar;
           fail($sformatf("slice %0d got unknown request %0d", s, id));
           continue;
         end
-        source = sent[id].source;
+        bucket = sent[id].bucket;
         if (sent[id].slice != s) begin
           fail($sformatf("request %0d for slice %0d arrived at slice %0d", id, sent[id].slice, s));
           continue;
         end
-        if (req_expect[source][s].size() == 0) begin
+        if (bucket_expect[sent[id].port][bucket].size() == 0) begin
           fail($sformatf("request %0d duplicated at slice %0d", id, s));
           continue;
         end
-        expected = req_expect[source][s].pop_front();
+        expected = bucket_expect[sent[id].port][bucket].pop_front();
         if (expected != id) begin
           fail($sformatf(
-               "slice %0d got request %0d of source %0d, expected %0d", s, id, source, expected));
+               "slice %0d got request %0d of port %0d bucket %0d, expected %0d",
+               s,
+               id,
+               sent[id].port,
+               bucket,
+               expected
+               ));
         end
-        if (check_latency && cycle - sent[id].accepted != REQ_LATENCY) begin
-          fail($sformatf("request %0d took %0d cycles", id, cycle - sent[id].accepted));
+        for (int other = 0; other < SLICES; other++) begin
+          if (other != s && pending[bucket][other] != 0) begin
+            fail($sformatf(
+                 "request %0d of bucket %0d reached slice %0d with %0d left in slice %0d",
+                 id,
+                 bucket,
+                 s,
+                 pending[bucket][other],
+                 other
+                 ));
+          end
         end
-        if (source < NUM_PORTS) begin
-          req_open[source][s]--;
+        if (model_state[bucket] != BKT_NORMAL && !model_flipped[bucket]) begin
+          checks++;
+          mask_arrivals++;
+          if (!ctl.draining[bucket]) begin
+            fail($sformatf(
+                 "request %0d of moving bucket %0d reached slice %0d unmasked", id, bucket, s));
+          end
+        end
+        if (sent[id].held) begin
+          bound[bucket]--;
+          held_delivered++;
+        end else begin
+          if (req_expect[sent[id].port][s].size() == 0 ||
+              req_expect[sent[id].port][s][0] != id) begin
+            fail($sformatf(
+                 "slice %0d got request %0d out of order for port %0d", s, id, sent[id].port));
+          end else begin
+            void'(req_expect[sent[id].port][s].pop_front());
+          end
+          req_open[sent[id].port][s]--;
+          if (check_latency && cycle - sent[id].accepted != REQ_LATENCY) begin
+            fail($sformatf("request %0d took %0d cycles", id, cycle - sent[id].accepted));
+          end
         end
         req_delivered++;
-        retire_pending[s].push_back(sent[id].bucket);
+        retire_pending[s].push_back(bucket);
         rsp_pending[s].push_back(line_rsp_t'({$urandom, $urandom}));
         rsp_pending[s][$].port = port_idx_t'(sent[id].port);
         rsp_pending[s][$].data[31:0] = 32'(id);
         rsp_pending[s][$].data[39:32] = 8'(s);
         rsp_pending[s][$].data[71:40] = 32'(cycle);
+        sent.delete(id);
       end
     end
 
@@ -334,8 +611,8 @@ module tb_xbar;
         end
         checks++;
         if (source_ready[s] != room) begin
-          fail($sformatf("slice %0d response ready %0b with queue room %0b", s, source_ready[s], room
-               ));
+          fail($sformatf(
+               "slice %0d response ready %0b with queue room %0b", s, source_ready[s], room));
         end
       end
       if (source_valid[s] && source_ready[s]) begin
@@ -376,11 +653,52 @@ module tb_xbar;
     for (int s = 0; s < SLICES; s++) begin
       if (retire_valid[s]) begin
         model[retire_data[s].bucket] -= int'(retire_data[s].count);
+        pending[retire_data[s].bucket][s] -= int'(retire_data[s].count);
       end
     end
 
-    if (table_write) begin
-      model_slice[table_write_bucket] = table_write_slice;
+    // table changes at the edge: the command on the state before it, returns, then the flip
+    if (ctl.cmd_valid && ctl.cmd_ready) begin
+      if (order_valid && ctl.cmd_op == order_op && ctl.cmd_bucket == order_bucket) begin
+        order_valid = 1'b0;
+      end
+      case (ctl.cmd_op)
+        BCMD_DRAIN: begin
+          model_state[ctl.cmd_bucket] = BKT_DRAINING;
+          model_mask[ctl.cmd_bucket]  = 1'b1;
+        end
+        BCMD_DRAIN_SLICE: begin
+          for (int b = 0; b < NUM_BUCKETS; b++) begin
+            if (model_state[b] == BKT_NORMAL && model_slice[b] == ctl.cmd_slice) begin
+              model_state[b] = BKT_DRAINING;
+              model_mask[b]  = 1'b1;
+            end
+          end
+        end
+        default: begin
+          model_state[ctl.cmd_bucket] = BKT_HELD;
+          model_target[ctl.cmd_bucket] = ctl.cmd_slice;
+          model_flipped[ctl.cmd_bucket] = 1'b0;
+          hold_cycle[ctl.cmd_bucket] = cycle;
+          held_count++;
+        end
+      endcase
+    end
+    for (int b = 0; b < NUM_BUCKETS; b++) begin
+      if (model_state[b] == BKT_HELD && model_flipped[b] && bound_now[b] == 0 &&
+          held_accepts[b] == 0) begin
+        model_state[b] = BKT_NORMAL;
+        model_flipped[b] = 1'b0;
+        queue_of[b] = -1;
+        held_count--;
+        returns++;
+      end
+    end
+    if (flip_seen) begin
+      model_slice[flip_seen_bucket] = model_target[flip_seen_bucket];
+      model_mask[flip_seen_bucket] = 1'b0;
+      model_flipped[flip_seen_bucket] = 1'b1;
+      flips++;
     end
   endtask
 
@@ -395,33 +713,75 @@ module tb_xbar;
     end
   endtask
 
+  // a legal command for the model's table: the directed one if any, else a random one
+  task automatic drive_command();
+    int choice;
+    int start;
+    bucket_t bucket;
+    bit found;
+
+    ctl.cmd_valid = 1'b0;
+    ctl.cmd_op = bucket_cmd_e'($urandom_range(2, 0));
+    ctl.cmd_bucket = bucket_t'($urandom);
+    ctl.cmd_slice = slice_idx_t'($urandom_range(SLICES - 1, 0));
+    if (order_valid) begin
+      ctl.cmd_valid  = 1'b1;
+      ctl.cmd_op     = order_op;
+      ctl.cmd_bucket = order_bucket;
+      ctl.cmd_slice  = order_slice;
+      return;
+    end
+    if (!commands_on || int'($urandom_range(99, 0)) >= cmd_percent) begin
+      return;
+    end
+
+    choice = $urandom_range(99, 0);
+    if (choice < 4) begin
+      ctl.cmd_valid = 1'b1;
+      ctl.cmd_op = BCMD_DRAIN_SLICE;
+      return;
+    end
+
+    // moves favour the hot buckets, where the traffic is
+    found = 1'b0;
+    if (int'($urandom_range(99, 0)) < 70) begin
+      bucket = hot[$urandom_range(HOT_BUCKETS-1, 0)];
+      found  = (choice < 45) ? (model_state[bucket] == BKT_NORMAL) :
+          (model_state[bucket] == BKT_DRAINING);
+    end
+    start = $urandom_range(NUM_BUCKETS - 1, 0);
+    for (int k = 0; k < NUM_BUCKETS && !found; k++) begin
+      bucket = bucket_t'(start + k);
+      if ((choice < 45 && model_state[bucket] == BKT_NORMAL) ||
+          (choice >= 45 && model_state[bucket] == BKT_DRAINING)) begin
+        found = 1'b1;
+      end
+    end
+    if (!found) begin
+      return;
+    end
+    ctl.cmd_valid  = 1'b1;
+    ctl.cmd_op     = (choice < 45) ? BCMD_DRAIN : BCMD_HOLD;
+    ctl.cmd_bucket = bucket;
+    if (ctl.cmd_op == BCMD_HOLD) begin
+      ctl.cmd_slice =
+          slice_idx_t'((int'(model_slice[bucket]) + $urandom_range(SLICES - 1, 1)) % SLICES);
+    end
+  endtask
+
   // new inputs for the next cycle, right after the clock edge
   task automatic drive(input bit in_reset);
     int bucket;
     int count;
-    int port;
 
     for (int p = 0; p < NUM_PORTS; p++) begin
       if ((!port_valid[p] || port_taken[p] || in_reset) && port_enable[p] && int'($urandom_range(
               99, 0
           )) < port_percent) begin
         port_valid[p] = 1'b1;
-        port_data[p]  = new_request(p, p);
+        port_data[p]  = new_request(p);
       end else if (port_taken[p] || in_reset) begin
         port_valid[p] = 1'b0;
-      end
-    end
-
-    for (int h = 0; h < HOLDS; h++) begin
-      if ((!hold_valid[h] || hold_taken[h] || in_reset) && int'($urandom_range(
-              99, 0
-          )) < hold_percent) begin
-        port = $urandom_range(NUM_PORTS - 1, 0);
-        hold_valid[h] = 1'b1;
-        hold_data[h] = new_request(NUM_PORTS + h, port);
-        hold_slice[h] = slice_idx_t'($urandom_range(SLICES - 1, 0));
-      end else if (hold_taken[h] || in_reset) begin
-        hold_valid[h] = 1'b0;
       end
     end
 
@@ -440,7 +800,7 @@ module tb_xbar;
 
       retire_valid[s] = 1'b0;
       retire_data[s]  = retire_t'($urandom);
-      if (!in_reset && retire_pending[s].size() > 0 && int'($urandom_range(
+      if (!in_reset && !retire_blocked[s] && retire_pending[s].size() > 0 && int'($urandom_range(
               99, 0
           )) < retire_percent) begin
         bucket = retire_pending[s].pop_front();
@@ -462,9 +822,10 @@ module tb_xbar;
       rsp_ready[p] = int'($urandom_range(99, 0)) < rsp_ready_percent;
     end
 
-    table_write = table_writes_on && int'($urandom_range(99, 0)) < 20;
-    table_write_bucket = bucket_t'($urandom);
-    table_write_slice = slice_idx_t'($urandom_range(SLICES - 1, 0));
+    if (in_reset) begin
+      order_valid = 1'b0;
+    end
+    drive_command();
   endtask
 
   task automatic step(input bit in_reset);
@@ -475,11 +836,11 @@ module tb_xbar;
     @(negedge clk);
     check_counters();
     port_taken   = port_valid & port_ready;
-    hold_taken   = hold_valid & hold_ready;
     source_taken = source_valid & source_ready;
     if (in_reset) begin
       model_reset();
     end else begin
+      check_table();
       observe();
     end
     for (int b = 0; b < NUM_BUCKETS; b++) begin
@@ -500,46 +861,75 @@ module tb_xbar;
     end
   endtask
 
+  // a directed command, issued until it is taken
+  task automatic command(input bucket_cmd_e op, input int bucket, input int slice);
+    order_valid = 1'b1;
+    order_op = op;
+    order_bucket = bucket_t'(bucket);
+    order_slice = slice_idx_t'(slice);
+    while (order_valid) begin
+      run(1);
+    end
+  endtask
+
   function automatic int open_work();
     int total;
     total = 0;
     for (int s = 0; s < SLICES; s++) begin
       total += rsp_pending[s].size() + retire_pending[s].size();
       for (int p = 0; p < NUM_PORTS; p++) begin
-        total += rsp_expect[s][p].size();
+        total += rsp_expect[s][p].size() + req_expect[p][s].size();
       end
-      for (int i = 0; i < SOURCES; i++) begin
-        total += req_expect[i][s].size();
-      end
+    end
+    for (int b = 0; b < NUM_BUCKETS; b++) begin
+      total += bound[b];
     end
     return total;
   endfunction
 
-  // stop new traffic and let every request, response and retirement finish
+  function automatic int moving();
+    int count;
+    count = 0;
+    for (int b = 0; b < NUM_BUCKETS; b++) begin
+      if (model_state[b] == BKT_HELD) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // stop new traffic and let every request, response, retirement and held bucket finish
   task automatic drain(input int limit);
     int waited;
     port_percent = 0;
-    hold_percent = 0;
     sink_percent = 100;
     source_percent = 100;
     rsp_ready_percent = 100;
     retire_percent = 100;
     sink_blocked = '0;
-    table_writes_on = 1'b0;
+    retire_blocked = '0;
+    commands_on = 1'b0;
     waited = 0;
-    while ((open_work() > 0 || port_valid != '0 || hold_valid != '0) && waited < limit) begin
+    while ((open_work() > 0 || moving() > 0 || port_valid != '0) && waited < limit) begin
       run(1);
       waited++;
     end
     run(LATENCY + 2);
     checks++;
-    if (open_work() > 0) begin
-      fail($sformatf("%0d transfers still open after the drain", open_work()));
+    if (open_work() > 0 || moving() > 0) begin
+      fail($sformatf(
+           "%0d transfers and %0d held buckets still open after the drain", open_work(), moving()));
     end
     for (int b = 0; b < NUM_BUCKETS; b++) begin
       checks++;
       if (!inflight_zero[b]) begin
         fail($sformatf("bucket %0d not idle after the drain", b));
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (bucket_expect[p][b].size() != 0) begin
+          fail($sformatf(
+               "port %0d lost %0d requests of bucket %0d", p, bucket_expect[p][b].size(), b));
+        end
       end
     end
   endtask
@@ -562,6 +952,219 @@ module tb_xbar;
     check_latency = 1'b0;
   endtask
 
+  function automatic int next_slice(input int bucket);
+    return (int'(model_slice[bucket]) + 1) % SLICES;
+  endfunction
+
+  // DR-6: requests that left the hold queue count in the new slice, so a second move of the
+  // bucket waits for them
+  task automatic dr6_hold_departure_count();
+    int bucket;
+    int old_slice;
+    int new_slice;
+    int queued;
+    bucket = 8'h3c;
+    old_slice = int'(model_slice[bucket]);
+    new_slice = next_slice(bucket);
+    sink_percent = 100;
+    source_percent = 100;
+    rsp_ready_percent = 100;
+    retire_percent = 100;
+    force_bucket = bucket;
+    port_enable = 8'b0000_0011;
+
+    command(BCMD_DRAIN, bucket, 0);
+    command(BCMD_HOLD, bucket, new_slice);
+    retire_blocked = SLICES'(1) << new_slice;
+    port_percent   = 100;
+    run(6);
+    port_percent = 0;
+    run(60);
+    queued = pending[bucket][new_slice];
+    checks++;
+    if (model_state[bucket] != BKT_NORMAL || model_slice[bucket] != slice_idx_t'(new_slice) ||
+        queued < 4) begin
+      fail($sformatf(
+           "dr6: bucket %0d in state %0d slice %0d with %0d departed",
+           bucket,
+           model_state[bucket],
+           model_slice[bucket],
+           queued
+           ));
+    end
+    checks++;
+    if (int'(inflight[bucket]) != queued) begin
+      fail($sformatf("dr6: counter %0d after %0d departures", inflight[bucket], queued));
+    end
+
+    // the second move must wait for every departed request to retire
+    command(BCMD_DRAIN, bucket, 0);
+    command(BCMD_HOLD, bucket, (new_slice + 1) % SLICES);
+    run(40);
+    checks++;
+    if (model_flipped[bucket] || model_slice[bucket] != slice_idx_t'(new_slice)) begin
+      fail("dr6: second move flipped before the departed requests retired");
+    end
+    retire_blocked = '0;
+    run(30);
+    checks++;
+    if (model_state[bucket] != BKT_NORMAL || model_slice[bucket] != slice_idx_t'((new_slice + 1) %
+                                                                                  SLICES)) begin
+      fail("dr6: second move did not complete");
+    end
+    force_bucket = -1;
+    port_enable  = '1;
+    drain(200);
+    if (old_slice == new_slice) begin
+      fail("dr6: no move");
+    end
+  endtask
+
+  // SR-2: the mask bit is set from DRAINING through HELD and clears at the flip, and a request
+  // routed while DRAINING reaches the old slice with it still set
+  task automatic sr2_mask_until_flip();
+    int bucket;
+    int old_slice;
+    int earlier;
+    bucket = 8'h71;
+    old_slice = int'(model_slice[bucket]);
+    force_bucket = bucket;
+    port_enable = 8'b0000_0001;
+    retire_percent = 100;
+    source_percent = 100;
+    rsp_ready_percent = 100;
+    sink_percent = 100;
+
+    command(BCMD_DRAIN, bucket, 0);
+    sink_blocked = SLICES'(1) << old_slice;
+    port_percent = 100;
+    run(1);
+    port_percent = 0;
+    checks++;
+    if (!ctl.draining[bucket]) begin
+      fail("sr2: mask bit clear in the first DRAINING cycle");
+    end
+    run(3);
+    command(BCMD_HOLD, bucket, next_slice(bucket));
+    earlier = mask_arrivals;
+    run(20);
+    checks++;
+    if (!ctl.draining[bucket] || model_state[bucket] != BKT_HELD || model_flipped[bucket]) begin
+      fail(
+          "sr2: bucket left HELD or lost its mask bit with a request still routed to the old slice");
+    end
+    sink_blocked = '0;
+    while (!model_flipped[bucket] && model_state[bucket] == BKT_HELD) begin
+      run(1);
+    end
+    run(1);
+    checks++;
+    if (mask_arrivals == earlier || ctl.draining[bucket]) begin
+      fail("sr2: no masked arrival at the old slice, or the mask bit outlived the flip");
+    end
+    force_bucket = -1;
+    port_enable  = '1;
+    drain(200);
+  endtask
+
+  // SR-3: a request that saw HELD is still in the crossbar while the queue is empty after the
+  // flip, so the bucket stays HELD until the new slice takes it
+  task automatic sr3_hold_bound_in_crossbar();
+    int bucket;
+    int new_slice;
+    int arrived;
+    bucket = 8'hc5;
+    new_slice = next_slice(bucket);
+    force_bucket = bucket;
+    port_enable = 8'b0000_0100;
+    retire_percent = 100;
+    source_percent = 100;
+    rsp_ready_percent = 100;
+    sink_percent = 100;
+
+    command(BCMD_DRAIN, bucket, 0);
+    command(BCMD_HOLD, bucket, new_slice);
+    sink_blocked = SLICES'(1) << new_slice;
+    port_percent = 100;
+    run(1);
+    port_percent = 0;
+    while (!model_flipped[bucket]) begin
+      run(1);
+    end
+    run(10);
+    checks++;
+    if (model_state[bucket] != BKT_HELD || bound[bucket] != 1 || !hold_empty[queue_of[bucket]]) begin
+      fail($sformatf(
+           "sr3: bucket in state %0d with %0d bound, queue empty %0b",
+           model_state[bucket],
+           bound[bucket],
+           hold_empty[queue_of[bucket]]
+           ));
+    end
+
+    // a lookup now still goes to the hold queue, behind the one in the crossbar
+    port_percent = 100;
+    run(1);
+    port_percent = 0;
+    run(10);
+    checks++;
+    if (model_state[bucket] != BKT_HELD || bound[bucket] != 2) begin
+      fail("sr3: second request did not queue behind the first");
+    end
+    arrived = held_delivered;
+    sink_blocked = '0;
+    run(10);
+    checks++;
+    if (model_state[bucket] != BKT_NORMAL || held_delivered != arrived + 2) begin
+      fail("sr3: bucket did not return after its hold-bound requests arrived");
+    end
+
+    // after the return a request goes straight to the new slice
+    port_percent = 100;
+    run(1);
+    port_percent = 0;
+    force_bucket = -1;
+    port_enable  = '1;
+    drain(200);
+  endtask
+
+  // a full hold queue holds back only the ports whose next request is for its bucket
+  task automatic full_hold_queue();
+    int bucket;
+    int earlier;
+    bucket = 8'h5a;
+    earlier = full_stalls;
+    retire_percent = 100;
+    source_percent = 100;
+    rsp_ready_percent = 100;
+    sink_percent = 100;
+    // keep the bucket HELD and unflipped with one request that its old slice does not retire
+    retire_blocked = '1;
+    force_bucket = bucket;
+    port_enable = 8'b0000_0001;
+    command(BCMD_DRAIN, bucket, 0);
+    port_percent = 100;
+    run(1);
+    port_percent = 0;
+    run(10);
+    command(BCMD_HOLD, bucket, next_slice(bucket));
+    port_enable  = 8'b0000_1111;
+    port_percent = 100;
+    run(12);
+    force_bucket = -1;
+    port_enable  = '1;
+    port_percent = 70;
+    hot_percent  = 0;
+    run(200);
+    checks++;
+    if (full_stalls == earlier || moving() == 0) begin
+      fail("full hold queue never reached");
+    end
+    retire_blocked = '0;
+    hot_percent = 40;
+    drain(2000);
+  endtask
+
   initial begin
     int watchdog;
     watchdog = 0;
@@ -582,36 +1185,48 @@ module tb_xbar;
     next_id = 0;
     req_delivered = 0;
     rsp_delivered = 0;
+    held_delivered = 0;
+    flips = 0;
+    returns = 0;
+    full_stalls = 0;
+    mask_arrivals = 0;
     rst_n = 1'b0;
     port_valid = '0;
-    hold_valid = '0;
-    hold_slice = '0;
     sink_ready = '0;
     source_valid = '0;
     rsp_ready = '0;
     retire_valid = '0;
     retire_data = '0;
-    table_write = 1'b0;
-    table_write_bucket = '0;
-    table_write_slice = '0;
     sink_blocked = '0;
+    retire_blocked = '0;
     port_enable = '1;
     port_taken = '0;
-    hold_taken = '0;
     source_taken = '0;
-    table_writes_on = 1'b0;
+    commands_on = 1'b0;
     check_latency = 1'b0;
     port_percent = 0;
-    hold_percent = 0;
     sink_percent = 0;
     source_percent = 0;
     rsp_ready_percent = 0;
     retire_percent = 0;
+    hot_percent = 0;
+    cmd_percent = 0;
+    force_bucket = -1;
+    order_valid = 1'b0;
+    order_op = BCMD_DRAIN;
+    order_bucket = '0;
+    order_slice = '0;
+    flip_seen = 1'b0;
+    flip_seen_bucket = '0;
+    ctl.cmd_valid = 1'b0;
+    ctl.cmd_op = BCMD_DRAIN;
+    ctl.cmd_bucket = '0;
+    ctl.cmd_slice = '0;
+    for (int h = 0; h < HOT_BUCKETS; h++) begin
+      hot[h] = bucket_t'($urandom);
+    end
     for (int p = 0; p < NUM_PORTS; p++) begin
       port_data[p] = '0;
-    end
-    for (int h = 0; h < HOLDS; h++) begin
-      hold_data[h] = '0;
     end
     for (int s = 0; s < SLICES; s++) begin
       source_data[s] = '0;
@@ -620,10 +1235,8 @@ module tb_xbar;
 
     // requests are offered during reset and must not be taken
     port_percent = 100;
-    hold_percent = 100;
     reset_for(4);
     port_percent = 0;
-    hold_percent = 0;
     run(2);
     drain(50);
 
@@ -631,12 +1244,11 @@ module tb_xbar;
 
     // random traffic with backpressure on both sides
     port_percent = 70;
-    hold_percent = 20;
     sink_percent = 60;
     source_percent = 80;
     rsp_ready_percent = 70;
     retire_percent = 50;
-    run(4000);
+    run(3000);
 
     // half of the slices stop taking requests, the others keep flowing
     sink_blocked = (SLICES'(1) << (SLICES / 2)) - 1'b1;
@@ -651,34 +1263,56 @@ module tb_xbar;
     sink_percent = 100;
     rsp_ready_percent = 100;
     port_percent = 100;
-    hold_percent = 50;
-    run(2000);
+    run(1500);
     drain(2000);
 
-    // table changes under traffic
-    port_percent = 60;
-    hold_percent = 10;
-    sink_percent = 70;
-    rsp_ready_percent = 80;
-    table_writes_on = 1'b1;
-    run(2000);
-    table_writes_on = 1'b0;
+    // directed handoff cases
+    dr6_hold_departure_count();
+    sr2_mask_until_flip();
+    sr3_hold_bound_in_crossbar();
+    full_hold_queue();
 
-    // reset in mid-traffic, with requests in the first cycle after it
+    // handoffs under traffic on hot buckets with random backpressure
+    port_percent = 70;
+    sink_percent = 60;
+    source_percent = 80;
+    rsp_ready_percent = 80;
+    retire_percent = 40;
+    hot_percent = 50;
+    cmd_percent = 30;
+    commands_on = 1'b1;
+    run(6000);
+    retire_percent = 10;
+    sink_percent   = 40;
+    run(2000);
+    drain(4000);
+
+    // reset in mid-handoff, with requests in the first cycle after it
+    port_percent = 60;
+    retire_percent = 40;
+    sink_percent = 70;
+    commands_on = 1'b1;
+    run(500);
     reset_for(2);
     port_percent = 100;
     run(1);
     port_percent = 60;
     run(1000);
-    drain(2000);
+    drain(4000);
 
-    $display("%0d requests and %0d responses delivered", req_delivered, rsp_delivered);
+    $display(
+        "%0d requests (%0d through hold queues) and %0d responses delivered, %0d flips, %0d returns, %0d stalls behind a full hold queue",
+        req_delivered, held_delivered, rsp_delivered, flips, returns, full_stalls);
     checks++;
-    if (req_delivered < 1000 * SLICES || rsp_delivered < 1000 * SLICES) begin
+    if (req_delivered < 1000 * SLICES || rsp_delivered < 1000 * SLICES || held_delivered < 500 ||
+        flips < 50 || returns < 50) begin
       fail("too little traffic delivered");
     end
     errors += u_bucket_map.u_bucket_map_chk.failures + u_xbar_req.u_xbar_req_chk.failures +
         u_xbar_rsp.u_xbar_rsp_chk.failures;
+    for (int h = 0; h < HOLDS; h++) begin
+      errors += hold_failures(h);
+    end
     if (errors == 0) begin
       $display("PASS %0d checks", checks);
     end else begin
@@ -686,5 +1320,14 @@ module tb_xbar;
     end
     $finish;
   end
+
+  function automatic int hold_failures(input int h);
+    case (h)
+      0: return int'(g_hold[0].u_hold_queue.u_hold_queue_chk.failures);
+      1: return int'(g_hold[1].u_hold_queue.u_hold_queue_chk.failures);
+      2: return int'(g_hold[2].u_hold_queue.u_hold_queue_chk.failures);
+      default: return int'(g_hold[3].u_hold_queue.u_hold_queue_chk.failures);
+    endcase
+  endfunction
 
 endmodule

@@ -28,7 +28,11 @@ watchdog.
      - ``idl_bucket_map``, ``idl_xbar_req``, ``idl_xbar_rsp``
      - every in-flight counter against its own count every cycle (12 increment and 16 decrement sources),
        reset mapping, routing to the slice the table names, order per port and slice pair, no head-of-line
-       blocking between slices, at 16 and 2 slices
+       blocking between slices, at 16 and 2 slices. Random drains, holds and flips under traffic with the
+       hold queues in place: table, mask and hold-bound counts against the model, order per port and
+       bucket, no request at a new slice while one of its bucket is left in another, a full hold queue
+       stalling only ports whose next request is for it, and the cases ``dr6_hold_departure_count``,
+       ``sr2_mask_until_flip`` and ``sr3_hold_bound_in_crossbar`` at unit level
    * - ``unit-mem_port``
      - ``idl_mem_port``
      - 16 slices by 4 ports of reads and writes with same-line collisions, 150 to 300 cycles of memory

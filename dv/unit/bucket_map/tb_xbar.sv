@@ -223,6 +223,7 @@ module tb_xbar;
   int returns;
   int full_stalls;
   int mask_arrivals;
+  int flip_cycle_lookups;
 
   // traffic knobs
   int port_percent;
@@ -480,6 +481,9 @@ module tb_xbar;
         sent[id].accepted = cycle;
         bucket_expect[p][bucket].push_back(id);
         last_id[p] = id;
+        if (flip_seen && flip_seen_bucket == bucket) begin
+          flip_cycle_lookups++;
+        end
         if (model_state[bucket] == BKT_HELD) begin
           sent[id].held  = 1'b1;
           sent[id].slice = int'(model_target[bucket]);
@@ -1190,6 +1194,7 @@ module tb_xbar;
     returns = 0;
     full_stalls = 0;
     mask_arrivals = 0;
+    flip_cycle_lookups = 0;
     rst_n = 1'b0;
     port_valid = '0;
     sink_ready = '0;
@@ -1300,13 +1305,19 @@ module tb_xbar;
     run(1000);
     drain(4000);
 
+    $display("%0d requests (%0d through hold queues) and %0d responses delivered", req_delivered,
+             held_delivered, rsp_delivered);
     $display(
-        "%0d requests (%0d through hold queues) and %0d responses delivered, %0d flips, %0d returns, %0d stalls behind a full hold queue",
-        req_delivered, held_delivered, rsp_delivered, flips, returns, full_stalls);
+        "%0d flips, %0d returns, %0d lookups in a flip cycle, %0d masked arrivals, %0d stalls behind a full hold queue",
+        flips, returns, flip_cycle_lookups, mask_arrivals, full_stalls);
     checks++;
-    if (req_delivered < 1000 * SLICES || rsp_delivered < 1000 * SLICES || held_delivered < 500 ||
-        flips < 50 || returns < 50) begin
+    if (req_delivered < 1000 * SLICES || rsp_delivered < 1000 * SLICES || held_delivered < 500) begin
       fail("too little traffic delivered");
+    end
+    checks++;
+    if (flips < 50 || returns < 50 || flip_cycle_lookups == 0 || mask_arrivals == 0 ||
+        full_stalls == 0) begin
+      fail("a handoff scenario was not reached");
     end
     errors += u_bucket_map.u_bucket_map_chk.failures + u_xbar_req.u_xbar_req_chk.failures +
         u_xbar_rsp.u_xbar_rsp_chk.failures;

@@ -86,7 +86,7 @@ module idl_xbar_req
   // depends on this stage and the queue counts only, never on the table lookup. A request waits
   // in the stage while its own slice queue is full, and the port's later requests to any slice
   // wait behind it: a full slice holds back the port's traffic to other slices by at most this
-  // one request.
+  // one request. A request of a held bucket waits here in the same way for its hold queue.
   logic [NUM_PORTS-1:0] stage_valid;
   line_req_t stage_req[NUM_PORTS];
   slice_idx_t stage_slice[NUM_PORTS];

@@ -43,3 +43,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/idl_reconfig_regs_if.sv" -match "*'remap_pe
 lint_off -rule UNUSEDSIGNAL -file "*/idl_reconfig_regs_if.sv" -match "*'seq_steal'*"
 lint_off -rule UNUSEDSIGNAL -file "*/idl_reconfig_regs_if.sv" -match "*'cmd_*'*"
 lint_off -rule UNUSEDSIGNAL -file "*/idl_reconfig_regs_if.sv" -match "*'walk_*'*"
+
+// the table readback of the handoff interface feeds the reconfiguration controller, which is not built yet
+lint_off -rule UNUSEDSIGNAL -file "*/idl_bucket_ctl_if.sv" -match "*'slice'*"
+lint_off -rule UNUSEDSIGNAL -file "*/idl_bucket_ctl_if.sv" -match "*'state'*"

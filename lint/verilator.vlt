@@ -1,22 +1,14 @@
 `verilator_config
 
-// bucket in-flight counts and slice usage pulses feed the reconfiguration controller, which is not built yet
+// bucket in-flight counts feed the handoff, which is not built yet
 lint_off -rule PINCONNECTEMPTY -file "*/idl_top.sv" -match "*'inflight_zero'*"
 lint_off -rule PINCONNECTEMPTY -file "*/idl_top.sv" -match "*'inflight'*"
-lint_off -rule PINCONNECTEMPTY -file "*/idl_top.sv" -match "*'usage_access'*"
 
 // package constants of the hold queues, reserve storage and atomic unit, none of which is built yet
 lint_off -rule UNUSEDPARAM -file "*/idl_pkg.sv" -match "*'HOLD_QUEUE_DEPTH'*"
 lint_off -rule UNUSEDPARAM -file "*/idl_pkg.sv" -match "*'RSV_PLRU_W'*"
 lint_off -rule UNUSEDPARAM -file "*/idl_pkg.sv" -match "*'ATOP_NONE'*"
 lint_off -rule UNUSEDPARAM -file "*/idl_pkg.sv" -match "*'ATOP_STORE'*"
-
-// register widths of the reconfiguration controller, which is not built yet
-lint_off -rule UNUSEDPARAM -file "*/idl_pkg.sv" -match "*'STEAL_W'*"
-lint_off -rule UNUSEDPARAM -file "*/idl_pkg.sv" -match "*'PCT_W'*"
-lint_off -rule UNUSEDPARAM -file "*/idl_pkg.sv" -match "*'HYST_W'*"
-lint_off -rule UNUSEDPARAM -file "*/idl_pkg.sv" -match "*'PERIOD_W'*"
-lint_off -rule UNUSEDPARAM -file "*/idl_pkg.sv" -match "*'USAGE_W'*"
 
 // the walker steal rate and the reserve enables are read by the maintenance walks and reserve storage, not built yet
 lint_off -rule UNUSEDSIGNAL -file "*/idl_cfg_if.sv" -match "*'steal_rate'*"
@@ -36,3 +28,16 @@ lint_off -rule UNUSEDSIGNAL -file "*/idl_fill_if.sv" -match "*'done_installed'*"
 
 // the tag pipe acts on the replay flag of a merge report alone; the array poisons the line itself
 lint_off -rule UNUSEDSIGNAL -file "*/idl_da_merge_if.sv" -match "*'done'*"
+
+// the reconfiguration controller follows the bucket states, and the slices read the mask from the
+// configuration broadcast
+lint_off -rule UNUSEDSIGNAL -file "*/idl_bucket_ctl_if.sv" -match "*'draining'*"
+lint_off -rule UNDRIVEN -file "*/idl_bucket_ctl_if.sv" -match "*'draining'*"
+
+// the slice still takes the older walker port, which has no miss entry mark and takes its steal
+// rate from the configuration broadcast
+lint_off -rule UNUSEDSIGNAL -file "*/idl_slice_ctl_if.sv" -match "*'mshr_mark'*"
+lint_off -rule UNUSEDSIGNAL -file "*/idl_slice_ctl_if.sv" -match "*'walk_steal'*"
+
+// the register block does not take the reconfiguration port yet, so its status and causes have no reader
+lint_off -rule UNUSEDSIGNAL -file "*/idl_reconfig_regs_if.sv"

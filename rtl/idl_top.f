@@ -59,4 +59,9 @@ rtl/slice/idl_ecc_dec.sv
 rtl/slice/idl_data_array_bank.sv
 rtl/slice/idl_data_array.sv
 rtl/reconfig/idl_qch_ctrl.sv
+rtl/reconfig/idl_reconfig_usage.sv
+rtl/reconfig/idl_reconfig_target.sv
+rtl/reconfig/idl_reconfig_cmd.sv
+rtl/reconfig/idl_reconfig_seq.sv
+rtl/reconfig/idl_reconfig.sv
 rtl/idl_top.sv

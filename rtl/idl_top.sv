@@ -143,6 +143,11 @@ module idl_top
   logic [NUM_BUCKETS-1:0] bucket_draining;
   logic [NUM_SLICES-1:0] slice_powered;
   logic [NUM_SLICES-1:0] slice_tags_ready;
+  logic [NUM_SLICES-1:0] slice_usage_access;
+  logic [NUM_SLICES-1:0] slice_draining;
+  idl_bucket_ctl_if bucket_ctl ();
+  idl_slice_ctl_if slice_ctl[NUM_SLICES] ();
+  idl_reconfig_regs_if reconfig_regs ();
   way_mask_t part_mask[NUM_PARTITIONS];
   logic drain_share_enable;
   logic [3:0] drain_share;
@@ -266,47 +271,77 @@ module idl_top
   assign cfg.rsv_enable = '0;
   assign cfg.drain_share_enable = drain_share_enable;
   assign cfg.drain_share = drain_share;
-  assign cfg.slice_draining = '0;
+  assign cfg.slice_draining = MAX_SLICES'(slice_draining);
 
-  // slices with their Q-channels
+  // reconfiguration controller with the Q-channels
+  idl_reconfig #(
+      .NUM_SLICES(NUM_SLICES)
+  ) u_reconfig (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .bucket_ctl    (bucket_ctl),
+      .slice_ctl     (slice_ctl),
+      .regs          (reconfig_regs),
+      .usage_access  (slice_usage_access),
+      .powered       (slice_powered),
+      .slice_draining(slice_draining),
+      .qreqn         (qreqn),
+      .qactive       (qactive),
+      .qacceptn      (qacceptn),
+      .qdeny         (qdeny)
+  );
+
+  // The bucket map has no handoff port yet. It refuses every command and reports the reset
+  // table, so no sequence gets past its first step.
+  assign bucket_ctl.cmd_ready = 1'b0;
+  assign bucket_ctl.flip_valid = 1'b0;
+  assign bucket_ctl.flip_bucket = '0;
+
+  for (genvar bucket = 0; bucket < NUM_BUCKETS; bucket++) begin : gen_bucket_ctl
+    assign bucket_ctl.slice[bucket] = SLICE_W'(bucket % NUM_SLICES);
+    assign bucket_ctl.state[bucket] = BKT_NORMAL;
+  end
+
+  // The register block has no reconfiguration port yet, so the settings hold their reset
+  // values and no firmware command or walk arrives.
+  assign reconfig_regs.policy_enable = 1'b0;
+  assign reconfig_regs.policy_low_pct = 8'd2;
+  assign reconfig_regs.policy_high_pct = 8'd12;
+  assign reconfig_regs.policy_hysteresis = 4'd4;
+  assign reconfig_regs.policy_min_live = 5'd8;
+  assign reconfig_regs.remap_period = 32'd100000;
+  assign reconfig_regs.seq_steal = 4'd1;
+  assign reconfig_regs.cmd_valid = 1'b0;
+  assign reconfig_regs.cmd_op = RCMD_POWER_DOWN;
+  assign reconfig_regs.cmd_slice = '0;
+  assign reconfig_regs.cmd_bucket = '0;
+  assign reconfig_regs.walk_valid = 1'b0;
+  assign reconfig_regs.walk_op = WALK_CLEAN;
+  assign reconfig_regs.walk_filter = WFILT_ALL;
+  assign reconfig_regs.walk_slice = '0;
+  assign reconfig_regs.walk_steal = '0;
+  assign reconfig_regs.walk_base = '0;
+  assign reconfig_regs.walk_limit = '0;
+  assign reconfig_regs.walk_buckets = '0;
+
+  // slices
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_slice
     idl_mem_req_if slice_mem_req[NUM_MEM_PORTS] ();
     idl_walker_ctl_if walk_ctl ();
-    logic qacceptn_sync;
-    logic qdeny_sync;
-    logic slice_stopped;
 
-    idl_sync #(
-        .WIDTH      (2),
-        .RESET_VALUE(2'b10)
-    ) u_qch_sync (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .async_in({qacceptn[slice], qdeny[slice]}),
-        .sync_out({qacceptn_sync, qdeny_sync})
-    );
-
-    idl_qch_ctrl u_qch (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .stop_req (1'b0),
-        .start_req(1'b0),
-        .stopped  (slice_stopped),
-        .qreqn    (qreqn[slice]),
-        .qactive  (qactive[slice]),
-        .qacceptn (qacceptn_sync),
-        .qdeny    (qdeny_sync)
-    );
-
-    assign slice_powered[slice] = !slice_stopped;
-
-    // maintenance operations come with the reconfiguration controller
-    assign walk_ctl.start = 1'b0;
-    assign walk_ctl.op = WALK_CLEAN;
-    assign walk_ctl.filter = WFILT_ALL;
-    assign walk_ctl.range_base = '0;
-    assign walk_ctl.range_limit = '0;
-    assign walk_ctl.bucket_mask = '0;
+    // The slice still takes the older walker port and reports neither idle nor its marked
+    // miss entries, so this adapter stands in until it takes the slice control port.
+    assign walk_ctl.start = slice_ctl[slice].walk_start;
+    assign walk_ctl.op = slice_ctl[slice].walk_op;
+    assign walk_ctl.filter = slice_ctl[slice].walk_filter;
+    assign walk_ctl.range_base = slice_ctl[slice].walk_base;
+    assign walk_ctl.range_limit = slice_ctl[slice].walk_limit;
+    assign walk_ctl.bucket_mask = slice_ctl[slice].walk_buckets;
+    assign slice_ctl[slice].walk_busy = walk_ctl.busy;
+    assign slice_ctl[slice].walk_done = walk_ctl.done;
+    assign slice_ctl[slice].tags_ready = slice_tags_ready[slice];
+    assign slice_ctl[slice].idle = 1'b0;
+    assign slice_ctl[slice].mshr_marked_clear = 1'b0;
 
     idl_slice #(
         .SETS(SETS)
@@ -323,7 +358,7 @@ module idl_top
         .events       (slice_events[slice]),
         .walk_ctl     (walk_ctl),
         .tags_ready   (slice_tags_ready[slice]),
-        .usage_access ()
+        .usage_access (slice_usage_access[slice])
     );
 
     for (genvar mport = 0; mport < NUM_MEM_PORTS; mport++) begin : gen_mem_req
@@ -412,9 +447,9 @@ module idl_top
       .mem_error_line    (mem_error_line),
       .mem_error_slice   (mem_error_slice),
       .mem_error_port    (mem_error_port),
-      .walk_done         (1'b0),
-      .reconfig_done     (1'b0),
-      .move_rejected     (1'b0),
+      .walk_done         (|reconfig_regs.walk_done),
+      .reconfig_done     (reconfig_regs.seq_done),
+      .move_rejected     (reconfig_regs.move_rejected),
       .part_mask         (part_mask),
       .drain_share_enable(drain_share_enable),
       .drain_share       (drain_share)

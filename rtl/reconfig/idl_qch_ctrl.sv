@@ -5,7 +5,9 @@ module idl_qch_ctrl (
     // sequencer side
     input  logic stop_req,
     input  logic start_req,
+    output logic running,
     output logic stopped,
+    output logic denied,
 
     // Q-channel, inputs already synchronized
     output logic qreqn,
@@ -24,49 +26,63 @@ module idl_qch_ctrl (
   } qch_state_e;
 
   qch_state_e state;
+  qch_state_e state_next;
 
+  // channel state
+  always_comb begin
+    state_next = state;
+    unique case (state)
+      Q_RUN: begin
+        if (stop_req && qacceptn && !qdeny) begin
+          state_next = Q_REQUEST;
+        end
+      end
+      Q_REQUEST: begin
+        if (!qacceptn) begin
+          state_next = Q_STOPPED;
+        end else if (qdeny) begin
+          state_next = Q_DENIED;
+        end
+      end
+      Q_STOPPED: begin
+        if (start_req) begin
+          state_next = Q_EXIT;
+        end
+      end
+      Q_EXIT: begin
+        if (qacceptn) begin
+          state_next = Q_RUN;
+        end
+      end
+      Q_DENIED: begin
+        state_next = Q_CONTINUE;
+      end
+      Q_CONTINUE: begin
+        if (!qdeny) begin
+          state_next = Q_RUN;
+        end
+      end
+      default: state_next = Q_RUN;
+    endcase
+  end
+
+  // outputs leave flops, because the power controller samples them asynchronously
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state <= Q_RUN;
+      state   <= Q_RUN;
+      qreqn   <= 1'b1;
+      qactive <= 1'b1;
     end else begin
-      unique case (state)
-        Q_RUN: begin
-          if (stop_req && qacceptn && !qdeny) begin
-            state <= Q_REQUEST;
-          end
-        end
-        Q_REQUEST: begin
-          if (!qacceptn) begin
-            state <= Q_STOPPED;
-          end else if (qdeny) begin
-            state <= Q_DENIED;
-          end
-        end
-        Q_STOPPED: begin
-          if (start_req) begin
-            state <= Q_EXIT;
-          end
-        end
-        Q_EXIT: begin
-          if (qacceptn) begin
-            state <= Q_RUN;
-          end
-        end
-        Q_DENIED: begin
-          state <= Q_CONTINUE;
-        end
-        Q_CONTINUE: begin
-          if (!qdeny) begin
-            state <= Q_RUN;
-          end
-        end
-        default: state <= Q_RUN;
-      endcase
+      state   <= state_next;
+      qreqn   <= !(state_next == Q_REQUEST || state_next == Q_STOPPED || state_next == Q_DENIED);
+      qactive <= (state_next != Q_STOPPED);
     end
   end
 
-  assign qreqn = !(state == Q_REQUEST || state == Q_STOPPED);
-  assign qactive = (state != Q_STOPPED);
+  assign running = (state == Q_RUN);
+  assign denied  = (state == Q_DENIED);
+
+  // the slice stays in reset until the power controller confirms the exit
   assign stopped = (state == Q_STOPPED) || (state == Q_EXIT);
 
 endmodule

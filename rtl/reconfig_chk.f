@@ -1,0 +1,2 @@
+rtl/check/idl_qch_ctrl_chk.sv
+rtl/check/idl_reconfig_chk.sv

@@ -453,7 +453,7 @@ flops. In Q_RUN ``qreqn`` is high. To power a slice down, once it holds no bucke
 ``qreqn`` low. ``qacceptn`` low (Q_STOPPED) means the slice is off. ``qdeny`` high (Q_DENIED) leaves the slice
 powered and empty, and the block raises ``qreqn`` (Q_CONTINUE) and waits for ``qdeny`` low to return to Q_RUN.
 The slice's home buckets are then returned to it (see `Bucket handoff`_). To power up, the block raises ``qreqn`` and waits for ``qacceptn`` high. ``qactive`` is high while the
-slice is powered.
+slice is powered. The slice stays in reset until ``qacceptn`` is seen high again.
 
 Registers
 ---------
@@ -646,6 +646,9 @@ the least used of them first, ties to the lowest slice number, when more than MI
 and no sequence runs. When some in-service slice has been hot for HYSTERESIS consecutive periods and a slice is
 off, the lowest-numbered slice that is off is powered up, when no sequence runs. A decision starts at most one
 sequence per period. Clearing ENABLE stops new decisions and leaves running sequences to finish.
+A slice out of service at the end of a period has both streaks cleared. When a power-up and a power-down are
+both due, the power-up is started. The decision uses the service state and sequence state of the cycle after
+the period end.
 
 Firmware commands
 -----------------
@@ -654,7 +657,8 @@ A write to ``CMD`` starts a power-down or power-up of a slice or moves one bucke
 a sequence runs, when the slice is not in service, or when it is the only slice in service. A power-up is
 refused when a sequence runs or the slice is powered. A refused power command changes nothing and sets
 CMD_REFUSED. A move follows `Firmware moves`_ and sets MOVE_REJECTED when it is rejected. A move also counts as
-a sequence, so it is refused with MOVE_REJECTED while another sequence runs.
+a sequence, so it is refused with MOVE_REJECTED while another sequence runs. A ``CMD`` with OP 3 is refused
+with CMD_REFUSED.
 
 A write to ``WALK_CTRL`` starts a firmware walk on one slice with the range in ``WALK_BASE`` and ``WALK_LIMIT``
 or the mask in ``WALK_BUCKETS``. It is refused, with its REFUSED bit and CMD_REFUSED, when a walk runs on the
@@ -822,7 +826,9 @@ another slice stays in service, and no bucket move whose old slice or target is 
 as follows.
 
 1. Every bucket of s enters DRAINING and s leaves service, which locks it against firmware moves.
-2. The whole-slice walk of s runs, with its fence.
+2. The whole-slice walk of s runs, with its fence. Its start reaches the slice six cycles after the table
+   first shows the buckets of s DRAINING, so the mask may pass through up to five register stages on its way
+   to the slices. The bucket-mask walk of a return or a move keeps the same distance.
 3. Every miss entry allocated before step 1 retires. The in-flight counters already cover these entries.
 4. Each bucket is held and flipped to the in-service slice with the lowest usage in the last period, ties to
    the lowest slice number.

@@ -59,6 +59,13 @@ watchdog.
      - ``idl_slice``
      - the slice's units together: read data, write acknowledgements, retirements, events, clamped outputs
        while not powered
+   * - ``unit-reconfig``
+     - ``idl_reconfig``
+     - against models of the bucket map (random flip delay, four hold queues), the slices (walks, miss entry
+       marks, idle, tag initialization) and the power controllers (random accept delay and deny): usage
+       counts per period, policy decisions at exact thresholds and ties, step order of every power-down,
+       power-up, return and move, flip targets, accepted and refused commands and walks, Q-channel
+       handshakes, interrupt causes, at 16 and 2 slices
 
 Top-level tests
 ---------------

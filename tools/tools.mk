@@ -16,3 +16,6 @@ CXX_SIM ?= poppy verilate
 # nets, also in logic that no output reads (portable); the clock gate wrapper stays a black box
 ELAB_TOOL ?= gatesyn
 ELAB = $(ELAB_TOOL) lint --top $(1) --rules chip --no-latches --portable --blackbox idl_clock_gate -f $(2)
+
+# simulator: start every flop of a module and its children from a random value of the given seed
+SV_SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module $(2)

@@ -61,7 +61,10 @@ module idl_reconfig_seq
 
   localparam int unsigned MaskW = $clog2(MASK_DELAY + 1);
   localparam int unsigned HomeW = BUCKET_W + 1;
-  localparam int unsigned HoldSettle = 3;
+  localparam int unsigned HoldSettle = 4;
+  localparam int unsigned PickGroupSize = 16;
+  localparam int unsigned PickGroups = NUM_BUCKETS / PickGroupSize;
+  localparam int unsigned PickGroupW = $clog2(PickGroupSize);
   localparam int unsigned HoldSettleW = $clog2(HoldSettle + 1);
 
   typedef enum logic [4:0] {
@@ -107,10 +110,12 @@ module idl_reconfig_seq
   assign seq_onehot  = slice_onehot(seq_slice);
   assign host_onehot = slice_onehot(host);
 
-  // buckets of the sequence slice, two register stages behind the table
+  // buckets of the sequence slice, three register stages behind the table
   logic [NUM_BUCKETS-1:0] issued;
   logic [NUM_BUCKETS-1:0] bucket_match;
   logic [NUM_BUCKETS-1:0] hold_candidate;
+  logic [PickGroups-1:0] group_valid;
+  logic [PickGroupW-1:0] group_first[PickGroups];
   logic has_bucket;
   logic pick_valid;
   bucket_t pick_bucket;
@@ -121,20 +126,53 @@ module idl_reconfig_seq
       bucket_match <= '0;
       hold_candidate <= '0;
       has_bucket <= 1'b1;
-      pick_valid <= 1'b0;
-      pick_bucket <= '0;
     end else begin
       for (int b = 0; b < NUM_BUCKETS; b++) begin
         bucket_match[b] <= (table_slice[b] == seq_slice);
         hold_candidate[b] <= (table_slice[b] == seq_slice) && (table_state[b] == BKT_DRAINING) &&
             !issued[b];
       end
-      has_bucket  <= |bucket_match;
-      pick_valid  <= |hold_candidate;
+      has_bucket <= |bucket_match;
+    end
+  end
+
+  // lowest candidate, first within groups of 16, then across the groups
+  for (genvar group = 0; group < PickGroups; group++) begin : g_pick
+    logic [PickGroupSize-1:0] members;
+    logic [PickGroupW-1:0] first;
+
+    assign members = hold_candidate[group*PickGroupSize+:PickGroupSize];
+
+    always_comb begin
+      first = '0;
+      for (int m = PickGroupSize - 1; m >= 0; m--) begin
+        if (members[m]) begin
+          first = PickGroupW'(m);
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        group_valid[group] <= 1'b0;
+        group_first[group] <= '0;
+      end else begin
+        group_valid[group] <= |members;
+        group_first[group] <= first;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pick_valid  <= 1'b0;
       pick_bucket <= '0;
-      for (int b = NUM_BUCKETS - 1; b >= 0; b--) begin
-        if (hold_candidate[b]) begin
-          pick_bucket <= bucket_t'(b);
+    end else begin
+      pick_valid  <= |group_valid;
+      pick_bucket <= '0;
+      for (int group = PickGroups - 1; group >= 0; group--) begin
+        if (group_valid[group]) begin
+          pick_bucket <= bucket_t'(group * PickGroupSize) + bucket_t'(group_first[group]);
         end
       end
     end

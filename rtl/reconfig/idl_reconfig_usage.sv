@@ -180,6 +180,26 @@ module idl_reconfig_usage
     end
   end
 
+  // scan read stage
+  logic read_valid;
+  logic read_last;
+  logic [IndexW-1:0] read_index;
+  logic [USAGE_W-1:0] read_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid <= 1'b0;
+      read_last  <= 1'b0;
+      read_index <= '0;
+      read_count <= '0;
+    end else begin
+      read_valid <= scan_active;
+      read_last  <= scan_active && (scan_index == ScanW'(NUM_SLICES - 1));
+      read_index <= scan_index[IndexW-1:0];
+      read_count <= usage_last[scan_index[IndexW-1:0]];
+    end
+  end
+
   // scan stage a: scale the count by 100
   logic stage_a_valid;
   logic stage_a_last;
@@ -187,9 +207,6 @@ module idl_reconfig_usage
   logic [IndexW-1:0] stage_a_index;
   logic [USAGE_W-1:0] stage_a_count;
   logic [ProductW-1:0] stage_a_scaled;
-  logic [USAGE_W-1:0] scan_count;
-
-  assign scan_count = usage_last[scan_index[IndexW-1:0]];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -200,13 +217,13 @@ module idl_reconfig_usage
       stage_a_count  <= '0;
       stage_a_scaled <= '0;
     end else begin
-      stage_a_valid <= scan_active;
-      stage_a_last <= scan_active && (scan_index == ScanW'(NUM_SLICES - 1));
-      stage_a_slice <= SLICE_W'(scan_index);
-      stage_a_index <= scan_index[IndexW-1:0];
-      stage_a_count <= scan_count;
-      stage_a_scaled <= (ProductW'(scan_count) << 6) + (ProductW'(scan_count) << 5) +
-          (ProductW'(scan_count) << 2);
+      stage_a_valid <= read_valid;
+      stage_a_last <= read_valid && read_last;
+      stage_a_slice <= SLICE_W'(read_index);
+      stage_a_index <= read_index;
+      stage_a_count <= read_count;
+      stage_a_scaled <= (ProductW'(read_count) << 6) + (ProductW'(read_count) << 5) +
+          (ProductW'(read_count) << 2);
     end
   end
 

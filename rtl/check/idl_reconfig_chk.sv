@@ -56,6 +56,16 @@ module idl_reconfig_chk
     end
   end
 
+  // buckets held at once
+  int unsigned held_count;
+
+  always_comb begin
+    held_count = 0;
+    for (int b = 0; b < NUM_BUCKETS; b++) begin
+      held_count += (table_state[b] == BKT_HELD) ? 1 : 0;
+    end
+  end
+
   // target of every hold, for the flip
   slice_idx_t hold_target[NUM_BUCKETS];
 
@@ -115,6 +125,21 @@ module idl_reconfig_chk
       tags_ready & powered, seq_slice
   )));
 
+  at_most_four_held :
+  assert property (@(posedge clk) disable iff (!rst_n) held_count <= MAX_HOLD_QUEUES);
+
+  // cases the tests must reach
+  hold_refused_while_four_held :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    bcmd_valid && !bcmd_ready && bcmd_op == BCMD_HOLD && held_count == MAX_HOLD_QUEUES);
+
+  return_after_deny :
+  cover property (@(posedge clk) disable iff (!rst_n) $changed(
+      seq_kind
+  ) && $past(
+      seq_kind
+  ) == SEQ_POWER_DOWN && seq_kind == SEQ_POWER_UP);
+
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
     no_power_off_with_bucket :
     assert property (@(posedge clk) disable iff (!rst_n) !powered[s] |-> !maps_bucket[s]);
@@ -129,6 +154,9 @@ module idl_reconfig_chk
     in_service_only_when_ready :
     assert property (@(posedge clk) disable iff (!rst_n)
       in_service[s] |-> powered[s] && tags_ready[s] && !locked[s]);
+
+    slice_powered_off :
+    cover property (@(posedge clk) disable iff (!rst_n) $fell(powered[s]));
 
     walk_start_on_idle_walker :
     assert property (@(posedge clk) disable iff (!rst_n) walk_start[s] |-> !slice_walk_busy[s]);

@@ -154,13 +154,14 @@ module idl_top
   slice_idx_t [MAX_HOLD_QUEUES-1:0] hold_slice;
   logic [NUM_SLICES-1:0] slice_powered;
   logic [NUM_SLICES-1:0] slice_tags_ready;
+  logic [NUM_SLICES-1:0] slice_usage_access;
+  logic [NUM_SLICES-1:0] slice_draining;
+  idl_slice_ctl_if slice_ctl[NUM_SLICES] ();
   way_mask_t part_mask[NUM_PARTITIONS];
   logic drain_share_enable;
   logic [3:0] drain_share;
   logic [MAX_SLICES-1:0] rsv_enable;
   idl_reconfig_regs_if reconfig_regs ();
-  slice_idx_t [NUM_BUCKETS-1:0] table_slice;
-  bucket_state_e [NUM_BUCKETS-1:0] table_state;
 
   logic mem_write_error;
   logic mem_read_error;
@@ -221,13 +222,6 @@ module idl_top
         .line_rsp     (port_rsp[port])
     );
   end
-
-  // Handoff commands come with the reconfiguration controller. Until then the command side is
-  // idle and every bucket stays NORMAL in its home slice.
-  assign bucket_ctl.cmd_valid = 1'b0;
-  assign bucket_ctl.cmd_op = BCMD_DRAIN;
-  assign bucket_ctl.cmd_bucket = '0;
-  assign bucket_ctl.cmd_slice = '0;
 
   // bucket map, hold queues and crossbars
   idl_bucket_map #(
@@ -303,47 +297,44 @@ module idl_top
   assign cfg.rsv_enable = rsv_enable;
   assign cfg.drain_share_enable = drain_share_enable;
   assign cfg.drain_share = drain_share;
-  assign cfg.slice_draining = '0;
+  assign cfg.slice_draining = MAX_SLICES'(slice_draining);
 
-  // slices with their Q-channels
+  // reconfiguration controller with the Q-channels
+  idl_reconfig #(
+      .NUM_SLICES(NUM_SLICES)
+  ) u_reconfig (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .bucket_ctl    (bucket_ctl),
+      .slice_ctl     (slice_ctl),
+      .regs          (reconfig_regs),
+      .usage_access  (slice_usage_access),
+      .powered       (slice_powered),
+      .slice_draining(slice_draining),
+      .qreqn         (qreqn),
+      .qactive       (qactive),
+      .qacceptn      (qacceptn),
+      .qdeny         (qdeny)
+  );
+
+  // slices
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_slice
     idl_mem_req_if slice_mem_req[NUM_MEM_PORTS] ();
     idl_walker_ctl_if walk_ctl ();
-    logic qacceptn_sync;
-    logic qdeny_sync;
-    logic slice_stopped;
 
-    idl_sync #(
-        .WIDTH      (2),
-        .RESET_VALUE(2'b10)
-    ) u_qch_sync (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .async_in({qacceptn[slice], qdeny[slice]}),
-        .sync_out({qacceptn_sync, qdeny_sync})
-    );
-
-    idl_qch_ctrl u_qch (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .stop_req (1'b0),
-        .start_req(1'b0),
-        .stopped  (slice_stopped),
-        .qreqn    (qreqn[slice]),
-        .qactive  (qactive[slice]),
-        .qacceptn (qacceptn_sync),
-        .qdeny    (qdeny_sync)
-    );
-
-    assign slice_powered[slice] = !slice_stopped;
-
-    // maintenance operations come with the reconfiguration controller
-    assign walk_ctl.start = 1'b0;
-    assign walk_ctl.op = WALK_CLEAN;
-    assign walk_ctl.filter = WFILT_ALL;
-    assign walk_ctl.range_base = '0;
-    assign walk_ctl.range_limit = '0;
-    assign walk_ctl.bucket_mask = '0;
+    // The slice still takes the older walker port and reports neither idle nor its marked
+    // miss entries, so this adapter stands in until it takes the slice control port.
+    assign walk_ctl.start = slice_ctl[slice].walk_start;
+    assign walk_ctl.op = slice_ctl[slice].walk_op;
+    assign walk_ctl.filter = slice_ctl[slice].walk_filter;
+    assign walk_ctl.range_base = slice_ctl[slice].walk_base;
+    assign walk_ctl.range_limit = slice_ctl[slice].walk_limit;
+    assign walk_ctl.bucket_mask = slice_ctl[slice].walk_buckets;
+    assign slice_ctl[slice].walk_busy = walk_ctl.busy;
+    assign slice_ctl[slice].walk_done = walk_ctl.done;
+    assign slice_ctl[slice].tags_ready = slice_tags_ready[slice];
+    assign slice_ctl[slice].idle = 1'b0;
+    assign slice_ctl[slice].mshr_marked_clear = 1'b0;
 
     idl_slice #(
         .SETS(SETS)
@@ -360,7 +351,7 @@ module idl_top
         .events       (slice_events[slice]),
         .walk_ctl     (walk_ctl),
         .tags_ready   (slice_tags_ready[slice]),
-        .usage_access ()
+        .usage_access (slice_usage_access[slice])
     );
 
     for (genvar mport = 0; mport < NUM_MEM_PORTS; mport++) begin : gen_mem_req
@@ -422,32 +413,6 @@ module idl_top
       .mem_error_port (mem_error_port)
   );
 
-  // Controller side of the register interface, tied until the reconfiguration controller is built.
-  // Slices are in service once their tags are initialized, and the bucket table keeps its reset contents
-  // because nothing writes it.
-  assign reconfig_regs.slice_powered = MAX_SLICES'(slice_powered);
-  assign reconfig_regs.slice_tags_ready = MAX_SLICES'(slice_tags_ready);
-  assign reconfig_regs.slice_in_service = MAX_SLICES'(slice_tags_ready);
-  assign reconfig_regs.walk_busy = '0;
-  assign reconfig_regs.seq_busy = 1'b0;
-  assign reconfig_regs.seq_kind = SEQ_NONE;
-  assign reconfig_regs.seq_slice = '0;
-  assign reconfig_regs.seq_bucket = '0;
-  assign reconfig_regs.seq_denied = 1'b0;
-  assign reconfig_regs.usage_current = '0;
-  assign reconfig_regs.usage_last = '0;
-  assign reconfig_regs.usage_total_last = '0;
-  assign reconfig_regs.walk_done = '0;
-  assign reconfig_regs.walk_refused = '0;
-  assign reconfig_regs.seq_done = 1'b0;
-  assign reconfig_regs.move_rejected = 1'b0;
-  assign reconfig_regs.cmd_refused = 1'b0;
-
-  for (genvar bucket = 0; bucket < NUM_BUCKETS; bucket++) begin : gen_table_tie
-    assign table_slice[bucket] = SLICE_W'(bucket % NUM_SLICES);
-    assign table_state[bucket] = BKT_NORMAL;
-  end
-
   // registers
   idl_regs #(
       .NUM_SLICES(NUM_SLICES)
@@ -473,8 +438,8 @@ module idl_top
       .mem_error_line    (mem_error_line),
       .mem_error_slice   (mem_error_slice),
       .mem_error_port    (mem_error_port),
-      .bucket_slice      (table_slice),
-      .bucket_state      (table_state),
+      .bucket_slice      (bucket_ctl.slice),
+      .bucket_state      (bucket_ctl.state),
       .reconfig          (reconfig_regs),
       .part_mask         (part_mask),
       .drain_share_enable(drain_share_enable),

@@ -44,6 +44,13 @@ uint64_t RefMemory::write_accepted(int port, int id, uint64_t now,
   write.aw_time = now;
   writes_[write.uid] = write;
   std::vector<uint64_t>& list = write_bytes_[write.uid];
+  std::set<uint64_t> touched;
+  for (const auto& [addr, value] : bytes) touched.insert(addr / 64);
+  for (uint64_t line : touched) {
+    LineActivity& activity = lines_[line];
+    activity.last_aw = now;
+    activity.pending++;
+  }
   for (const auto& [addr, value] : bytes) {
     ByteState& byte = state(addr);
     byte.writes.push_back({write.uid, value});
@@ -53,6 +60,9 @@ uint64_t RefMemory::write_accepted(int port, int id, uint64_t now,
 }
 
 void RefMemory::write_cancelled(uint64_t write_uid) {
+  std::set<uint64_t> touched;
+  for (uint64_t addr : write_bytes_[write_uid]) touched.insert(addr / 64);
+  for (uint64_t line : touched) lines_[line].pending--;
   for (uint64_t addr : write_bytes_[write_uid]) {
     ByteState& byte = state(addr);
     byte.writes.erase(std::remove_if(byte.writes.begin(), byte.writes.end(),
@@ -66,6 +76,13 @@ void RefMemory::write_cancelled(uint64_t write_uid) {
 void RefMemory::write_completed(uint64_t write_uid, uint64_t now) {
   ModelWrite& done = writes_.at(write_uid);
   done.b_time = now;
+  std::set<uint64_t> touched;
+  for (uint64_t addr : write_bytes_[write_uid]) touched.insert(addr / 64);
+  for (uint64_t line : touched) {
+    LineActivity& activity = lines_[line];
+    activity.pending--;
+    activity.last_b = now;
+  }
   for (uint64_t addr : write_bytes_[write_uid]) {
     ByteState& byte = state(addr);
     uint8_t own = 0;
@@ -226,8 +243,22 @@ std::vector<uint64_t> RefMemory::touched_lines() const {
   return std::vector<uint64_t>(lines.begin(), lines.end());
 }
 
+std::vector<uint8_t> RefMemory::committed_values(uint64_t addr) const {
+  auto it = bytes_.find(addr);
+  if (it == bytes_.end()) return {base_value(addr)};
+  return it->second.history.back().values;
+}
+
+bool RefMemory::line_written_since(uint64_t line, uint64_t t) const {
+  auto it = lines_.find(line);
+  if (it == lines_.end()) return false;
+  const LineActivity& activity = it->second;
+  return activity.pending > 0 || activity.last_aw >= t || activity.last_b >= t;
+}
+
 void RefMemory::rebase(std::function<uint8_t(uint64_t)> base) {
   base_ = std::move(base);
+  lines_.clear();
   bytes_.clear();
   writes_.clear();
   write_bytes_.clear();

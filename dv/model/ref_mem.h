@@ -53,6 +53,11 @@ class RefMemory {
   // every byte the model has seen written
   std::vector<uint64_t> touched_lines() const;
 
+  // values a byte may hold once every write to it has completed; empty when never written
+  std::vector<uint8_t> committed_values(uint64_t addr) const;
+  // a write to the line was in flight at time t or was accepted at or after it
+  bool line_written_since(uint64_t line, uint64_t t) const;
+
   // forget all writes and take a new base image (after a global reset loses cached data)
   void rebase(std::function<uint8_t(uint64_t)> base);
   uint8_t base_value(uint64_t addr) const;
@@ -70,6 +75,11 @@ class RefMemory {
     uint64_t time;
     std::vector<uint8_t> values;
   };
+  struct LineActivity {
+    uint64_t last_aw = 0;
+    uint64_t last_b = 0;
+    int pending = 0;
+  };
   struct ByteState {
     std::vector<Entry> writes;  // writes not yet garbage collected
     std::vector<Snapshot> history;  // committed value sets, oldest first
@@ -86,6 +96,7 @@ class RefMemory {
   std::unordered_map<uint64_t, ModelWrite> writes_;
   std::unordered_map<uint64_t, std::vector<uint64_t>> write_bytes_;
   std::unordered_map<uint64_t, ByteState> bytes_;
+  std::unordered_map<uint64_t, LineActivity> lines_;
   std::function<uint8_t(uint64_t)> base_;
 };
 

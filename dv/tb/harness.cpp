@@ -4,6 +4,7 @@
 #include <cstdarg>
 #include <cstdio>
 
+#include "idl_regs.h"
 #include "regs.h"
 #include "sig.h"
 #include "verilated.h"
@@ -435,6 +436,7 @@ void MemModel::sample(Vidl_top* t) {
     }
     for (int b = 0; b < kLineBytes; b++) p.data[b] = byte_at(addr + b);
     reads_.push_back(p);
+    read_log.push_back({p.line, now});
     if (sim_->opt.verbose) printf("%llu: memory %d AR id %d line %#llx\n", (unsigned long long)now, index_, id, (unsigned long long)p.line);
   }
 
@@ -503,6 +505,8 @@ Sim::Sim(const Options& o, VerilatedContext* ctx) : opt(o), model(o.seed), rng(o
   top = new Vidl_top{ctx};
   for (int p = 0; p < kPorts; p++) masters[p].init(this, p, o.seed);
   for (int m = 0; m < kMemPorts; m++) mems[m].init(this, m, o.seed);
+  qch.resize(opt.num_slices);
+  for (int s = 0; s < opt.num_slices; s++) qch[s].init(this, s, o.seed);
   top->clk = 0;
   top->rst_n = 0;
   set_field(top->qacceptn, 0, opt.num_slices, ~0ull);
@@ -525,16 +529,11 @@ void Sim::step() {
   for (auto& m : masters) m.drive(top);
   for (auto& m : mems) m.drive(top);
   drive_apb();
-  // Q-channel: every slice stays in Q_RUN
-  set_field(top->qacceptn, 0, opt.num_slices, ~0ull);
-  top->qdeny = 0;
+  for (auto& q : qch) q.drive(top);
   top->eval();
 
-  if (in_reset) {
-    check_reset_outputs();
-  } else {
-    check_qchannel();
-  }
+  if (in_reset) check_reset_outputs();
+  for (auto& q : qch) q.sample(top);
   for (auto& m : masters) m.sample(top);
   for (auto& m : mems) m.sample(top);
   sample_apb();
@@ -592,21 +591,11 @@ void Sim::check_reset_outputs() {
   zero(top->pready, "pready");
 }
 
-void Sim::check_qchannel() {
-  if (now < reset_end + 4) return;
-  const uint64_t all = (1ull << opt.num_slices) - 1;
-  if ((static_cast<uint64_t>(top->qreqn) & all) != all) {
-    fail("cycle %llu: qreqn %#llx left Q_RUN", (unsigned long long)now, (unsigned long long)top->qreqn);
-  }
-  if ((static_cast<uint64_t>(top->qactive) & all) != all) {
-    fail("cycle %llu: qactive %#llx low for a powered slice", (unsigned long long)now, (unsigned long long)top->qactive);
-  }
-}
-
 void Sim::reset(int cycles) {
   in_reset = true;
   for (auto& m : masters) m.clear();
   for (auto& m : mems) m.reset_channels();
+  for (auto& q : qch) q.reset();
   apb_state_ = 0;
   reset_end = now;  // first reset cycle: outputs may still show the old state
   for (int i = 0; i < cycles; i++) step();
@@ -670,6 +659,9 @@ uint32_t Sim::apb_read(uint32_t addr, bool* slverr) {
     *slverr = apb_err_;
   } else if (apb_err_) {
     fail("APB read of %#x answered PSLVERR", addr);
+  }
+  if (addr >= IDL_REG_BUCKET_TABLE(0) && addr < IDL_REG_BUCKET_TABLE(IDL_NUM_BUCKET_TABLE_REGS) && !apb_err_) {
+    note_bucket_word(static_cast<int>((addr - IDL_REG_BUCKET_TABLE(0)) / 4), apb_rdata_);
   }
   return apb_rdata_;
 }
@@ -823,6 +815,356 @@ void Sim::check_image_by_readback(int port) {
       submit(read(port, k, lines[i] * kLineBytes, 1, 5));
     }
     drain();
+  }
+}
+
+// ---------------------------------------------------------------------------------------------------------
+// Q-channel power controller
+
+namespace {
+
+// cycles for the two-flop synchronizers and the slice's power state to follow a Q-channel input
+constexpr uint64_t kQSettle = 8;
+// cycles by which a bucket table readback may trail the table
+constexpr uint64_t kTableLag = 4;
+constexpr uint64_t kPollGap = 32;
+
+}  // namespace
+
+const char* QChannelModel::state_name(State state) {
+  static const char* names[] = {"Q_RUN", "Q_REQUEST", "Q_STOPPED", "Q_EXIT", "Q_DENIED", "Q_CONTINUE"};
+  return names[state];
+}
+
+void QChannelModel::init(Sim* sim, int slice, uint64_t seed) {
+  sim_ = sim;
+  slice_ = slice;
+  rng_ = Rng(seed * 313 + slice * 7 + 5);
+  reset();
+}
+
+void QChannelModel::reset() {
+  state_ = kRun;
+  entered_ = sim_ ? sim_->now : 0;
+  qacceptn_ = true;
+  qdeny_ = false;
+  qreqn_low_ = false;
+  qreqn_low_since_ = kNever;
+}
+
+void QChannelModel::enter(State state) {
+  if (sim_->opt.verbose) {
+    printf("%llu: slice %d %s -> %s\n", (unsigned long long)sim_->now, slice_, state_name(state_), state_name(state));
+  }
+  state_ = state;
+  entered_ = sim_->now;
+}
+
+void QChannelModel::drive(Vidl_top* t) {
+  const uint64_t now = sim_->now;
+  if (!sim_->in_reset && now >= due_) {
+    if (state_ == kRequest) {
+      if (decide_deny_) {
+        qdeny_ = true;
+        denies++;
+        enter(kDenied);
+      } else {
+        qacceptn_ = false;
+        stops++;
+        stopped_at = now;
+        enter(kStopped);
+      }
+    } else if (state_ == kExit) {
+      qacceptn_ = true;
+      exits++;
+      enter(kRun);
+    } else if (state_ == kContinue) {
+      qdeny_ = false;
+      enter(kRun);
+    }
+  }
+  set_bit(t->qacceptn, slice_, qacceptn_);
+  set_bit(t->qdeny, slice_, qdeny_);
+}
+
+void QChannelModel::sample(Vidl_top* t) {
+  if (sim_->in_reset) return;
+  const uint64_t now = sim_->now;
+  if (now < sim_->reset_end + kQSettle) return;
+  const bool low = !get_bit(t->qreqn, slice_);
+  const bool active = get_bit(t->qactive, slice_);
+  if (low != qreqn_low_) {
+    qreqn_low_ = low;
+    qreqn_low_since_ = low ? now : kNever;
+  }
+  const uint64_t age = now - entered_;
+  switch (state_) {
+    case kRun:
+      if (low) {
+        requests++;
+        requested_at = now;
+        decide_deny_ = rng_.percent(deny_percent);
+        due_ = now + static_cast<uint64_t>(rng_.range(accept_delay_min, accept_delay_max));
+        enter(kRequest);
+      } else if (!active && age > kQSettle) {
+        fail("cycle %llu: slice %d qactive low in Q_RUN", (unsigned long long)now, slice_);
+      }
+      break;
+    case kRequest:
+      if (!low) fail("cycle %llu: slice %d raised qreqn in Q_REQUEST before qacceptn or qdeny answered", (unsigned long long)now, slice_);
+      break;
+    case kStopped:
+      if (active && age > kQSettle) fail("cycle %llu: slice %d qactive high in Q_STOPPED", (unsigned long long)now, slice_);
+      if (!low) {
+        due_ = now + static_cast<uint64_t>(rng_.range(exit_delay_min, exit_delay_max));
+        enter(kExit);
+      }
+      break;
+    case kExit:
+      if (low) fail("cycle %llu: slice %d lowered qreqn in Q_EXIT before qacceptn rose", (unsigned long long)now, slice_);
+      break;
+    case kDenied:
+      if (!low) {
+        due_ = now + static_cast<uint64_t>(rng_.range(exit_delay_min, exit_delay_max));
+        enter(kContinue);
+      }
+      break;
+    case kContinue:
+      if (low) fail("cycle %llu: slice %d lowered qreqn in Q_CONTINUE before qdeny fell", (unsigned long long)now, slice_);
+      break;
+  }
+}
+
+void Sim::note_bucket_word(int word, uint32_t value) {
+  for (int k = 0; k < 4; k++) {
+    const int bucket = 4 * word + k;
+    const int slice = static_cast<int>((value >> (8 * k)) & IDL_BUCKET_TABLE_SLICE_MASK);
+    if (slice >= opt.num_slices) fail("BUCKET_TABLE: bucket %d names slice %d of %d", bucket, slice, opt.num_slices);
+    const QChannelModel& q = qch[slice];
+    if (q.qreqn_low() && now > q.qreqn_low_since() + kTableLag) {
+      fail("cycle %llu: BUCKET_TABLE maps bucket %d to slice %d, whose qreqn has been low since cycle %llu",
+           (unsigned long long)now, bucket, slice, (unsigned long long)q.qreqn_low_since());
+    }
+  }
+}
+
+// ---------------------------------------------------------------------------------------------------------
+// firmware
+
+void Sim::command(int op, int slice, int bucket) {
+  apb_write(IDL_REG_CMD, static_cast<uint32_t>(op) << IDL_CMD_OP_SHIFT | static_cast<uint32_t>(slice) << IDL_CMD_SLICE_SHIFT |
+                             static_cast<uint32_t>(bucket) << IDL_CMD_BUCKET_SHIFT);
+}
+
+void Sim::start_walk(const WalkSpec& walk) {
+  apb_write(IDL_REG_WALK_BASE_LO, static_cast<uint32_t>(walk.base));
+  apb_write(IDL_REG_WALK_BASE_HI, static_cast<uint32_t>(walk.base >> 32) & 0xffff);
+  apb_write(IDL_REG_WALK_LIMIT_LO, static_cast<uint32_t>(walk.limit));
+  apb_write(IDL_REG_WALK_LIMIT_HI, static_cast<uint32_t>(walk.limit >> 32) & 0xffff);
+  for (int i = 0; i < 8; i++) apb_write(IDL_REG_WALK_BUCKETS(i), walk.buckets[i]);
+  apb_write(IDL_REG_WALK_CTRL, static_cast<uint32_t>(walk.op) << IDL_WALK_OP_SHIFT |
+                                   static_cast<uint32_t>(walk.filter) << IDL_WALK_FILTER_SHIFT |
+                                   static_cast<uint32_t>(walk.slice) << IDL_WALK_SLICE_SHIFT |
+                                   static_cast<uint32_t>(walk.steal) << IDL_WALK_STEAL_SHIFT);
+}
+
+uint32_t Sim::wait_irq(uint32_t bits, uint64_t limit, const char* what) {
+  const uint64_t start = now;
+  for (;;) {
+    const uint32_t status = apb_read(IDL_REG_IRQ_STATUS);
+    if (status & bits) {
+      apb_write(IDL_REG_IRQ_STATUS, status & bits);
+      return status;
+    }
+    if (now - start > limit) {
+      const uint32_t seq = apb_read(IDL_REG_SEQ_STATUS);
+      fail("no %s within %llu cycles (IRQ_STATUS %#x, SEQ_STATUS %#x, SLICE_SERVICE %#x)", what,
+           (unsigned long long)limit, status, seq, apb_read(IDL_REG_SLICE_SERVICE));
+    }
+    run(kPollGap);
+  }
+}
+
+void Sim::wait_reconfig_done(uint64_t limit) { wait_irq(IDL_IRQ_RECONFIG_DONE, limit, "RECONFIG_DONE"); }
+
+void Sim::wait_walk_done(int slice, uint64_t limit) {
+  const uint64_t start = now;
+  const uint32_t bit = 1u << slice;
+  for (;;) {
+    const uint32_t status = apb_read(IDL_REG_WALK_STATUS);
+    if (status & (bit << IDL_WALK_STATUS_REFUSED_SHIFT)) fail("walk on slice %d refused (WALK_STATUS %#x)", slice, status);
+    if (status & bit) break;
+    if (now - start > limit) {
+      fail("walk on slice %d not done within %llu cycles (WALK_STATUS %#x, SLICE_SERVICE %#x)", slice,
+           (unsigned long long)limit, status, apb_read(IDL_REG_SLICE_SERVICE));
+    }
+    run(kPollGap);
+  }
+  const uint32_t irq = apb_read(IDL_REG_IRQ_STATUS);
+  if (!(irq & IDL_IRQ_WALK_DONE)) fail("WALK_STATUS shows slice %d done but IRQ_STATUS %#x lacks WALK_DONE", slice, irq);
+  apb_write(IDL_REG_WALK_STATUS, bit);
+  apb_write(IDL_REG_IRQ_STATUS, IDL_IRQ_WALK_DONE);
+  const uint32_t busy = apb_read(IDL_REG_SLICE_SERVICE) >> IDL_SLICE_SERVICE_WALK_BUSY_SHIFT;
+  if (busy & bit) fail("SLICE_SERVICE still shows a walk running on slice %d after its DONE", slice);
+}
+
+void Sim::wait_seq_idle(uint64_t limit) {
+  const uint64_t start = now;
+  for (;;) {
+    const uint32_t status = apb_read(IDL_REG_SEQ_STATUS);
+    if (!(status & IDL_SEQ_STATUS_BUSY)) return;
+    if (now - start > limit) fail("sequencer still busy after %llu cycles (SEQ_STATUS %#x)", (unsigned long long)limit, status);
+    run(kPollGap);
+  }
+}
+
+std::vector<BucketEntry> Sim::read_bucket_table() {
+  std::vector<BucketEntry> table(IDL_NUM_BUCKETS);
+  for (int word = 0; word < static_cast<int>(IDL_NUM_BUCKET_TABLE_REGS); word++) {
+    const uint32_t value = apb_read(IDL_REG_BUCKET_TABLE(word));
+    for (int k = 0; k < 4; k++) {
+      const uint32_t byte = (value >> (8 * k)) & 0xff;
+      table[4 * word + k].slice = static_cast<int>(byte & IDL_BUCKET_TABLE_SLICE_MASK);
+      table[4 * word + k].state = static_cast<int>((byte & IDL_BUCKET_TABLE_STATE_MASK) >> IDL_BUCKET_TABLE_STATE_SHIFT);
+    }
+  }
+  return table;
+}
+
+BucketEntry Sim::read_bucket(int bucket) {
+  const uint32_t value = apb_read(IDL_REG_BUCKET_TABLE(bucket / 4));
+  const uint32_t byte = (value >> (8 * (bucket % 4))) & 0xff;
+  BucketEntry entry;
+  entry.slice = static_cast<int>(byte & IDL_BUCKET_TABLE_SLICE_MASK);
+  entry.state = static_cast<int>((byte & IDL_BUCKET_TABLE_STATE_MASK) >> IDL_BUCKET_TABLE_STATE_SHIFT);
+  return entry;
+}
+
+Usage Sim::read_usage() {
+  Usage usage;
+  for (int s = 0; s < opt.num_slices; s++) {
+    usage.current.push_back(apb_read(IDL_REG_USAGE_CUR(s)));
+    usage.last.push_back(apb_read(IDL_REG_USAGE_LAST(s)));
+  }
+  usage.total = apb_read(IDL_REG_USAGE_TOTAL);
+  return usage;
+}
+
+void Sim::check_home_table(const char* what) {
+  const std::vector<BucketEntry> table = read_bucket_table();
+  for (int b = 0; b < static_cast<int>(IDL_NUM_BUCKETS); b++) {
+    if (table[b].slice != b % opt.num_slices || table[b].state != IDL_BUCKET_STATE_NORMAL) {
+      fail("%s: bucket %d in slice %d state %d, expected NORMAL in its home slice %d", what, b, table[b].slice,
+           table[b].state, b % opt.num_slices);
+    }
+  }
+}
+
+size_t Sim::check_memory_latest(const std::vector<uint64_t>& lines, uint64_t t, const char* what) {
+  size_t checked = 0;
+  for (uint64_t line : lines) {
+    if (model.line_written_since(line, t)) continue;
+    checked++;
+    for (int b = 0; b < kLineBytes; b++) {
+      const uint64_t addr = line * kLineBytes + b;
+      const std::vector<uint8_t> allowed = model.committed_values(addr);
+      const uint8_t got = mem_byte(addr);
+      if (std::find(allowed.begin(), allowed.end(), got) == allowed.end()) {
+        fail("%s: memory byte %#llx (line %#llx, bucket %d) is %02x, latest data %02x", what, (unsigned long long)addr,
+             (unsigned long long)line, bucket_of(line), got, allowed.front());
+      }
+    }
+  }
+  return checked;
+}
+
+void Sim::check_final_image(int port) {
+  drain();
+  check_image_by_readback(port);
+  wait_seq_idle(400000);
+  const uint32_t service = in_service();
+  const uint64_t start = now;
+  apb_write(IDL_REG_WALK_STATUS, 0xffffffff);
+  for (int s = 0; s < opt.num_slices; s++) {
+    if (!((service >> s) & 1)) continue;
+    WalkSpec walk;
+    walk.op = IDL_WALK_OP_CLEAN;
+    walk.filter = IDL_WALK_FILTER_ALL;
+    walk.slice = s;
+    start_walk(walk);
+  }
+  for (;;) {
+    const uint32_t status = apb_read(IDL_REG_WALK_STATUS);
+    if (status >> IDL_WALK_STATUS_REFUSED_SHIFT) fail("final image: clean walk refused (WALK_STATUS %#x)", status);
+    if ((status & service) == service) break;
+    if (now - start > 400000) fail("final image: clean walks not done (WALK_STATUS %#x, slices %#x)", status, service);
+    run(kPollGap);
+  }
+  apb_write(IDL_REG_WALK_STATUS, 0xffffffff);
+  apb_write(IDL_REG_IRQ_STATUS, IDL_IRQ_WALK_DONE);
+  const std::vector<uint64_t> lines = model.touched_lines();
+  const size_t checked = check_memory_latest(lines, start, "final image after clean walks");
+  if (checked != lines.size()) fail("final image: %zu of %zu lines written during the check", lines.size() - checked, lines.size());
+}
+
+void Sim::global_reset(int cycles) {
+  in_reset = true;
+  for (auto& m : masters) m.clear();
+  for (auto& m : mems) m.reset_channels();
+  // cached data is lost, memory keeps what it took
+  auto snapshot = std::make_shared<std::unordered_map<uint64_t, uint8_t>>();
+  for (uint64_t line : model.touched_lines()) {
+    for (int b = 0; b < kLineBytes; b++) (*snapshot)[line * kLineBytes + b] = mem_byte(line * kLineBytes + b);
+  }
+  const uint32_t seed = model.seed();
+  model.rebase([snapshot, seed](uint64_t addr) {
+    auto it = snapshot->find(addr);
+    return it != snapshot->end() ? it->second : init_byte(addr, seed);
+  });
+  reset(cycles);
+}
+
+// ---------------------------------------------------------------------------------------------------------
+// background traffic
+
+TxnP Traffic::make(Sim& sim, int port, uint64_t line, bool write) {
+  const uint64_t base = line * kLineBytes;
+  const int id = rng.range(0, ids - 1);
+  int len = 1, size = 5, burst = kIncr;
+  uint64_t addr = base;
+  if (!whole_lines) {
+    const int shape = rng.range(0, 9);
+    if (shape < 4) {
+      // whole line
+    } else if (shape < 6) {
+      len = 0;
+      addr = base + 32 * rng.range(0, 1);
+    } else if (shape < 8) {
+      len = 0;
+      size = 3;
+      addr = base + 8 * rng.range(0, 7);
+    } else if (shape < 9) {
+      len = 3;
+      size = 4;
+      burst = kWrap;
+      addr = base + 16 * rng.range(0, 3);
+    } else {
+      len = rng.range(0, 3);
+      size = 2;
+      addr = base + 4 * rng.range(0, 11);
+    }
+  }
+  if (write) return sim.write(port, id, addr, len, size, burst, 0, rng, rng.percent(70) ? 100 : 70);
+  return sim.read(port, id, addr, len, size, burst);
+}
+
+void Traffic::tick(Sim& sim) {
+  if (!enabled || lines.empty() || sim.in_reset) return;
+  for (int p : ports) {
+    if (static_cast<int>(sim.masters[p].outstanding()) >= max_outstanding) continue;
+    const uint64_t line = lines[rng.range(0, static_cast<int>(lines.size()) - 1)];
+    sim.submit(make(sim, p, line, rng.percent(write_percent)));
+    issued++;
   }
 }
 

@@ -153,6 +153,7 @@ class MemModel {
   size_t max_outstanding = 0;
   uint64_t outstanding_sum = 0;
   std::vector<uint64_t> write_log;  // lines written, in arrival order
+  std::vector<std::pair<uint64_t, uint64_t>> read_log;  // (line, cycle) of every read address taken
 
  private:
   struct Pending {
@@ -185,6 +186,85 @@ class MemModel {
   int r_cur_ = -1, b_cur_ = -1;
 };
 
+// Power controller side of one slice's Q-channel. It accepts or denies each quiescence request after a
+// random delay and checks the block's side of the handshake.
+class QChannelModel {
+ public:
+  enum State { kRun, kRequest, kStopped, kExit, kDenied, kContinue };
+
+  QChannelModel() : rng_(1) {}
+  void init(Sim* sim, int slice, uint64_t seed);
+  void reset();
+  void drive(Vidl_top* top);
+  void sample(Vidl_top* top);
+  State state() const { return state_; }
+  bool qreqn_low() const { return qreqn_low_; }
+  uint64_t qreqn_low_since() const { return qreqn_low_since_; }
+  static const char* state_name(State state);
+
+  int deny_percent = 0;
+  int accept_delay_min = 1;
+  int accept_delay_max = 40;
+  int exit_delay_min = 1;
+  int exit_delay_max = 40;
+  uint64_t requests = 0, stops = 0, denies = 0, exits = 0;
+  uint64_t stopped_at = kNever;  // cycle of the last entry into Q_STOPPED
+  uint64_t requested_at = kNever;  // cycle of the last qreqn fall
+
+ private:
+  void enter(State state);
+
+  Sim* sim_ = nullptr;
+  int slice_ = 0;
+  Rng rng_;
+  State state_ = kRun;
+  uint64_t entered_ = 0;
+  uint64_t due_ = 0;
+  bool decide_deny_ = false;
+  bool qacceptn_ = true, qdeny_ = false;
+  bool qreqn_low_ = false;
+  uint64_t qreqn_low_since_ = kNever;
+};
+
+// one bucket table entry as the registers show it
+struct BucketEntry {
+  int slice = 0;
+  int state = 0;
+};
+
+// a maintenance walk as firmware starts it
+struct WalkSpec {
+  int op = 1;
+  int filter = 0;
+  int slice = 0;
+  int steal = 1;
+  uint64_t base = 0;
+  uint64_t limit = 0;
+  std::array<uint32_t, 8> buckets{};
+};
+
+struct Usage {
+  std::vector<uint32_t> current, last;
+  uint32_t total = 0;
+};
+
+// random background traffic on a pool of lines, kept up by Traffic::tick once a cycle
+struct Traffic {
+  explicit Traffic(uint64_t seed) : rng(seed) {}
+  void tick(Sim& sim);
+  TxnP make(Sim& sim, int port, uint64_t line, bool write);
+
+  Rng rng;
+  std::vector<uint64_t> lines;
+  std::vector<int> ports{0, 1, 2, 3, 4, 5, 6, 7};
+  bool enabled = true;
+  int write_percent = 50;
+  int max_outstanding = 16;
+  int ids = 8;
+  bool whole_lines = false;  // every transaction one aligned 64-byte line
+  uint64_t issued = 0;
+};
+
 struct Options {
   std::string test;
   uint32_t seed = 1;
@@ -212,6 +292,33 @@ class Sim {
   uint32_t apb_read(uint32_t addr, bool* slverr = nullptr);
   void apb_write(uint32_t addr, uint32_t data, uint8_t strb = 0xf, bool* slverr = nullptr);
 
+  // firmware over APB
+  void command(int op, int slice, int bucket);
+  void power_down(int slice) { command(0, slice, 0); }
+  void power_up(int slice) { command(1, slice, 0); }
+  void move_bucket(int bucket, int target) { command(2, target, bucket); }
+  void start_walk(const WalkSpec& walk);
+  // waits for an IRQ_STATUS bit, clears it and returns the status seen
+  uint32_t wait_irq(uint32_t bits, uint64_t limit, const char* what);
+  void wait_reconfig_done(uint64_t limit);
+  void wait_walk_done(int slice, uint64_t limit);
+  void wait_seq_idle(uint64_t limit);
+  std::vector<BucketEntry> read_bucket_table();
+  BucketEntry read_bucket(int bucket);
+  Usage read_usage();
+  uint32_t in_service() { return apb_read(0x028) & 0xffff; }
+  uint32_t powered() { return apb_read(0x020) & 0xffff; }
+  // every bucket NORMAL in its home slice
+  void check_home_table(const char* what);
+
+  // memory holds the latest data of each line not written since t; returns the lines checked
+  size_t check_memory_latest(const std::vector<uint64_t>& lines, uint64_t t, const char* what);
+  // readback of every written line through the cache, then clean walks of every slice in service and the
+  // downstream image against the model
+  void check_final_image(int port);
+  // reset with traffic lost and the model rebased on memory's contents
+  void global_reset(int cycles);
+
   // transaction builders
   TxnP read(int port, int id, uint64_t addr, int len, int size, int burst = kIncr, int user = 0);
   TxnP write(int port, int id, uint64_t addr, int len, int size, int burst, int user, Rng& rng,
@@ -234,6 +341,7 @@ class Sim {
   Options opt;
   AxiMaster masters[kPorts];
   MemModel mems[kMemPorts];
+  std::vector<QChannelModel> qch;
   RefMemory model;
   Rng rng;
   bool in_reset = false;
@@ -250,7 +358,7 @@ class Sim {
   void drive_apb();
   void sample_apb();
   void check_reset_outputs();
-  void check_qchannel();
+  void note_bucket_word(int word, uint32_t value);
 
   uint64_t next_uid_ = 1;
   int apb_state_ = 0;  // 0 idle, 1 setup, 2 access, 3 done

@@ -349,6 +349,7 @@ void MemModel::apply_write(const AwInfo& aw, const uint8_t* data, const bool* st
   }
   poison_[aw.line] = aw.poison;
   write_log.push_back(aw.line);
+  write_time.push_back(sim_->now);
 }
 
 void MemModel::drive(Vidl_top* t) {
@@ -1078,9 +1079,9 @@ size_t Sim::check_memory_latest(const std::vector<uint64_t>& lines, uint64_t t, 
   return checked;
 }
 
-void Sim::check_final_image(int port) {
+void Sim::check_final_image(int port, bool readback) {
   drain();
-  check_image_by_readback(port);
+  if (readback) check_image_by_readback(port);
   wait_seq_idle(400000);
   const uint32_t service = in_service();
   const uint64_t start = now;
@@ -1122,6 +1123,47 @@ void Sim::global_reset(int cycles) {
     return it != snapshot->end() ? it->second : init_byte(addr, seed);
   });
   reset(cycles);
+}
+
+std::vector<uint64_t> bucket_lines(int bucket, int count, uint64_t from) {
+  std::vector<uint64_t> lines;
+  for (uint64_t line = from; static_cast<int>(lines.size()) < count; line++) {
+    if (bucket_of(line) == bucket) lines.push_back(line);
+  }
+  return lines;
+}
+
+uint64_t slice_set_line(const Sim& sim, int slice, int set, int k, uint64_t from) {
+  const uint64_t sets = static_cast<uint64_t>(sim.opt.sets);
+  uint64_t line = (from / sets) * sets + static_cast<uint64_t>(set);
+  if (line < from) line += sets;
+  for (;; line += sets) {
+    if (home_slice_of(sim, line) == slice && k-- == 0) return line;
+  }
+}
+
+bool memory_quiet(const Sim& sim) {
+  for (const auto& m : sim.mems) {
+    if (!m.idle()) return false;
+  }
+  return true;
+}
+
+void quiesce(Sim& sim, int tail) {
+  sim.drain();
+  sim.wait_until([&] { return memory_quiet(sim); }, 20000, "memory idle");
+  sim.run(tail);
+}
+
+TxnP finish_txn(Sim& sim, const TxnP& txn, uint64_t limit) {
+  sim.submit(txn);
+  sim.wait_until([&] { return txn->done; }, limit, "transaction completion");
+  return txn;
+}
+
+size_t memory_writes_of(const Sim& sim, uint64_t line) {
+  const auto& log = sim.mems[mem_port_of(line)].write_log;
+  return static_cast<size_t>(std::count(log.begin(), log.end(), line));
 }
 
 // ---------------------------------------------------------------------------------------------------------

@@ -153,6 +153,7 @@ class MemModel {
   size_t max_outstanding = 0;
   uint64_t outstanding_sum = 0;
   std::vector<uint64_t> write_log;  // lines written, in arrival order
+  std::vector<uint64_t> write_time;  // cycle of each write_log entry
   std::vector<std::pair<uint64_t, uint64_t>> read_log;  // (line, cycle) of every read address taken
 
  private:
@@ -315,7 +316,7 @@ class Sim {
   size_t check_memory_latest(const std::vector<uint64_t>& lines, uint64_t t, const char* what);
   // readback of every written line through the cache, then clean walks of every slice in service and the
   // downstream image against the model
-  void check_final_image(int port);
+  void check_final_image(int port, bool readback = true);
   // reset with traffic lost and the model rebased on memory's contents
   void global_reset(int cycles);
 
@@ -368,5 +369,18 @@ class Sim {
 };
 
 const char* resp_name(int resp);
+
+// line helpers on the reset bucket table
+inline int home_slice_of(const Sim& sim, uint64_t line) { return bucket_of(line) % sim.opt.num_slices; }
+inline int set_of(const Sim& sim, uint64_t line) { return static_cast<int>(line % static_cast<uint64_t>(sim.opt.sets)); }
+// count lines of one bucket at or after from
+std::vector<uint64_t> bucket_lines(int bucket, int count, uint64_t from);
+// the k-th line at or after from whose home slice and set are given
+uint64_t slice_set_line(const Sim& sim, int slice, int set, int k, uint64_t from);
+bool memory_quiet(const Sim& sim);
+// masters done and memory idle
+void quiesce(Sim& sim, int tail = 200);
+TxnP finish_txn(Sim& sim, const TxnP& txn, uint64_t limit = 40000);
+size_t memory_writes_of(const Sim& sim, uint64_t line);
 
 }  // namespace idl

@@ -1004,7 +1004,8 @@ void Sim::wait_walk_done(int slice, uint64_t limit) {
   const uint32_t irq = apb_read(IDL_REG_IRQ_STATUS);
   if (!(irq & IDL_IRQ_WALK_DONE)) fail("WALK_STATUS shows slice %d done but IRQ_STATUS %#x lacks WALK_DONE", slice, irq);
   apb_write(IDL_REG_WALK_STATUS, bit);
-  apb_write(IDL_REG_IRQ_STATUS, IDL_IRQ_WALK_DONE);
+  // the cause stays set for walks of other slices that are done and not yet collected
+  if (!(apb_read(IDL_REG_WALK_STATUS) & IDL_WALK_STATUS_DONE_MASK)) apb_write(IDL_REG_IRQ_STATUS, IDL_IRQ_WALK_DONE);
   const uint32_t busy = apb_read(IDL_REG_SLICE_SERVICE) >> IDL_SLICE_SERVICE_WALK_BUSY_SHIFT;
   if (busy & bit) fail("SLICE_SERVICE still shows a walk running on slice %d after its DONE", slice);
 }

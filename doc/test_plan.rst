@@ -68,6 +68,16 @@ full-size build. Every read's data and response, every write response and the fi
 against the reference model, and every transaction against the completion bound. Every test starts from a
 random state of every flop and RAM. A test listed in ``dv/known_failures.txt`` still runs and is reported.
 
+Each slice's Q-channel is answered by a power controller model that accepts or denies each request after a
+random delay, with the deny rate and the delays set per test. It fails a test when ``qreqn`` rises before the
+request was answered, falls again in Q_EXIT or Q_CONTINUE, when ``qactive`` is low in Q_RUN or high in
+Q_STOPPED (after eight cycles of synchronization), and when a ``BUCKET_TABLE`` readback maps a bucket to a slice
+whose ``qreqn`` has been low for more than four cycles. The reconfiguration and walk tests end by reading every
+written line back, running a clean walk of every slice in service and comparing the downstream image with the
+model. After a walk, memory must hold the latest data of every covered line that was not written since the
+walk started, and serialized reads, counted in ``EVENT[s][MISS]``, must hit after a clean and miss after a
+clean and invalidate.
+
 .. list-table::
    :header-rows: 1
 
@@ -104,6 +114,39 @@ random state of every flop and RAM. A test listed in ``dv/known_failures.txt`` s
      - sustained-throughput target, full size
    * - ``hit_latency``
      - unloaded direct-hit latency target, full size
+   * - ``power_down_up``, ``power_cycle_many``
+     - power-down and power-up under traffic from eight ports, the flip target, sequence status, service,
+       power state and return order, the home rule at the end; repeated across slices with random accept
+       delays and denies and several slices off at once
+   * - ``policy_skew``
+     - usage counters and the policy: cold slices powered down least used first down to MIN_LIVE, then hot
+       hosts bring the off slices back lowest first
+   * - ``fw_move``, ``move_rejected``, ``dr8_move_races_power_down``
+     - firmware moves under traffic, moves to the same slice, of a moving bucket, during another sequence and
+       to a slice out of service or in power-up, refused power commands, a command without all strobes
+   * - ``write_in_flip_cycle``, ``read_after_write_through``, ``access_after_flip``, ``deny_then_return``
+     - the corner cases of the requirements on flips, write-throughs and a Q-channel deny
+   * - ``dr5_walk_fence``, ``dr6_hold_departure_count``, ``sr2_mask_until_flip``, ``sr3_hold_bound_in_crossbar``
+     - the handoff counterexamples: no fetch reaches memory before the walk's write-back, moves in succession
+       with requests in the hold queue, requests delayed behind a backed-up slice input before and after the hold
+   * - ``drain_fill_mask_race``, ``dr3_nonfill_targets``, ``drain_double_error``, ``dr4_walker_wbb_reserve``
+     - the pipeline counterexamples under a drain, a drain over double-bit errors in a clean and a dirty line,
+       walker slots against a full write-back buffer (the reserve-row part needs reserve storage)
+   * - ``sr5_busy_line_drain``
+     - eight ports writing one line every 20 cycles through a power-down and power-up
+   * - ``reset_mid_power_down``, ``reset_mid_power_up``
+     - global reset at each step of a power sequence, with an access in the first cycle after it
+   * - ``walk_clean_range``, ``walk_clean_inv_range``, ``walk_bucket_mask``, ``walk_whole_slice``
+     - walks by range, bucket mask and whole slice, without and with traffic: lines written, WRITEBACK,
+       memory image, hits and misses afterwards, a second walk that writes nothing, the steal rate
+   * - ``walk_refused_busy``
+     - walk starts refused on a busy slice, with OP 0, during a sequence and out of service, walks of two
+       slices at once
+   * - ``perf_drain_under_traffic``
+     - the reconfiguration target on the reduced build, with the drain budget scaled by sets per slice plus
+       2,000 cycles
+   * - ``reconfig_under_traffic``
+     - reconfiguration-under-traffic target, full size, with a slice whose 12 normal ways are all dirty
 
 Planned tests
 -------------
@@ -116,21 +159,14 @@ they exercise.
 
    * - test
      - case
-   * - ``dr4_walker_wbb_reserve``, ``dr5_walk_fence``, ``dr6_hold_departure_count``,
-       ``dr8_move_races_power_down``
-     - walker write-back reservation, the walk's write-back fence, hold-queue departures, firmware moves
-       racing a power-down
-   * - ``sr1_walk_unit_reserve_move``, ``sr2_mask_until_flip``, ``sr3_hold_bound_in_crossbar``,
-       ``sr5_busy_line_drain``
-     - the second review's cases on reserve moves during a walk, the draining mask through HELD, requests
-       bound for a hold queue, and one busy line during a drain
-   * - ``drain_fill_mask_race``, ``dr3_nonfill_targets``, ``dr3_atomic_drain``, ``dr1_replay_reentry_ecc``
+   * - ``sr1_walk_unit_reserve_move``
+     - the second review's case of a reserve move during a walk
+   * - ``dr3_atomic_drain``, ``dr1_replay_reentry_ecc``
      - the remaining counterexamples of the pipeline model
-   * - ``power_down_atomic_in_mshr``, ``write_in_flip_cycle``, ``read_after_write_through``,
-       ``drain_double_error``, ``deny_then_return``
-     - the corner cases of the requirements
-   * - ``reconfig_under_traffic``, ``conflict_relief``
-     - the reconfiguration and conflict-relief targets
+   * - ``power_down_atomic_in_mshr``
+     - the corner case of the requirements with an atomic in a miss entry at the start of a power-down
+   * - ``conflict_relief``
+     - the conflict-relief target
 
 Cover points
 ------------

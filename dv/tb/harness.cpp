@@ -550,7 +550,7 @@ void Sim::step() {
   now++;
   if (now > opt.max_cycles) fail("watchdog: %llu cycles", (unsigned long long)now);
   if (bound_check && init_time != kNever && (now & 63) == 0) {
-    for (auto& m : masters) m.check_bound(now, init_time);
+    for (auto& m : masters) m.check_bound(now, std::max(init_time, bound_restart));
   }
   if ((now & 0x3fff) == 0) {
     // the oldest live transaction bounds what the model must remember

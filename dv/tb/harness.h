@@ -348,6 +348,8 @@ class Sim {
   bool in_reset = false;
   bool bound_check = true;
   uint64_t init_time = kNever;
+  // the bound counts from here for older transactions, after a stall that broke its premise
+  uint64_t bound_restart = 0;
   uint64_t completed = 0;
   uint64_t reset_end = 0;
   uint64_t reset_assertions = 0;  // clock edges in reset at which a design assertion failed

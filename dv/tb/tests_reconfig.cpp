@@ -180,7 +180,7 @@ void move_and_check(Sim& sim, int bucket, int target, const char* what) {
 
 // a rejected move: MOVE_REJECTED within the limit, no RECONFIG_DONE, the bucket table unchanged
 void expect_rejected_move(Sim& sim, int bucket, int target, const char* what) {
-  const std::vector<BucketEntry> before = sim.read_bucket_table();
+  const BucketEntry before = sim.read_bucket(bucket);
   sim.move_bucket(bucket, target);
   const uint64_t start = sim.now;
   uint32_t irq = 0;
@@ -189,9 +189,7 @@ void expect_rejected_move(Sim& sim, int bucket, int target, const char* what) {
   }
   sim.apb_write(IDL_REG_IRQ_STATUS, IDL_IRQ_MOVE_REJECTED);
   const BucketEntry entry = sim.read_bucket(bucket);
-  if (entry.slice != before[bucket].slice) {
-    fail("%s: rejected move changed bucket %d from slice %d to %d", what, bucket, before[bucket].slice, entry.slice);
-  }
+  if (entry.slice != before.slice) fail("%s: rejected move changed bucket %d from slice %d to %d", what, bucket, before.slice, entry.slice);
 }
 
 void quiet_traffic(Sim& sim, Traffic& traffic) {
@@ -199,10 +197,12 @@ void quiet_traffic(Sim& sim, Traffic& traffic) {
   quiesce(sim);
 }
 
-// stalls the memory write channel; the completion bound assumes ready at least one cycle in two
+// Stalls the memory write channel. The completion bound assumes ready at least one cycle in two, so it is off
+// during the stall and counts from its end for the transactions already accepted.
 void stall_writes(Sim& sim, bool on) {
   for (auto& m : sim.mems) m.stall_writes = on;
   sim.bound_check = !on && !sim.opt.no_bound;
+  if (!on) sim.bound_restart = sim.now;
 }
 
 }  // namespace
@@ -402,8 +402,11 @@ IDL_TEST(move_rejected, 405, false) {
   sim.apb_write(IDL_REG_IRQ_ENABLE, IDL_IRQ_MOVE_REJECTED);
   sim.run(500);
 
-  // same slice
+  // same slice: rejected, and nothing runs
   expect_rejected_move(sim, 21, 21 % sim.opt.num_slices, "move to its own slice");
+  sim.run(2000);
+  if (sim.apb_read(IDL_REG_IRQ_STATUS) & IDL_IRQ_RECONFIG_DONE) fail("RECONFIG_DONE after a rejected move");
+  if (sim.apb_read(IDL_REG_SEQ_STATUS) & IDL_SEQ_STATUS_BUSY) fail("sequencer busy after a rejected move");
   // rejected moves raise the interrupt while enabled
   sim.move_bucket(22, 22 % sim.opt.num_slices);
   sim.run(kRejectLimit);
@@ -412,12 +415,14 @@ IDL_TEST(move_rejected, 405, false) {
   sim.run(4);
   if (sim.top->irq) fail("irq high after MOVE_REJECTED was cleared");
 
-  // a bucket already moving, and any move while another runs
+  // a bucket already moving, and any move while another runs; a slow walk keeps the first move running
+  sim.apb_write(IDL_REG_SEQ_CTRL, 15);
   sim.move_bucket(40, 9);
   expect_rejected_move(sim, 40, 11, "second move of a moving bucket");
   expect_rejected_move(sim, 41, 12, "move while another move runs");
   wait_sequence(sim, kSequenceLimit, "first move");
   expect(sim.read_bucket(40).slice, 9, "slice of the moved bucket");
+  sim.apb_write(IDL_REG_SEQ_CTRL, 1);
 
   // a command written without all four strobes does nothing
   sim.apb_write(IDL_REG_CMD, IDL_CMD_MOVE | 3u << IDL_CMD_SLICE_SHIFT | 42u << IDL_CMD_BUCKET_SHIFT, 0x3);
@@ -792,22 +797,9 @@ void drain_under_traffic(Sim& sim, uint64_t drain_target, uint64_t steady_window
   constexpr double kThroughputTarget = 0.60;
   begin(sim);
 
-  // fill every set of the slice with 12 dirty lines; full-line writes need no fetch
-  std::vector<uint64_t> fill;
-  for (int set = 0; set < sim.opt.sets; set++) {
-    for (int way = 0; way < 12; way++) fill.push_back(slice_set_line(sim, kSlice, set, way, kFillLines));
-  }
-  for (size_t i = 0; i < fill.size(); i++) {
-    const int port = static_cast<int>(i % kPorts);
-    while (sim.masters[port].outstanding() >= 32) sim.step();
-    sim.submit(sim.write(port, static_cast<int>(i % 16), fill[i] * kLineBytes, 1, 5, kIncr, 0, sim.rng, 100));
-  }
-  quiesce(sim);
-  const uint32_t writebacks0 = sim.apb_read(reg_event(kSlice, kEvWriteback));
-
-  // background: whole-line transactions on lines of the other slices, warmed into the cache
+  // background: whole-line transactions over every slice, warmed into the cache
   Traffic traffic(sim.opt.seed);
-  traffic.lines = slice_pool(sim, all_slices(sim) & ~(1u << kSlice), pool_lines, kPoolLines);
+  traffic.lines = slice_pool(sim, all_slices(sim), pool_lines, kPoolLines);
   traffic.whole_lines = true;
   traffic.write_percent = 50;
   traffic.max_outstanding = 32;
@@ -819,6 +811,7 @@ void drain_under_traffic(Sim& sim, uint64_t drain_target, uint64_t steady_window
   }
   quiesce(sim);
 
+  // steady rate of that traffic
   uint64_t completed = 0, worst_wait = 0;
   sim.keep_finished = true;
   sim.finished.clear();
@@ -833,10 +826,27 @@ void drain_under_traffic(Sim& sim, uint64_t drain_target, uint64_t steady_window
   };
   sim.run(steady_window / 2);
   completed = 0;
-  worst_wait = 0;
   sim.run(steady_window);
   const double steady = static_cast<double>(completed) / static_cast<double>(steady_window);
+  traffic.enabled = false;
+  quiesce(sim);
 
+  // then every set of the slice filled with 12 dirty lines; full-line writes need no fetch
+  std::vector<uint64_t> fill;
+  for (int set = 0; set < sim.opt.sets; set++) {
+    for (int way = 0; way < 12; way++) fill.push_back(slice_set_line(sim, kSlice, set, way, kFillLines));
+  }
+  for (size_t i = 0; i < fill.size(); i++) {
+    const int port = static_cast<int>(i % kPorts);
+    while (sim.masters[port].outstanding() >= 32) sim.step();
+    sim.submit(sim.write(port, static_cast<int>(i % 16), fill[i] * kLineBytes, 1, 5, kIncr, 0, sim.rng, 100));
+  }
+  quiesce(sim);
+  const uint32_t writebacks0 = sim.apb_read(reg_event(kSlice, kEvWriteback));
+
+  // the drain under the same traffic, the slice's own lines included
+  traffic.enabled = true;
+  sim.run(500);
   completed = 0;
   worst_wait = 0;
   const uint64_t start = sim.now;

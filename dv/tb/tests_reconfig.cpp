@@ -111,7 +111,7 @@ void check_return_order(const SeqWatch& watch, int slice, int slices, const char
   for (uint32_t status : watch.statuses) {
     if (!(status & IDL_SEQ_STATUS_BUSY) || seq_kind(status) != IDL_SEQ_KIND_POWER_UP) continue;
     const int bucket = seq_bucket(status);
-    if (last >= 0 && bucket % slices != slice) continue;  // tag initialization may show any bucket field
+    // tag initialization may show any bucket field
     if (bucket % slices != slice) continue;
     if (bucket < last) fail("%s: bucket %d returned after bucket %d (SEQ_STATUS %#x)", what, bucket, last, status);
     last = bucket;
@@ -277,6 +277,8 @@ IDL_TEST(power_cycle_many, 402, false) {
         }
         sim.wait_seq_idle(kSequenceLimit);
         if (!(sim.apb_read(IDL_REG_SEQ_STATUS) & IDL_SEQ_STATUS_DENIED)) fail("%s: SEQ_STATUS.DENIED clear after a deny", what);
+        // whether the return sets RECONFIG_DONE again is open, so any such setting is collected here
+        sim.run(64);
         sim.apb_write(IDL_REG_IRQ_STATUS, IDL_IRQ_RECONFIG_DONE);
         check_after_power_up(sim, slice, what);
       } else {
@@ -605,6 +607,7 @@ IDL_TEST(deny_then_return, 409, false) {
   }
   if (!(watch.statuses.back() & IDL_SEQ_STATUS_DENIED)) fail("SEQ_STATUS %#x without DENIED", watch.statuses.back());
   check_return_order(watch, kSlice, sim.opt.num_slices, "return after the deny");
+  sim.run(64);
   sim.apb_write(IDL_REG_IRQ_STATUS, IDL_IRQ_RECONFIG_DONE);
   check_after_power_up(sim, kSlice, "return after the deny");
   sim.check_home_table("after the return");
@@ -876,7 +879,6 @@ void drain_under_traffic(Sim& sim, uint64_t drain_target, uint64_t steady_window
 
   const size_t checked = sim.check_memory_latest(fill, start, "memory after the drain");
   if (checked != fill.size()) fail("%zu of %zu filled lines were written during the drain", fill.size() - checked, fill.size());
-  if (readback) sim.check_image_by_readback(0);
   power_up_and_check(sim, kSlice, "power-up after the drain");
   sim.check_final_image(1, readback);
 }

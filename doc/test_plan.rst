@@ -124,8 +124,10 @@ clean and invalidate.
    * - ``fw_move``, ``move_rejected``, ``dr8_move_races_power_down``
      - firmware moves under traffic, moves to the same slice, of a moving bucket, during another sequence and
        to a slice out of service or in power-up, refused power commands, a command without all strobes
-   * - ``write_in_flip_cycle``, ``read_after_write_through``, ``access_after_flip``, ``deny_then_return``
-     - the corner cases of the requirements on flips, write-throughs and a Q-channel deny
+   * - ``write_in_flip_cycle``, ``read_after_write_through``, ``access_after_flip``, ``deny_then_return``,
+       ``power_down_atomic_in_mshr``
+     - the corner cases of the requirements on flips, write-throughs, a Q-channel deny and an atomic in a miss
+       entry at the start of a power-down
    * - ``dr5_walk_fence``, ``dr6_hold_departure_count``, ``sr2_mask_until_flip``, ``sr3_hold_bound_in_crossbar``
      - the handoff counterexamples: no fetch reaches memory before the walk's write-back, moves in succession
        with requests in the hold queue, requests delayed behind a backed-up slice input before and after the hold
@@ -163,8 +165,6 @@ they exercise.
      - the second review's case of a reserve move during a walk
    * - ``dr3_atomic_drain``, ``dr1_replay_reentry_ecc``
      - the remaining counterexamples of the pipeline model
-   * - ``power_down_atomic_in_mshr``
-     - the corner case of the requirements with an atomic in a miss entry at the start of a power-down
    * - ``conflict_relief``
      - the conflict-relief target
 

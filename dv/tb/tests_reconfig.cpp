@@ -1250,4 +1250,67 @@ IDL_TEST(dr4_walker_wbb_reserve, 423, false) {
   sim.check_final_image(1);
 }
 
+
+namespace {
+
+// AtomicStore or AtomicLoad ADD of 8 little-endian bytes, with the original and the sum from the model
+TxnP atomic_add(Sim& sim, int port, int id, uint64_t addr, bool returns, std::vector<std::pair<uint64_t, uint8_t>>* bytes) {
+  constexpr int kBytes = 8;
+  TxnP x = sim.write(port, id, addr, 0, 3, kIncr, 0, sim.rng, 0);
+  x->atop = returns ? 0x20 : 0x10;
+  x->atomic_returns = returns;
+  const int lane = static_cast<int>(addr % kBusBytes);
+  uint64_t original = 0, operand = 0;
+  for (int i = 0; i < kBytes; i++) {
+    x->wstrb[0] |= 1u << (lane + i);
+    uint8_t value;
+    if (!sim.model.settled_value(addr + i, &value)) fail("atomic: model value of byte %#llx is ambiguous", (unsigned long long)(addr + i));
+    x->atomic_expect.push_back(value);
+    original |= static_cast<uint64_t>(value) << (8 * i);
+    operand |= static_cast<uint64_t>(x->wdata[0][lane + i]) << (8 * i);
+  }
+  const uint64_t sum = original + operand;
+  bytes->clear();
+  for (int i = 0; i < kBytes; i++) bytes->push_back({addr + i, static_cast<uint8_t>(sum >> (8 * i))});
+  return x;
+}
+
+}  // namespace
+
+// A power-down begins while an atomic to one of the slice's buckets waits in a miss entry for its fill: the
+// atomic completes once, the power-down finishes, and memory holds the atomic's result.
+IDL_TEST(power_down_atomic_in_mshr, 424, false) {
+  begin(sim);
+  constexpr int kSlice = 3;
+  for (auto& m : sim.mems) {
+    m.min_latency = m.max_latency = 300;
+    m.ready_percent = 100;
+  }
+  const int delays[] = {0, 60, 0, 150};
+  for (int round = 0; round < 4; round++) {
+    const bool returns = round >= 2;
+    const uint64_t line = slice_pool(sim, 1u << kSlice, 1, kMoveLines + 0x500000 + 0x1000 * round).front();
+    const uint64_t addr = line * kLineBytes + 8 * (round % 8);
+    std::vector<std::pair<uint64_t, uint8_t>> bytes;
+    TxnP x = atomic_add(sim, round, 6, addr, returns, &bytes);
+    sim.submit(x);
+    sim.wait_until([&] { return x->accepted; }, 1000, "atomic address");
+    x->model_write = sim.model.write_accepted(x->port, x->id, sim.now, bytes);
+    sim.run(delays[round]);
+    char what[64];
+    snprintf(what, sizeof what, "round %d power-down with an atomic in flight", round);
+    power_down_and_check(sim, kSlice, what);
+    sim.wait_until([&] { return x->done; }, 5000, "the atomic");
+    quiesce(sim);
+    const size_t checked = sim.check_memory_latest({line}, sim.now, what);
+    if (checked != 1) fail("harness: the atomic's line not checked");
+    power_up_and_check(sim, kSlice, what);
+  }
+  for (auto& m : sim.mems) {
+    m.min_latency = 150;
+    m.max_latency = 300;
+  }
+  sim.check_final_image(2);
+}
+
 }  // namespace idl

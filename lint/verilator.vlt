@@ -12,7 +12,6 @@ lint_off -rule UNUSEDPARAM -file "*/idl_pkg.sv" -match "*'ATOP_NONE'*"
 lint_off -rule UNUSEDPARAM -file "*/idl_pkg.sv" -match "*'ATOP_STORE'*"
 
 // register widths of the reconfiguration controller, which is not built yet
-lint_off -rule UNUSEDPARAM -file "*/idl_pkg.sv" -match "*'STEAL_W'*"
 lint_off -rule UNUSEDPARAM -file "*/idl_pkg.sv" -match "*'PCT_W'*"
 lint_off -rule UNUSEDPARAM -file "*/idl_pkg.sv" -match "*'HYST_W'*"
 lint_off -rule UNUSEDPARAM -file "*/idl_pkg.sv" -match "*'PERIOD_W'*"
@@ -25,14 +24,14 @@ lint_off -rule UNUSEDSIGNAL -file "*/idl_cfg_if.sv" -match "*'rsv_enable'*"
 // the interface is sized for the largest build, and a build with fewer slices reads only its own bits
 lint_off -rule UNUSEDSIGNAL -file "*/idl_cfg_if.sv" -match "*'slice_draining'*"
 
-// the walker runs whole-slice walks only, so far; range and bucket filters come with the maintenance operations
-lint_off -rule UNUSEDSIGNAL -file "*/idl_walker_ctl_if.sv" -match "*'filter'*"
-lint_off -rule UNUSEDSIGNAL -file "*/idl_walker_ctl_if.sv" -match "*'range_base'*"
-lint_off -rule UNUSEDSIGNAL -file "*/idl_walker_ctl_if.sv" -match "*'range_limit'*"
-lint_off -rule UNUSEDSIGNAL -file "*/idl_walker_ctl_if.sv" -match "*'bucket_mask'*"
-
 // the MSHR frees the entry on every fill report, installed or not, so the install flag has no reader
 lint_off -rule UNUSEDSIGNAL -file "*/idl_fill_if.sv" -match "*'done_installed'*"
 
 // the tag pipe acts on the replay flag of a merge report alone; the array poisons the line itself
 lint_off -rule UNUSEDSIGNAL -file "*/idl_da_merge_if.sv" -match "*'done'*"
+
+// the walk, mark and idle outputs of each slice are read by the reconfiguration controller, which is not built yet
+lint_off -rule UNUSEDSIGNAL -file "*/idl_slice_ctl_if.sv" -match "*'walk_busy'*"
+lint_off -rule UNUSEDSIGNAL -file "*/idl_slice_ctl_if.sv" -match "*'walk_done'*"
+lint_off -rule UNUSEDSIGNAL -file "*/idl_slice_ctl_if.sv" -match "*'mshr_marked_clear'*"
+lint_off -rule UNUSEDSIGNAL -file "*/idl_slice_ctl_if.sv" -match "*'idle'*"

@@ -135,6 +135,7 @@ module idl_top
   idl_mem_req_if mem_req[MemReqs] ();
   idl_mem_rsp_if mem_rsp[NUM_SLICES] ();
   idl_event_if slice_events[NUM_SLICES] ();
+  idl_slice_ctl_if slice_ctl[NUM_SLICES] ();
 
   bucket_t [NUM_PORTS-1:0] lookup_bucket;
   slice_idx_t [NUM_PORTS-1:0] lookup_slice;
@@ -271,7 +272,6 @@ module idl_top
   // slices with their Q-channels
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_slice
     idl_mem_req_if slice_mem_req[NUM_MEM_PORTS] ();
-    idl_walker_ctl_if walk_ctl ();
     logic qacceptn_sync;
     logic qdeny_sync;
     logic slice_stopped;
@@ -300,13 +300,16 @@ module idl_top
 
     assign slice_powered[slice] = !slice_stopped;
 
-    // maintenance operations come with the reconfiguration controller
-    assign walk_ctl.start = 1'b0;
-    assign walk_ctl.op = WALK_CLEAN;
-    assign walk_ctl.filter = WFILT_ALL;
-    assign walk_ctl.range_base = '0;
-    assign walk_ctl.range_limit = '0;
-    assign walk_ctl.bucket_mask = '0;
+    // slice control, held idle until the reconfiguration controller drives it
+    assign slice_ctl[slice].walk_start = 1'b0;
+    assign slice_ctl[slice].walk_op = WALK_CLEAN;
+    assign slice_ctl[slice].walk_filter = WFILT_ALL;
+    assign slice_ctl[slice].walk_base = '0;
+    assign slice_ctl[slice].walk_limit = '0;
+    assign slice_ctl[slice].walk_buckets = '0;
+    assign slice_ctl[slice].walk_steal = STEAL_W'(1);
+    assign slice_ctl[slice].mshr_mark = 1'b0;
+    assign slice_tags_ready[slice] = slice_ctl[slice].tags_ready;
 
     idl_slice #(
         .SETS(SETS)
@@ -321,8 +324,7 @@ module idl_top
         .mem_rsp      (mem_rsp[slice]),
         .cfg          (cfg),
         .events       (slice_events[slice]),
-        .walk_ctl     (walk_ctl),
-        .tags_ready   (slice_tags_ready[slice]),
+        .ctl          (slice_ctl[slice]),
         .usage_access ()
     );
 

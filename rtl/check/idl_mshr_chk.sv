@@ -44,7 +44,21 @@ module idl_mshr_chk
     input logic      final_read,
     input mshr_idx_t final_idx,
     input logic      merge_write,
-    input mshr_idx_t merge_idx
+    input mshr_idx_t merge_idx,
+
+    // entry indices that read the per-entry arrays
+    input logic      fetch_grant_valid,
+    input mshr_idx_t fetch_grant_idx,
+    input logic      present_capture,
+    input mshr_idx_t capture_idx,
+    input logic      done_pending,
+    input mshr_idx_t answer_head,
+
+    // retirement marks
+    input logic               mark,
+    input logic [ENTRIES-1:0] marked,
+    input logic [ENTRIES-1:0] release_sel,
+    input logic               marked_clear
 );
 
   // entry states as coded in the unit
@@ -131,6 +145,28 @@ module idl_mshr_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       final_read && merge_write |-> final_idx != merge_idx);
 
+  // The arrays hold ENTRIES entries and a 6-bit index could pass their end, so every
+  // index that reads them names a live entry.
+  indices_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!fetch_grant_valid || (32'(fetch_grant_idx) < ENTRIES)) &&
+      (!present_capture || (32'(capture_idx) < ENTRIES)) &&
+      (!done_pending || (32'(answer_head) < ENTRIES)) &&
+      (!(done_valid || fill_retry) || (32'(done_idx) < ENTRIES)) &&
+      (!mem_rsp_valid || (32'(mem_rsp_idx) < ENTRIES)) &&
+      (!cmd_valid || cmd.alloc || (32'(cmd.idx) < ENTRIES)));
+
+  // a mark covers live entries only, and clears only when every one of them has retired
+  marked_entries_live :
+  assert property (@(posedge clk) disable iff (!rst_n) (marked & free_vec) == '0);
+
+  mark_takes_live_entries :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mark && ((~free_vec & ~release_sel) != '0) |=> !marked_clear);
+
+  marked_clear_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) marked_clear == (marked == '0));
+
   target_count_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_valid && !cmd.alloc |=> target_count[$past(
@@ -172,5 +208,15 @@ bind idl_mshr idl_mshr_chk #(
     .final_read   (final_read),
     .final_idx    (final_idx),
     .merge_write  (m2_valid),
-    .merge_idx    (m2_idx)
+    .merge_idx    (m2_idx),
+    .fetch_grant_valid(fetch_grant_valid),
+    .fetch_grant_idx(mshr_idx_t'(fetch_grant_idx)),
+    .present_capture(present_capture),
+    .capture_idx  (capture_idx),
+    .done_pending (!done_empty),
+    .answer_head  (answer_head),
+    .mark         (mark),
+    .marked       (marked),
+    .release_sel  (release_sel),
+    .marked_clear (marked_clear)
 );

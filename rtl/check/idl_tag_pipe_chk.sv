@@ -29,13 +29,41 @@ module idl_tag_pipe_chk
     input logic req_valid,
     input logic req_ready,
     input logic walk_valid,
-    input logic walk_ready
+    input logic walk_ready,
+
+    // walker slots in stage 5 and the walk unit lock
+    input logic s5_hold,
+    input logic s5_valid,
+    input logic walk_block,
+    input logic walk_evicting,
+    input logic [WBB_IDX_W:0] walk_need,
+    input logic unit_locked,
+    input logic issue
 );
 
-  // fills, re-runs and walker slots are admitted with their resources reserved
+  // fills and re-runs are admitted with their resources reserved
   only_requests_replay :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (s4_valid && s4_dec.replay) |-> ((s4_op.src == PSRC_NEW) || (s4_op.src == PSRC_REPLAY)));
+    (s4_valid && s4_dec.replay) |-> ((s4_op.src == PSRC_NEW) || (s4_op.src == PSRC_REPLAY) ||
+    ((s4_op.src == PSRC_WALK) && (s4_op.walk.op != WALK_INIT))));
+
+  // a walker slot issues its write-backs from stage 5 with nothing behind it
+  walk_hold_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) s5_hold |-> !s4_valid);
+
+  walk_hold_blocks_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_block |-> !issue);
+
+  walk_evicting_in_stage5 :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_evicting |-> s5_valid);
+
+  walk_claim_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_need <= (WBB_IDX_W + 1)'(NUM_WAYS));
+
+  // no line moves between the normal sets and the reserve row of a unit being walked
+  no_move_in_walked_unit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (s4_valid && s4_dec.da_valid && (s4_dec.da_op == DA_MOVE)) |-> !unit_locked);
 
   // the victim chosen at stage 3 stands only if no row write of its set slips in between
   fill_row_settled :
@@ -94,5 +122,12 @@ bind idl_tag_pipe idl_tag_pipe_chk #(
     .req_valid     (req_in.valid),
     .req_ready     (req_in.ready),
     .walk_valid    (walk.valid),
-    .walk_ready    (walk.ready)
+    .walk_ready    (walk.ready),
+    .s5_hold       (s5_hold),
+    .s5_valid      (s5_valid),
+    .walk_block    (walk_block),
+    .walk_evicting (walk_evicting),
+    .walk_need     (walk_need),
+    .unit_locked   (unit_locked),
+    .issue         (issue)
 );

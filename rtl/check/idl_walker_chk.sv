@@ -11,7 +11,8 @@ module idl_walker_chk
     input walk_op_e   op,
     input logic       busy,
     input logic       done,
-    input logic       tags_ready
+    input logic       tags_ready,
+    input logic       result_valid
 );
 
   slot_held :
@@ -23,17 +24,22 @@ module idl_walker_chk
   no_start_while_busy :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy);
 
-  no_slot_when_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) tags_ready |-> !slot_valid);
+  // tag initialization slots only while the tags are not ready, maintenance slots after
+  init_slots_before_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_valid |-> (slot.op == WALK_INIT) == !tags_ready);
 
   tags_stay_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
       tags_ready && !(start && op == WALK_INIT) |=> tags_ready);
 
-  // clean, invalidate and reserve-disable walks are not built, so nothing may ask for them
-  only_init_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> op == WALK_INIT);
+  // a maintenance slot is presented again only after the outcome of the last one
+  one_slot_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_valid && slot_ready && (slot.op != WALK_INIT) |=> !slot_valid until result_valid);
 
+  result_only_when_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> busy);
   done_only_when_busy :
   assert property (@(posedge clk) disable iff (!rst_n) done |-> busy);
 
@@ -49,5 +55,6 @@ bind idl_walker idl_walker_chk u_walker_chk (
     .op        (ctl_if.op),
     .busy      (ctl_if.busy),
     .done      (ctl_if.done),
-    .tags_ready(tags_ready)
+    .tags_ready(tags_ready),
+    .result_valid(result_valid)
 );

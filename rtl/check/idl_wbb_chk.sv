@@ -7,6 +7,13 @@ module idl_wbb_chk
     input logic rst_n,
 
     input logic               alloc_valid,
+    input logic               alloc_merge,
+    input wbb_idx_t           merge_idx,
+    input logic [ENTRIES-1:0] open,
+    input logic [ENTRIES-1:0] started,
+    input logic               read_fire,
+    input wbb_idx_t           read_idx,
+    input logic [ENTRIES-1:0] read_blocked,
     input logic [WBB_IDX_W:0] free_count,
     input logic [ENTRIES-1:0] entry_valid,
     input logic [ENTRIES-1:0] data_ready,
@@ -21,7 +28,16 @@ module idl_wbb_chk
 );
 
   alloc_has_room :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> free_count != '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid && !alloc_merge |-> free_count != '0);
+
+  // a later write-through lands only in an entry that has not been read out
+  merge_into_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid && alloc_merge |-> open[merge_idx] && !started[merge_idx]);
+
+  read_not_blocked :
+  assert property (@(posedge clk) disable iff (!rst_n) read_fire |-> !read_blocked[read_idx]);
 
   free_count_exact :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(free_count) == ENTRIES - $countones(
@@ -60,6 +76,13 @@ bind idl_wbb idl_wbb_chk #(
     .clk        (clk),
     .rst_n      (rst_n),
     .alloc_valid(alloc_if.valid),
+    .alloc_merge(alloc_if.merge),
+    .merge_idx  (alloc_if.merge_idx),
+    .open       (alloc_if.open[ENTRIES-1:0]),
+    .started    (started),
+    .read_fire  (read_fire),
+    .read_idx   (read_idx),
+    .read_blocked(read_blocked),
     .free_count (free_count),
     .entry_valid(entry_valid),
     .data_ready (data_ready),

@@ -24,7 +24,12 @@ module idl_mshr
 
            idl_slice_rsp_if.src rsp_if,
     output logic                retire_valid,
-    output bucket_t             retire_bucket
+    output bucket_t             retire_bucket,
+
+    // entries live at a mark, and whether any of them is still live
+    input  logic mark,
+    output logic marked_clear,
+    output logic empty
 );
 
   localparam int unsigned CountW = $clog2(MSHR_TARGETS + 1);
@@ -79,6 +84,7 @@ module idl_mshr
   logic [ENTRIES-1:0] mask_full;
   logic [SettleW-1:0] settle[ENTRIES];
   logic [ENTRIES-1:0] entry_dirty;
+  logic [ENTRIES-1:0] marked;
 
   logic [ENTRIES-1:0] free_vec;
   logic [ENTRIES-1:0] alloc_sel;
@@ -121,6 +127,8 @@ module idl_mshr
 
   assign cmd_if.alloc_idx  = alloc_idx;
   assign cmd_if.free_count = free_count;
+  assign empty = (free_count == (MSHR_IDX_W + 1)'(ENTRIES));
+  assign marked_clear = (marked == '0);
 
   // overlay merge, read-modify-write of the written bytes
   // Written bytes and memory data sit in two rams, so a memory response is
@@ -528,6 +536,17 @@ module idl_mshr
     logic complete;
 
     assign free_vec[i] = (state[i] == ENT_FREE);
+
+    // an entry allocated in the cycle of the mark counts as live at it
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        marked[i] <= 1'b0;
+      end else if (release_sel[i]) begin
+        marked[i] <= 1'b0;
+      end else if (mark && (!free_vec[i] || alloc_sel[i])) begin
+        marked[i] <= 1'b1;
+      end
+    end
     assign complete = arrived[i] || (mask_full[i] && !fetch_issued[i]);
 
     always_ff @(posedge clk) begin

@@ -15,9 +15,8 @@ module idl_slice
     idl_mem_rsp_if.dst       mem_rsp,
     idl_cfg_if.dst           cfg,
     idl_event_if.src         events,
-    idl_walker_ctl_if.walker walk_ctl,
+    idl_slice_ctl_if.slice   ctl,
 
-    output logic tags_ready,
     output logic usage_access
 );
 
@@ -74,9 +73,11 @@ module idl_slice
   idl_mem_rsp_if fill_rsp ();
   idl_line_rsp_if rsp_out ();
   idl_retire_if retire_out ();
+  idl_walker_ctl_if walk_ctl ();
 
   // input queue
   logic walker_done;
+  logic tags_ready;
   logic input_full;
   logic input_empty;
   logic input_push;
@@ -119,10 +120,13 @@ module idl_slice
   logic [NUM_EVENTS-1:0] pipe_events;
   logic [RETIRE_COUNT_W-1:0] fill_writes;
   logic fill_retry;
-  // the pipe drains on its own and reports idle for the later power sequencer
-  /* verilator lint_off UNUSEDSIGNAL */
   logic pipe_busy;
-  /* verilator lint_on UNUSEDSIGNAL */
+  line_addr_t walk_base;
+  line_addr_t walk_limit;
+  logic [NUM_BUCKETS-1:0] walk_buckets;
+  logic walk_result_valid;
+  logic walk_result_replay;
+  logic walk_evicting;
 
   idl_tag_pipe #(
       .SETS(SETS)
@@ -140,6 +144,12 @@ module idl_slice
       .mshr_cmd           (mshr_cmd.pipe),
       .wbb_alloc          (wbb_alloc.pipe),
       .cfg                (cfg),
+      .walk_base          (walk_base),
+      .walk_limit         (walk_limit),
+      .walk_buckets       (walk_buckets),
+      .walk_result_valid  (walk_result_valid),
+      .walk_result_replay (walk_result_replay),
+      .walk_evicting      (walk_evicting),
       .ack_valid          (ack_valid),
       .ack                (ack),
       .read_credit_return (read_credit_return),
@@ -153,6 +163,7 @@ module idl_slice
   // MSHR file
   logic mshr_retire_valid;
   bucket_t mshr_retire_bucket;
+  logic mshr_empty;
   // the pipe keeps its own install flag per entry from the allocation
   /* verilator lint_off UNUSEDSIGNAL */
   logic fill_install;
@@ -175,7 +186,10 @@ module idl_slice
       .mem_rsp_if   (fill_rsp.dst),
       .rsp_if       (mshr_rsp.src),
       .retire_valid (mshr_retire_valid),
-      .retire_bucket(mshr_retire_bucket)
+      .retire_bucket(mshr_retire_bucket),
+      .mark         (alive && ctl.mshr_mark),
+      .marked_clear (ctl.mshr_marked_clear),
+      .empty        (mshr_empty)
   );
 
   // write-back buffer
@@ -218,15 +232,45 @@ module idl_slice
   );
 
   // maintenance walker
+  line_status_t [WBB_ENTRIES-1:0] wbb_status;
+  logic [WBB_ENTRIES-1:0] wbb_valid;
+
+  assign wbb_status = wbb_alloc.status;
+
+  always_comb begin
+    for (int i = 0; i < WBB_ENTRIES; i++) begin
+      wbb_valid[i] = wbb_status[i].valid;
+    end
+  end
+
+  assign walk_ctl.start = alive && ctl.walk_start;
+  assign walk_ctl.op = ctl.walk_op;
+  assign walk_ctl.filter = ctl.walk_filter;
+  assign walk_ctl.range_base = ctl.walk_base;
+  assign walk_ctl.range_limit = ctl.walk_limit;
+  assign walk_ctl.bucket_mask = ctl.walk_buckets;
+
   idl_walker #(
       .SETS(SETS)
   ) u_walker (
-      .clk       (gated_clk),
-      .rst_n     (slice_rst_n),
-      .slot_if   (walk_slot.walker),
-      .ctl_if    (walk_ctl),
-      .tags_ready(walker_done)
+      .clk           (gated_clk),
+      .rst_n         (slice_rst_n),
+      .slot_if       (walk_slot.walker),
+      .ctl_if        (walk_ctl.walker),
+      .steal         (ctl.walk_steal),
+      .filter_base   (walk_base),
+      .filter_limit  (walk_limit),
+      .filter_buckets(walk_buckets),
+      .result_valid  (walk_result_valid),
+      .result_replay (walk_result_replay),
+      .evicting      (walk_evicting),
+      .wbb_valid     (wbb_valid),
+      .tags_ready    (walker_done)
   );
+
+  assign ctl.walk_busy  = alive && walk_ctl.busy;
+  assign ctl.walk_done  = alive && walk_ctl.done;
+  assign ctl.tags_ready = tags_ready;
 
   // responses
   logic rsp_retire_valid;
@@ -272,6 +316,8 @@ module idl_slice
     end
   end
 
+  logic retire_idle;
+
   idl_slice_retire #(
       .SOURCES(RetireSources)
   ) u_retire (
@@ -280,7 +326,8 @@ module idl_slice
       .event_valid (retire_valid),
       .event_bucket(retire_bucket),
       .event_count (retire_count),
-      .out         (retire_out.src)
+      .out         (retire_out.src),
+      .idle        (retire_idle)
   );
 
   assign retire_report.valid  = alive && retire_out.valid;
@@ -306,6 +353,10 @@ module idl_slice
     assign mem_req[p].req   = mux_mem[p].req;
     assign mux_mem[p].ready = alive && mem_req[p].ready;
   end
+
+  // idle for the power sequencer
+  assign ctl.idle = alive && input_empty && !pipe_busy && mshr_empty &&
+      (wbb_alloc.free_count == (WBB_IDX_W + 1)'(WBB_ENTRIES)) && !walk_ctl.busy && retire_idle;
 
   // events
   always_comb begin

@@ -14,7 +14,10 @@ module idl_slice_retire
     input bucket_t [SOURCES-1:0]                     event_bucket,
     input logic    [SOURCES-1:0][RETIRE_COUNT_W-1:0] event_count,
 
-    idl_retire_if.src out
+    idl_retire_if.src out,
+
+    // nothing counted and not yet reported
+    output logic idle
 );
 
   localparam int unsigned IncW = $clog2(SOURCES * ((1 << RETIRE_COUNT_W) - 1) + 1);
@@ -82,6 +85,8 @@ module idl_slice_retire
 
     assign nonzero[b] = (share[b] != '0);
   end
+
+  assign idle = (nonzero == '0) && (event_valid_q == '0);
 
   // two-level round-robin: a pointer over the groups, and one inside each group
   logic [GROUPS-1:0] group_request;

@@ -23,6 +23,14 @@ module idl_tag_pipe
     idl_wbb_alloc_if.pipe wbb_alloc,
     idl_cfg_if.dst        cfg,
 
+    // filter of the running walk, and the outcome of each walker slot
+    input  line_addr_t                   walk_base,
+    input  line_addr_t                   walk_limit,
+    input  logic       [NUM_BUCKETS-1:0] walk_buckets,
+    output logic                         walk_result_valid,
+    output logic                         walk_result_replay,
+    output logic                         walk_evicting,
+
     // write targets of the presented fill, and a fill sent back to be presented again
     input  logic [RETIRE_COUNT_W-1:0] fill_writes,
     output logic                      fill_retry,
@@ -50,6 +58,8 @@ module idl_tag_pipe
   localparam int unsigned AckCreditW = $clog2(ACK_CREDITS + 1);
   localparam int unsigned ShareW = $clog2(NEW_SHARE + 1);
   localparam int unsigned InflightW = 3;
+  localparam int unsigned EvictCountW = $clog2(NUM_WAYS + 1);
+  localparam int unsigned WalkBubbles = 4;
 
   typedef struct packed {
     logic valid;
@@ -94,6 +104,9 @@ module idl_tag_pipe
   logic s4_mshr_read_ok;
   logic s4_mshr_write_ok;
   logic s4_wbb_match;
+  logic s4_walk_mshr_busy;
+  logic [WBB_ENTRIES-1:0] s4_wbb_hit;
+  logic s4_wbb_fresh;
 
   logic s5_valid;
   set_idx_t s5_set;
@@ -103,6 +116,10 @@ module idl_tag_pipe
   pipe_decision_t s5_dec;
   /* verilator lint_on UNUSEDSIGNAL */
   tag_row_t s5_row;
+  logic s5_first;
+  way_mask_t s5_evict_mask;
+  logic [EvictCountW-1:0] s5_evict_count;
+  logic s5_hold;
 
   logic s5_row_write;
 
@@ -111,7 +128,7 @@ module idl_tag_pipe
   logic [ReadCreditW-1:0] read_credit;
   logic [AckCreditW-1:0] ack_credit;
   logic [ShareW-1:0] new_wait;
-  logic [MSHR_ENTRIES-1:0] install_flag;
+  logic [(1<<MSHR_IDX_W)-1:0] install_flag;
 
   // in-flight counts for admission
   logic [InflightW-1:0] inflight_s2_s4;
@@ -119,6 +136,25 @@ module idl_tag_pipe
   logic [InflightW-1:0] new_s2_s4;
 
   assign s5_row_write = s5_valid && s5_dec.row_write;
+
+  // A walker slot stays in stage 5 while it issues its write-backs, one per cycle.
+  assign s5_hold = s5_valid && (s5_evict_count > EvictCountW'(1));
+
+  // walker bubbles
+  // Nothing may reach stage 5 while a walker slot still issues write-backs there. The
+  // count is known at stage 4 only, so the cycles behind a slot stay empty until then.
+  logic s2_walk;
+  logic s3_walk;
+  logic s4_walk;
+  logic walk_block;
+  logic [WBB_IDX_W:0] evict_extra;
+
+  assign s2_walk = s2_valid && (s2_op.src == PSRC_WALK) && (s2_op.walk.op != WALK_INIT);
+  assign s3_walk = s3_valid && (s3_op.src == PSRC_WALK) && (s3_op.walk.op != WALK_INIT);
+  assign s4_walk = s4_valid && (s4_op.src == PSRC_WALK) && (s4_op.walk.op != WALK_INIT);
+  assign walk_block = s2_walk || s3_walk || s4_walk ||
+      (s5_valid && (s5_evict_count > EvictCountW'(WalkBubbles)));
+  assign evict_extra = s5_hold ? (WBB_IDX_W + 1)'(s5_evict_count - 1'b1) : '0;
 
   always_comb begin
     inflight_s2_s4 = InflightW'(s2_valid) + InflightW'(s3_valid) + InflightW'(s4_valid);
@@ -210,6 +246,7 @@ module idl_tag_pipe
   way_mask_t s3_lock_ways;
   way_mask_t lock_waiting;
   logic lock_full;
+  logic lock_empty;
 
   idl_tag_pipe_lock #(
       .ENTRIES(LOCK_ENTRIES)
@@ -224,6 +261,7 @@ module idl_tag_pipe
       .locked_ways      (lock_ways),
       .waiting_ways     (lock_waiting),
       .full             (lock_full),
+      .empty            (lock_empty),
       .alloc            (s4_valid && s4_dec.lock_alloc),
       .alloc_line       (s4_op.req.line),
       .alloc_set        (s4_set),
@@ -266,9 +304,9 @@ module idl_tag_pipe
   // While one waits, the lower sources stay out so that the pipe drains for it.
   always_comb begin
     ecc_ok = !ecc_empty && (mshr_cmd.free_count > (MSHR_IDX_W + 1)'(inflight_s2_s5)) &&
-        (wbb_alloc.free_count > (WBB_IDX_W + 1)'(inflight_s2_s5));
+        (wbb_alloc.free_count > (WBB_IDX_W + 1)'(inflight_s2_s5) + evict_extra);
     fill_ok = fill.valid && !fill_line_busy && !fill_set_busy &&
-        (wbb_alloc.free_count > (WBB_IDX_W + 1)'(inflight_s2_s5));
+        (wbb_alloc.free_count > (WBB_IDX_W + 1)'(inflight_s2_s5) + evict_extra);
     for (int b = 0; b < DA_BANKS; b++) begin
       if (bank_credit[b] <= BankCreditW'(inflight_s2_s4)) begin
         fill_ok = 1'b0;
@@ -282,9 +320,9 @@ module idl_tag_pipe
   assign new_first = (new_wait >= ShareW'(NEW_SHARE - 1));
 
   always_comb begin
-    grant_ecc = ecc_ok;
-    grant_fill = !grant_ecc && fill_ok;
-    lower_open = !grant_ecc && !grant_fill && !fill.valid && ecc_empty;
+    grant_ecc = ecc_ok && !walk_block;
+    grant_fill = !grant_ecc && fill_ok && !walk_block;
+    lower_open = !walk_block && !grant_ecc && !grant_fill && !fill.valid && ecc_empty;
     grant_new = lower_open && new_ok && (new_first || (!table_issue_valid && !walk.valid));
     grant_table = lower_open && !grant_new && table_issue_valid;
     grant_walk = lower_open && !grant_new && !table_issue_valid && walk.valid;
@@ -373,7 +411,7 @@ module idl_tag_pipe
       s2_valid <= issue;
       s3_valid <= s2_valid;
       s4_valid <= s3_valid;
-      s5_valid <= s4_valid;
+      s5_valid <= s4_valid || s5_hold;
     end
   end
 
@@ -403,6 +441,8 @@ module idl_tag_pipe
   logic s3_mshr_read_ok;
   logic s3_mshr_write_ok;
   logic s3_wbb_match;
+  logic [WBB_ENTRIES-1:0] s3_wbb_hit;
+  logic s3_wbb_fresh;
   logic s3_older_block;
   // read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -427,8 +467,27 @@ module idl_tag_pipe
       .mshr_read_ok (s3_mshr_read_ok),
       .mshr_write_ok(s3_mshr_write_ok),
       .wbb_match    (s3_wbb_match),
+      .wbb_hit      (s3_wbb_hit),
       .mshr_multi   (s3_mshr_multi)
   );
+
+  // an allocation in stage 5 this cycle is not in the status vector yet
+  assign s3_wbb_fresh = wbb_alloc.valid && !wbb_alloc.merge &&
+      (wbb_alloc.alloc.line == s3_op.req.line);
+
+  // A walker slot replays while a line of its set belongs to a miss entry that has
+  // passed gathering and installs, whose targets may still replay against it.
+  logic s3_walk_mshr_busy;
+
+  always_comb begin
+    s3_walk_mshr_busy = 1'b0;
+    for (int i = 0; i < MSHR_ENTRIES; i++) begin
+      if (mshr_cmd.status[i].valid && !mshr_cmd.status[i].read_merge_ok && install_flag[i] &&
+          (mshr_cmd.status[i].line[SetW-1:0] == s3_set[SetW-1:0])) begin
+        s3_walk_mshr_busy = 1'b1;
+      end
+    end
+  end
 
   // the op in stage 5 has issued, but the status vectors show it only next cycle
   assign s3_older_block = s5_valid &&
@@ -479,6 +538,9 @@ module idl_tag_pipe
     s4_mshr_read_ok <= s3_mshr_read_ok;
     s4_mshr_write_ok <= s3_mshr_write_ok;
     s4_wbb_match <= s3_wbb_match;
+    s4_walk_mshr_busy <= s3_walk_mshr_busy;
+    s4_wbb_hit <= s3_wbb_hit;
+    s4_wbb_fresh <= s3_wbb_fresh;
   end
 
   // stage 4: decide and reserve
@@ -503,6 +565,79 @@ module idl_tag_pipe
     end
   end
 
+  // write-back buffer room, with the entries that a waiting walker slot has claimed
+  logic [WBB_IDX_W:0] wbb_room;
+  logic [WBB_IDX_W:0] walk_need;
+
+  assign wbb_room = wbb_alloc.free_count -
+      (WBB_IDX_W + 1)'(s5_valid && s5_dec.wbb_valid && !s5_dec.wbb_merge);
+
+  // A write-through merges into the open entry of its line, which is the line's youngest
+  // and not yet read out. The entries matching the op are claimed so that none of them
+  // starts to be read out meanwhile.
+  logic [WBB_ENTRIES-1:0] s4_wbb_open;
+  logic s4_wbb_merge_ok;
+  wbb_idx_t s4_wbb_merge_idx;
+
+  assign s4_wbb_open = s4_wbb_hit & wbb_alloc.open;
+  assign wbb_alloc.claim = s4_valid ? s4_wbb_hit : '0;
+
+  always_comb begin
+    s4_wbb_merge_idx = '0;
+    for (int i = 0; i < WBB_ENTRIES; i++) begin
+      if (s4_wbb_open[i]) begin
+        s4_wbb_merge_idx = WBB_IDX_W'(i);
+      end
+    end
+    s4_wbb_merge_ok = (s4_wbb_open != '0) && ((s4_wbb_open & (s4_wbb_open - 1'b1)) == '0) &&
+        !s4_wbb_fresh &&
+        !(wbb_alloc.valid && !wbb_alloc.merge && (wbb_alloc.alloc.line == s4_op.req.line));
+  end
+
+  // walker filter over the ways of the row
+  way_mask_t s4_walk_covered;
+  way_mask_t s4_walk_evict;
+  logic [EvictCountW-1:0] s4_evict_count;
+  logic [DA_BANKS-1:0][EvictCountW-1:0] s4_evict_bank;
+  logic s4_walk_wbb_ok;
+  logic s4_walk_room_ok;
+
+  always_comb begin
+    line_addr_t way_line;
+    logic covered;
+    s4_evict_count = '0;
+    s4_evict_bank  = '0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      way_line = LINE_ADDR_W'({s4_row_fwd.way[w].tag, s4_set[SetW-1:0]});
+      unique case (s4_op.walk.filter)
+        WFILT_RANGE: covered = (way_line >= walk_base) && (way_line <= walk_limit);
+        WFILT_BUCKET: covered = walk_buckets[bucket_of(way_line)];
+        default: covered = 1'b1;
+      endcase
+      s4_walk_covered[w] = s4_row_fwd.way[w].valid && covered && !s4_op.walk.rsv_row;
+      s4_walk_evict[w] = s4_walk_covered[w] && s4_row_fwd.way[w].dirty;
+      s4_evict_count += EvictCountW'(s4_walk_evict[w]);
+      s4_evict_bank[w%DA_BANKS] += EvictCountW'(s4_walk_evict[w]);
+    end
+    s4_walk_wbb_ok = (wbb_room >= (WBB_IDX_W + 1)'(s4_evict_count));
+    s4_walk_room_ok = s4_walk_wbb_ok;
+    for (int b = 0; b < DA_BANKS; b++) begin
+      if (BankCreditW'(s4_evict_bank[b]) > bank_credit[b]) begin
+        s4_walk_room_ok = 1'b0;
+      end
+    end
+  end
+
+  // A walker slot that lacks write-back entries claims them, and requests may not take
+  // entries below the claim until the slot passes.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_need <= '0;
+    end else if (s4_valid && s4_walk) begin
+      walk_need <= (s4_dec.replay && !s4_walk_wbb_ok) ? (WBB_IDX_W + 1)'(s4_evict_count) : '0;
+    end
+  end
+
   idl_tag_pipe_decide #(
       .SETS(SETS)
   ) u_decide (
@@ -522,12 +657,18 @@ module idl_tag_pipe
       .locked_ways(lock_ways),
       .waiting_ways(lock_waiting),
       .lock_full(lock_full),
+      .walk_covered(s4_walk_covered),
+      .walk_evict(s4_walk_evict),
+      .walk_room_ok(s4_walk_room_ok),
+      .walk_set_busy((lock_ways != '0) || s4_walk_mshr_busy),
       .alloc_mask(cfg.alloc_mask[s4_op.req.part]),
       .draining(cfg.draining[s4_op.req.bucket]),
       .entry_install(install_flag[s4_op.fill_idx]),
       .mshr_avail    (mshr_cmd.free_count >
                       (MSHR_IDX_W + 1)'(s5_valid && s5_dec.mshr_valid && s5_dec.mshr_alloc)),
-      .wbb_avail(wbb_alloc.free_count > (WBB_IDX_W + 1)'(s5_valid && s5_dec.wbb_valid)),
+      .wbb_avail(wbb_room > walk_need),
+      .wbb_merge_ok(s4_wbb_merge_ok),
+      .wbb_merge_idx(s4_wbb_merge_idx),
       .bank_credit_ok(bank_credit_ok),
       .read_credit_ok(read_credit != '0),
       .ack_credit_ok(ack_credit != '0),
@@ -548,7 +689,8 @@ module idl_tag_pipe
     end else begin
       for (int b = 0; b < DA_BANKS; b++) begin
         bank_credit[b] <= bank_credit[b] + BankCreditW'(da_cmd.credit[b]) -
-            BankCreditW'(s4_valid && s4_dec.take_bank_credit && (s4_dec.da_way[0] == 1'(b)));
+            BankCreditW'(s4_valid && s4_dec.take_bank_credit && (s4_dec.da_way[0] == 1'(b))) -
+            ((s4_valid && s4_walk && s4_dec.pass) ? BankCreditW'(s4_evict_bank[b]) : '0);
       end
       read_credit <= read_credit + ReadCreditW'(read_credit_return) -
           ReadCreditW'(s4_valid && s4_dec.take_read_credit);
@@ -557,12 +699,59 @@ module idl_tag_pipe
     end
   end
 
+  way_mask_t s5_evict_next;
+  way_mask_t s5_evict_pick;
+  logic [EvictCountW-1:0] s4_pass_evicts;
+
+  assign s5_evict_pick = s5_evict_mask & ~(s5_evict_mask - 1'b1);
+  assign s5_evict_next = s5_evict_mask & ~s5_evict_pick;
+  assign s4_pass_evicts = (s4_valid && s4_dec.pass) ? s4_evict_count : '0;
+
   always_ff @(posedge clk) begin
-    s5_op  <= s4_op;
-    s5_set <= s4_set;
-    s5_dec <= s4_dec;
-    s5_row <= s4_new_row;
+    if (!rst_n) begin
+      s5_evict_count <= '0;
+      s5_first <= 1'b0;
+    end else if (s5_hold) begin
+      s5_evict_count <= s5_evict_count - 1'b1;
+      s5_first <= 1'b0;
+    end else begin
+      s5_evict_count <= (s4_valid && s4_walk) ? s4_pass_evicts : '0;
+      s5_first <= s4_valid;
+    end
   end
+
+  always_ff @(posedge clk) begin
+    if (s5_hold) begin
+      s5_evict_mask <= s5_evict_next;
+      s5_dec.row_write <= 1'b0;
+      s5_dec.tag_change <= 1'b0;
+    end else begin
+      s5_op <= s4_op;
+      s5_set <= s4_set;
+      s5_dec <= s4_dec;
+      s5_row <= s4_new_row;
+      s5_evict_mask <= s4_dec.walk_evict;
+    end
+  end
+
+  // line of the walker write-back in stage 5
+  line_addr_t s5_evict_line;
+  way_t s5_evict_way;
+
+  always_comb begin
+    s5_evict_line = '0;
+    s5_evict_way  = '0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (s5_evict_pick[w]) begin
+        s5_evict_line = LINE_ADDR_W'({s5_row.way[w].tag, s5_set[SetW-1:0]});
+        s5_evict_way  = WAY_W'(w);
+      end
+    end
+  end
+
+  assign walk_result_valid = s5_valid && s5_first && (s5_op.src == PSRC_WALK);
+  assign walk_result_replay = s5_dec.replay;
+  assign walk_evicting = s5_valid && (s5_evict_count != '0);
 
   // stage 5: write the row and issue
   always_comb begin
@@ -575,6 +764,10 @@ module idl_tag_pipe
     da_cmd.cmd.wbb = wbb_alloc.alloc_idx;
     da_cmd.cmd.evict_line = s5_dec.victim_line;
     da_cmd.cmd.req = s5_op.req;
+    if (walk_evicting) begin
+      da_cmd.cmd.way = s5_evict_way;
+      da_cmd.cmd.evict_line = s5_evict_line;
+    end
 
     mshr_cmd.valid = s5_valid && s5_dec.mshr_valid;
     mshr_cmd.cmd.alloc = s5_dec.mshr_alloc;
@@ -591,6 +784,13 @@ module idl_tag_pipe
     wbb_alloc.alloc.retire_count = s5_dec.wbb_retire_count;
     wbb_alloc.alloc.strobe = s5_dec.wbb_strobe;
     wbb_alloc.alloc.data = s5_op.req.data;
+    wbb_alloc.overlay = s5_dec.wbb_overlay;
+    wbb_alloc.merge = s5_dec.wbb_merge;
+    wbb_alloc.merge_idx = s5_dec.wbb_merge_idx;
+    if (walk_evicting) begin
+      wbb_alloc.alloc.line   = s5_evict_line;
+      wbb_alloc.alloc.bucket = bucket_of(s5_evict_line);
+    end
 
     fill.done_valid = s5_valid && s5_dec.fill_done;
     fill_retry = s5_valid && s5_dec.fill_retry;
@@ -623,6 +823,36 @@ module idl_tag_pipe
     merge_retire_bucket <= da_merge.done.req.bucket;
   end
 
+  // walk unit lock
+  // From the stage 4 pass of the first normal-set slot of a fellow group until the pass of
+  // its reserve-row slot, moves between the group's normal sets and its reserve row must
+  // replay. Reserve storage reads unit_locked for its swaps and victim moves.
+  localparam int unsigned GroupW = (SetW > 2) ? SetW - 2 : 1;
+
+  logic unit_lock_valid;
+  logic [GroupW-1:0] unit_lock_group;
+  logic [GroupW-1:0] s4_group;
+  logic s4_unit_first;
+  logic unit_locked;
+
+  assign s4_group = GroupW'(s4_set[SetW-1:0]);
+  assign s4_unit_first = !s4_op.walk.rsv_row && (s4_set[SetW-1:0] >> GroupW == '0);
+  assign unit_locked = unit_lock_valid && (unit_lock_group == s4_group);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      unit_lock_valid <= 1'b0;
+      unit_lock_group <= '0;
+    end else if (s4_walk && s4_dec.pass) begin
+      if (s4_op.walk.rsv_row) begin
+        unit_lock_valid <= 1'b0;
+      end else if (s4_unit_first) begin
+        unit_lock_valid <= 1'b1;
+        unit_lock_group <= s4_group;
+      end
+    end
+  end
+
   // install flag of every MSHR entry, kept from its allocation
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -632,6 +862,20 @@ module idl_tag_pipe
     end
   end
 
-  assign busy = s2_valid || s3_valid || s4_valid || s5_valid || !table_empty || !ecc_empty;
+  // busy until every credit is home, so that the array and the response path are empty too
+  logic credits_home;
+
+  always_comb begin
+    credits_home = (read_credit == ReadCreditW'(READ_CREDITS)) &&
+        (ack_credit == AckCreditW'(ACK_CREDITS));
+    for (int b = 0; b < DA_BANKS; b++) begin
+      if (bank_credit[b] != BankCreditW'(DA_QUEUE_DEPTH)) begin
+        credits_home = 1'b0;
+      end
+    end
+  end
+
+  assign busy = s2_valid || s3_valid || s4_valid || s5_valid || !table_empty || !ecc_empty ||
+      !lock_empty || !credits_home;
 
 endmodule

@@ -29,6 +29,12 @@ module idl_tag_pipe_decide
     input way_mask_t waiting_ways,
     input logic lock_full,
 
+    // walker slot: covered ways, dirty covered ways to write back, and its admission
+    input way_mask_t walk_covered,
+    input way_mask_t walk_evict,
+    input logic      walk_room_ok,
+    input logic      walk_set_busy,
+
     // configuration
     input way_mask_t alloc_mask,
     input logic      draining,
@@ -37,6 +43,8 @@ module idl_tag_pipe_decide
     // resources
     input logic mshr_avail,
     input logic wbb_avail,
+    input logic wbb_merge_ok,
+    input wbb_idx_t wbb_merge_idx,
     input logic [DA_BANKS-1:0] bank_credit_ok,
     input logic read_credit_ok,
     input logic ack_credit_ok,
@@ -61,7 +69,9 @@ module idl_tag_pipe_decide
 
   logic is_request;
   logic is_read;
+  logic is_write;
   logic full_write;
+  logic through_array;
   logic hit_any;
   logic hit_dirty;
   logic no_alloc;
@@ -80,12 +90,26 @@ module idl_tag_pipe_decide
 
   assign is_request = (op.src == PSRC_NEW) || (op.src == PSRC_REPLAY);
   assign is_read = (op.req.op == LREQ_READ);
+  assign is_write = (op.req.op == LREQ_WRITE);
   assign full_write = (op.req.op == LREQ_WRITE) && (&op.req.mask);
   assign no_alloc = (alloc_mask == '0) || draining;
   assign fetch = is_read || !full_write;
   assign hit_any = |hit_vec;
 
-  assign hit_dirty = row_in.way[hit_way].dirty;
+  // the dirty bits are padded to a power of two, so any way number reads a defined bit
+  logic [(1<<WAY_W)-1:0] dirty_bits;
+
+  always_comb begin
+    dirty_bits = '0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      dirty_bits[w] = row_in.way[w].dirty;
+    end
+  end
+
+  assign hit_dirty = dirty_bits[hit_way];
+
+  // a draining write to a dirty line sends the whole line, so the array supplies the rest
+  assign through_array = hit_dirty && !full_write;
 
   // The victim was chosen at stage 3. A mask or lock change since then sends the
   // fill back to the MSHR, which presents it again.
@@ -123,6 +147,32 @@ module idl_tag_pipe_decide
           end else begin
             decision.replay = 1'b1;
           end
+        end else if (hit_any && draining && is_write) begin
+          if ((through_array && !bank_credit_ok[hit_way[0]]) || !wbb_avail || !ack_credit_ok) begin
+            decision.replay = 1'b1;
+          end else begin
+            decision.pass = 1'b1;
+            decision.event_hit = 1'b1;
+            decision.row_write = 1'b1;
+            row_out.plru = plru_touch(row_in.plru, hit_way);
+            row_out.way[hit_way].valid = 1'b0;
+            row_out.way[hit_way].dirty = 1'b0;
+            decision.wbb_valid = 1'b1;
+            decision.wbb_data_valid = !through_array;
+            decision.wbb_overlay = through_array;
+            decision.wbb_line = op.req.line;
+            decision.wbb_strobe = op.req.mask;
+            decision.wbb_retire_count = RETIRE_COUNT_W'(1);
+            decision.ack_valid = 1'b1;
+            decision.take_ack_credit = 1'b1;
+            decision.victim_line = op.req.line;
+            if (through_array) begin
+              decision.da_valid = 1'b1;
+              decision.da_op = DA_EVICT;
+              decision.da_way = hit_way;
+              decision.take_bank_credit = 1'b1;
+            end
+          end
         end else if (hit_any) begin
           if (!bank_credit_ok[hit_way[0]] || (is_read ? !read_credit_ok : !ack_credit_ok) ||
               (!is_read && !full_write && !hit_dirty && lock_full)) begin
@@ -158,11 +208,13 @@ module idl_tag_pipe_decide
               decision.mshr_alloc = 1'b1;
               decision.event_miss = 1'b1;
             end
-          end else if (!wbb_avail || !ack_credit_ok) begin
+          end else if (!ack_credit_ok || !(wbb_avail || (wbb_merge_ok && is_write))) begin
             decision.replay = 1'b1;
           end else begin
             decision.pass = 1'b1;
             decision.wbb_valid = 1'b1;
+            decision.wbb_merge = wbb_merge_ok && is_write;
+            decision.wbb_merge_idx = wbb_merge_idx;
             decision.wbb_data_valid = 1'b1;
             decision.wbb_line = op.req.line;
             decision.wbb_strobe = op.req.mask;
@@ -182,7 +234,8 @@ module idl_tag_pipe_decide
           decision.take_ack_credit = !is_read;
           decision.event_miss = 1'b1;
         end
-        decision.line_effect = decision.replay || decision.lock_alloc || mshr_match || !hit_any;
+        decision.line_effect = decision.replay || decision.lock_alloc || mshr_match || !hit_any ||
+            decision.wbb_valid;
       end
 
       // a merge that met an uncorrectable word in a clean line runs again as a miss
@@ -247,14 +300,38 @@ module idl_tag_pipe_decide
         end
       end
 
-      // walker slots: only the tag initialization writes rows for now
+      // walker slots
       // A walker row write names no line, so younger ops of the set replay on it.
       default: begin
-        decision.pass = 1'b1;
-        if (op.walk.op == WALK_INIT && !op.walk.rsv_row) begin
+        if (op.walk.op == WALK_INIT) begin
+          decision.pass = 1'b1;
+          if (!op.walk.rsv_row) begin
+            decision.row_write = 1'b1;
+            decision.tag_change = 1'b1;
+            row_out = '0;
+          end
+        end else if (op.walk.rsv_row) begin
+          decision.pass = 1'b1;
+        end else if (walk_set_busy || !walk_room_ok) begin
+          decision.replay = 1'b1;
+        end else begin
+          decision.pass = 1'b1;
           decision.row_write = 1'b1;
           decision.tag_change = 1'b1;
-          row_out = '0;
+          decision.walk_evict = walk_evict;
+          decision.da_valid = (walk_evict != '0);
+          decision.da_op = DA_EVICT;
+          decision.wbb_valid = (walk_evict != '0);
+          decision.wbb_writeback = 1'b1;
+          decision.wbb_strobe = '1;
+          for (int w = 0; w < NUM_WAYS; w++) begin
+            if (walk_covered[w]) begin
+              row_out.way[w].dirty = 1'b0;
+              if (op.walk.op == WALK_CLEAN_INV) begin
+                row_out.way[w].valid = 1'b0;
+              end
+            end
+          end
         end
       end
     endcase

@@ -10,12 +10,12 @@ module idl_tag_pipe_hazard
     output mshr_idx_t mshr_idx,
     output logic      mshr_read_ok,
     output logic      mshr_write_ok,
-    output logic      wbb_match,
-    output logic      mshr_multi
+    output logic                   wbb_match,
+    output logic [WBB_ENTRIES-1:0] wbb_hit,
+    output logic                   mshr_multi
 );
 
   logic [MSHR_ENTRIES-1:0] mshr_hit;
-  logic [ WBB_ENTRIES-1:0] wbb_hit;
 
   always_comb begin
     for (int i = 0; i < MSHR_ENTRIES; i++) begin

@@ -19,6 +19,7 @@ module idl_tag_pipe_lock
     output way_mask_t locked_ways,
     output way_mask_t waiting_ways,
     output logic      full,
+    output logic      empty,
 
     // stage 4 lock of a clean line under a partial write
     input logic       alloc,
@@ -80,6 +81,7 @@ module idl_tag_pipe_lock
   end
 
   assign full = &valid;
+  assign empty = (valid == '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -44,6 +44,9 @@ package idl_tag_pipe_pkg;
     logic wbb_valid;
     logic wbb_data_valid;
     logic wbb_writeback;
+    logic wbb_overlay;
+    logic wbb_merge;
+    wbb_idx_t wbb_merge_idx;
     line_addr_t wbb_line;
     line_mask_t wbb_strobe;
     logic [RETIRE_COUNT_W-1:0] wbb_retire_count;
@@ -64,6 +67,7 @@ package idl_tag_pipe_pkg;
     logic take_read_credit;
     logic take_ack_credit;
     logic take_bank_credit;
+    way_mask_t walk_evict;
   } pipe_decision_t;
 
 endpackage

@@ -35,6 +35,10 @@ module idl_wbb
   logic [ENTRIES-1:0] data_ready;
   logic [ENTRIES-1:0] from_alloc;
   logic [ENTRIES-1:0] entry_poison;
+  logic [ENTRIES-1:0] entry_overlay;
+  logic [ENTRIES-1:0] entry_through;
+  logic [ENTRIES-1:0] started;
+  logic [ENTRIES-1:0] youngest;
   line_addr_t [ENTRIES-1:0] entry_line;
   bucket_t [ENTRIES-1:0] entry_bucket;
   logic [ENTRIES-1:0][RETIRE_COUNT_W-1:0] entry_retire;
@@ -42,13 +46,19 @@ module idl_wbb
   logic [ENTRIES-1:0] alloc_sel;
   logic [ENTRIES-1:0] data_sel;
   logic [ENTRIES-1:0] taken_sel;
+  logic [ENTRIES-1:0] merge_sel;
+  logic [ENTRIES-1:0] start_sel;
 
   wbb_idx_t alloc_idx;
   logic [FreeW-1:0] free_count;
   logic alloc_fire;
+  logic merge_fire;
   mem_port_idx_t alloc_port;
 
-  assign alloc_fire = alloc_if.valid;
+  // A later write to a line whose write-through has not been read out yet merges into
+  // that entry instead of taking another.
+  assign alloc_fire = alloc_if.valid && !alloc_if.merge;
+  assign merge_fire = alloc_if.valid && alloc_if.merge;
   assign alloc_port = mem_port_of(alloc_if.alloc.line);
 
   always_comb begin
@@ -65,6 +75,8 @@ module idl_wbb
     alloc_sel[alloc_idx] = alloc_fire;
     data_sel = '0;
     data_sel[data_if.data.idx] = data_if.valid;
+    merge_sel = '0;
+    merge_sel[alloc_if.merge_idx] = merge_fire;
   end
 
   always_ff @(posedge clk) begin
@@ -91,10 +103,20 @@ module idl_wbb
       if (!rst_n) begin
         entry_valid[i] <= 1'b0;
         data_ready[i]  <= 1'b0;
+        started[i]     <= 1'b0;
+        youngest[i]    <= 1'b0;
       end else if (alloc_sel[i]) begin
         entry_valid[i] <= 1'b1;
         data_ready[i]  <= alloc_if.alloc.data_valid;
+        started[i]     <= 1'b0;
+        youngest[i]    <= 1'b1;
       end else begin
+        if (alloc_fire && (entry_line[i] == alloc_if.alloc.line)) begin
+          youngest[i] <= 1'b0;
+        end
+        if (start_sel[i]) begin
+          started[i] <= 1'b1;
+        end
         if (data_sel[i]) begin
           data_ready[i] <= 1'b1;
         end
@@ -111,11 +133,23 @@ module idl_wbb
         entry_bucket[i] <= alloc_if.alloc.bucket;
         entry_retire[i] <= alloc_if.alloc.retire_count;
         from_alloc[i]   <= alloc_if.alloc.data_valid;
+        entry_overlay[i] <= alloc_if.overlay;
+        entry_through[i] <= (alloc_if.alloc.retire_count != '0);
         entry_poison[i] <= alloc_if.alloc.poison;
-      end else if (data_sel[i]) begin
-        entry_poison[i] <= entry_poison[i] | data_if.data.poison;
+      end else begin
+        if (data_sel[i]) begin
+          entry_poison[i] <= entry_poison[i] | data_if.data.poison;
+        end
+        if (merge_sel[i]) begin
+          entry_retire[i] <= entry_retire[i] + alloc_if.alloc.retire_count;
+        end
       end
     end
+
+    // only the youngest entry of a line takes merges, because the memory port takes the
+    // entries of a line in allocation order
+    assign alloc_if.open[i] = entry_valid[i] && entry_through[i] && !started[i] && youngest[i] &&
+        (entry_retire[i] != '1);
 
     assign alloc_if.status[i].valid = entry_valid[i];
     assign alloc_if.status[i].line  = entry_line[i];
@@ -123,6 +157,7 @@ module idl_wbb
 
   for (genvar i = ENTRIES; i < WBB_ENTRIES; i++) begin : g_unused
     assign alloc_if.status[i] = '0;
+    assign alloc_if.open[i]   = 1'b0;
   end
 
   // line storage: the allocation and the data array can write in the same
@@ -131,6 +166,50 @@ module idl_wbb
   line_data_t evict_rdata;
   logic read_fire;
   wbb_idx_t read_idx;
+  line_data_t overlay_data;
+
+  // allocation ram writes land a cycle late, so that a merge can read its entry first
+  logic write_valid;
+  logic write_merge;
+  wbb_idx_t write_idx;
+  alloc_row_t write_new;
+  alloc_row_t write_base;
+  alloc_row_t write_row;
+  logic last_valid;
+  wbb_idx_t last_idx;
+  alloc_row_t last_row;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_valid <= 1'b0;
+      last_valid  <= 1'b0;
+    end else begin
+      write_valid <= alloc_if.valid;
+      last_valid  <= write_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    write_merge <= merge_fire;
+    write_idx <= merge_fire ? alloc_if.merge_idx : alloc_idx;
+    write_new <= alloc_row_t'({alloc_if.alloc.strobe, alloc_if.alloc.data});
+    last_idx <= write_idx;
+    last_row <= write_row;
+  end
+
+  // the ram returns the old row in the cycle of a write, so a merge right behind a write
+  // to its entry takes the forwarded row
+  always_comb begin
+    write_base = (last_valid && last_idx == write_idx) ? last_row : alloc_rdata;
+    write_row  = write_new;
+    if (write_merge) begin
+      write_row.strobe = write_base.strobe | write_new.strobe;
+      for (int b = 0; b < LINE_BYTES; b++) begin
+        write_row.data[b*8+:8] = write_new.strobe[b] ? write_new.data[b*8+:8] :
+            write_base.data[b*8+:8];
+      end
+    end
+  end
 
   idl_ram_1r1w #(
       .WIDTH(AllocW),
@@ -138,12 +217,12 @@ module idl_wbb
   ) u_alloc_ram (
       .clk    (clk),
       .powered(powered),
-      .ren    (read_fire),
-      .raddr  (RamAddrW'(read_idx)),
+      .ren    (read_fire || merge_fire),
+      .raddr  (RamAddrW'(merge_fire ? alloc_if.merge_idx : read_idx)),
       .rdata  (alloc_rdata),
-      .wen    (alloc_fire),
-      .waddr  (RamAddrW'(alloc_idx)),
-      .wdata  (alloc_row_t'({alloc_if.alloc.strobe, alloc_if.alloc.data}))
+      .wen    (write_valid),
+      .waddr  (RamAddrW'(write_idx)),
+      .wdata  (write_row)
   );
 
   idl_ram_1r1w #(
@@ -159,6 +238,29 @@ module idl_wbb
       .waddr  (RamAddrW'(data_if.data.idx)),
       .wdata  (data_if.data.data)
   );
+
+  // a draining write into a dirty line lays its bytes over the line read from the array
+  always_comb begin
+    for (int b = 0; b < LINE_BYTES; b++) begin
+      overlay_data[b*8+:8] = alloc_rdata.strobe[b] ? alloc_rdata.data[b*8+:8] : evict_rdata[b*8+:8];
+    end
+  end
+
+  // An entry is not read out while a merge into it is decided, issued or written, nor
+  // in the cycle that its allocation is written.
+  logic [ENTRIES-1:0] read_blocked;
+
+  always_comb begin
+    read_blocked = alloc_if.claim[ENTRIES-1:0] | merge_sel;
+    if (write_valid) begin
+      read_blocked[write_idx] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    start_sel = '0;
+    start_sel[read_idx] = read_fire;
+  end
 
   // per-port queues in allocation order
   logic [NUM_MEM_PORTS-1:0] queue_empty;
@@ -197,7 +299,8 @@ module idl_wbb
     /* verilator lint_on PINCONNECTEMPTY */
 
     assign head_request[p] = !queue_empty[p] && data_ready[queue_head[p]] && !out_valid[p] &&
-        !(capture_valid && capture_port == mem_port_idx_t'(p));
+        !(capture_valid && capture_port == mem_port_idx_t'(p)) && !merge_fire &&
+        !read_blocked[queue_head[p]];
     assign queue_pop[p] = read_grant[p];
   end
 
@@ -248,8 +351,14 @@ module idl_wbb
         out_req[p].line <= entry_line[capture_idx];
         out_req[p].mshr <= '0;
         out_req[p].poison <= entry_poison[capture_idx];
-        out_req[p].strobe <= alloc_rdata.strobe;
-        out_req[p].data <= from_alloc[capture_idx] ? alloc_rdata.data : evict_rdata;
+        out_req[p].strobe <= entry_overlay[capture_idx] ? '1 : alloc_rdata.strobe;
+        if (from_alloc[capture_idx]) begin
+          out_req[p].data <= alloc_rdata.data;
+        end else if (entry_overlay[capture_idx]) begin
+          out_req[p].data <= overlay_data;
+        end else begin
+          out_req[p].data <= evict_rdata;
+        end
       end
     end
 

@@ -43,7 +43,10 @@ module tb_mshr;
       .mem_rsp_if   (mem_rsp_if),
       .rsp_if       (rsp_if),
       .retire_valid (retire_valid),
-      .retire_bucket(retire_bucket)
+      .retire_bucket(retire_bucket),
+      .mark         (1'b0),
+      .marked_clear (),
+      .empty        ()
   );
 
   for (genvar p = 0; p < NUM_MEM_PORTS; p++) begin : g_port

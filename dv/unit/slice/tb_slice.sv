@@ -19,7 +19,7 @@ module tb_slice;
   idl_mem_rsp_if mem_rsp ();
   idl_cfg_if cfg ();
   idl_event_if events ();
-  idl_walker_ctl_if walk_ctl ();
+  idl_slice_ctl_if ctl ();
 
   logic tags_ready;
   logic usage_access;
@@ -37,30 +37,45 @@ module tb_slice;
       .mem_rsp      (mem_rsp.dst),
       .cfg          (cfg.dst),
       .events       (events.src),
-      .walk_ctl     (walk_ctl.walker),
-      .tags_ready   (tags_ready),
+      .ctl          (ctl.slice),
       .usage_access (usage_access)
   );
 
   way_mask_t part_mask[NUM_PARTITIONS];
+  logic [NUM_BUCKETS-1:0] draining = '0;
+
+  // slice control
+  logic walk_start = 1'b0;
+  walk_op_e walk_op = WALK_CLEAN;
+  walk_filter_e walk_filter = WFILT_ALL;
+  line_addr_t walk_base = '0;
+  line_addr_t walk_limit = '0;
+  logic [NUM_BUCKETS-1:0] walk_buckets = '0;
+  logic [STEAL_W-1:0] walk_steal = STEAL_W'(1);
+  logic mshr_mark = 1'b0;
+
+  assign ctl.walk_start = walk_start;
+  assign ctl.walk_op = walk_op;
+  assign ctl.walk_filter = walk_filter;
+  assign ctl.walk_base = walk_base;
+  assign ctl.walk_limit = walk_limit;
+  assign ctl.walk_buckets = walk_buckets;
+  assign ctl.walk_steal = walk_steal;
+  assign ctl.mshr_mark = mshr_mark;
 
   always_comb begin
     for (int p = 0; p < NUM_PARTITIONS; p++) begin
       cfg.alloc_mask[p] = part_mask[p];
     end
-    cfg.draining = '0;
+    cfg.draining = draining;
     cfg.steal_rate = '0;
     cfg.rsv_enable = '0;
     cfg.drain_share_enable = 1'b0;
     cfg.drain_share = '0;
     cfg.slice_draining = '0;
-    walk_ctl.start = 1'b0;
-    walk_ctl.op = WALK_INIT;
-    walk_ctl.filter = WFILT_ALL;
-    walk_ctl.range_base = '0;
-    walk_ctl.range_limit = '0;
-    walk_ctl.bucket_mask = '0;
   end
+
+  assign tags_ready = ctl.tags_ready;
 
   int unsigned checks = 0;
   int unsigned errors = 0;
@@ -142,6 +157,50 @@ module tb_slice;
   int unsigned retired = 0;
   int unsigned accesses = 0;
   int unsigned hit_events = 0;
+  int unsigned miss_events = 0;
+
+  // walks, seen at the control port and at the walker's slot handshake
+  int unsigned slot_fires = 0;
+  int unsigned last_slot_cycle = 0;
+  int unsigned min_slot_gap = 0;
+  int unsigned walk_replays = 0;
+  int unsigned claim_cycles = 0;
+  int unsigned walks_done = 0;
+  int unsigned fence_checks = 0;
+  logic walk_running = 1'b0;
+  logic [NUM_BUCKETS-1:0] drained_written = '0;
+  int unsigned written_in_walk[line_addr_t];
+  line_mask_t last_strobe[line_addr_t];
+  int unsigned fetch_held[line_addr_t];
+  int mem_slow = 0;
+
+  // the lines that a walk covers, from its filter
+  function automatic logic walk_covers(line_addr_t line);
+    if (walk_op == WALK_RSV_DISABLE) begin
+      return 1'b0;
+    end
+    unique case (walk_filter)
+      WFILT_RANGE: return (line >= walk_base) && (line <= walk_limit);
+      WFILT_BUCKET: return walk_buckets[bucket_of(line)];
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  function automatic line_data_t mem_line(line_addr_t line);
+    return mem.exists(line) ? mem[line] : mem_init(line);
+  endfunction
+
+  // At the end of a walk memory holds the latest data of every covered line that was not
+  // written while the walk ran.
+  task automatic check_fence();
+    foreach (golden[line]) begin
+      if (walk_covers(line) && !written_in_walk.exists(line)) begin
+        fence_checks++;
+        expect_true(mem_line(line) == golden[line], $sformatf(
+                    "line %h in memory at the end of the walk", line));
+      end
+    end
+  endtask
   int unsigned next_slot = 0;
   int unsigned next_txn = 0;
   line_addr_t tags[TAGS];
@@ -177,6 +236,11 @@ module tb_slice;
       mem_ready <= '0;
       mem_rsp.valid <= 1'b0;
     end else begin
+      // requests already accepted and not answered, and a walk, keep the slice busy
+      if (reads.size() + writes.size() != 0 || ctl.walk_busy) begin
+        expect_true(!ctl.idle, "idle with work in the slice");
+      end
+
       // outputs stay idle while the slice is off
       if (!powered) begin
         expect_true(
@@ -190,6 +254,9 @@ module tb_slice;
         automatic pending_t  entry;
         entry.is_read = (req.op == LREQ_READ);
         entry.line = req.line;
+        if (!entry.is_read && walk_running) begin
+          written_in_walk[req.line] = 1;
+        end
         if (!entry.is_read) begin
           golden[req.line] = merge_bytes(
               golden.exists(req.line) ? golden[req.line] : mem_init(req.line), req.data, req.mask);
@@ -260,6 +327,19 @@ module tb_slice;
       end
       accesses += int'(events.pulse[EVT_ACCESS]);
       hit_events += int'(events.pulse[EVT_DIRECT_HIT]);
+      miss_events += int'(events.pulse[EVT_MISS]);
+
+      // walker slots, one in STEAL cycles at most
+      if (dut.walk_slot.valid && dut.walk_slot.ready && dut.walk_slot.slot.op != WALK_INIT) begin
+        if (slot_fires > 0 && (min_slot_gap == 0 || cyc - last_slot_cycle < min_slot_gap)) begin
+          min_slot_gap = cyc - last_slot_cycle;
+        end
+        slot_fires++;
+        last_slot_cycle = cyc;
+      end
+      walk_replays += int'(dut.walk_result_valid && dut.walk_result_replay);
+      claim_cycles += int'(dut.u_tag_pipe.walk_need != '0);
+      expect_true(!ctl.walk_done || ctl.walk_busy, "walk done outside a walk");
 
       // downstream ports
       for (int p = 0; p < NUM_MEM_PORTS; p++) begin
@@ -272,6 +352,7 @@ module tb_slice;
               bucket_held[bucket_of(mem_reqs[p].line)] -= held_lines[mem_reqs[p].line];
               held_lines.delete(mem_reqs[p].line);
             end
+            last_strobe[mem_reqs[p].line] = mem_reqs[p].strobe;
             mem[mem_reqs[p].line] = merge_bytes(
               mem.exists(
                 mem_reqs[p].line
@@ -290,12 +371,17 @@ module tb_slice;
           end
         end
       end
+      if (ctl.walk_done) begin
+        walks_done++;
+        check_fence();
+      end
       for (int p = 0; p < NUM_MEM_PORTS; p++) begin
-        mem_ready[p] <= !mem_block[p] && ($urandom_range(0, 2) != 0);
+        mem_ready[p] <= !mem_block[p] &&
+            ((mem_slow == 0) ? ($urandom_range(0, 2) != 0) : ($urandom_range(0, mem_slow) == 0));
       end
       mem_rsp.valid <= 1'b0;
       foreach (fetches[i]) begin
-        if (fetches[i].due <= cyc && !fetch_hold) begin
+        if (fetches[i].due <= cyc && !fetch_hold && !fetch_held.exists(fetches[i].line)) begin
           mem_rsp.valid <= 1'b1;
           mem_rsp.rsp.mshr <= fetches[i].mshr;
           mem_rsp.rsp.error <= error_on && (fetches[i].line == error_line);
@@ -479,6 +565,357 @@ module tb_slice;
     wait_idle("read back");
   endtask
 
+
+  // maintenance walks through the control port
+  function automatic line_addr_t walk_line(int tag, int set);
+    return line_addr_t'({32'h0110_0000 + 32'(tag), SET_W'(set)});
+  endfunction
+
+  task automatic wait_done(string what);
+    int unsigned start = cyc;
+    while (directed_q.size() != 0 || line_req.valid || reads.size() != 0 || writes.size() != 0) begin
+      @(posedge clk);
+      if (cyc - start > WATCHDOG) begin
+        expect_true(1'b0, $sformatf("watchdog in %s", what));
+        break;
+      end
+    end
+    repeat (5) @(posedge clk);
+  endtask
+
+  // one read on its own, classified by the hit and miss events
+  task automatic probe(line_addr_t line, logic expect_hit, string what);
+    int unsigned hits_before = hit_events;
+    int unsigned misses_before = miss_events;
+    directed_q.push_back(directed_read(line));
+    wait_done(what);
+    expect_true((hit_events - hits_before) + (miss_events - misses_before) == 1, $sformatf(
+                "%s: one lookup for line %h", what, line));
+    expect_true((hit_events - hits_before == 1) == expect_hit, $sformatf(
+                "%s: line %h %s", what, line, expect_hit ? "hits" : "misses"));
+  endtask
+
+  task automatic run_walk(walk_op_e op, walk_filter_e filter, int steal, string what);
+    int unsigned start = cyc;
+    int unsigned done_before = walks_done;
+    int unsigned fires_before = slot_fires;
+    $display("walk %s", what);
+    @(negedge clk);
+    expect_true(!ctl.walk_busy, $sformatf("%s: walker free", what));
+    written_in_walk.delete();
+    walk_op = op;
+    walk_filter = filter;
+    walk_steal = STEAL_W'(steal);
+    min_slot_gap = 0;
+    walk_start = 1'b1;
+    walk_running = 1'b1;
+    @(negedge clk);
+    walk_start = 1'b0;
+    expect_true(ctl.walk_busy, $sformatf("%s: walk busy", what));
+    while (walks_done == done_before) begin
+      @(posedge clk);
+      if (cyc - start > 4 * WATCHDOG) begin
+        expect_true(1'b0, $sformatf("%s: walk does not finish", what));
+        break;
+      end
+    end
+    @(negedge clk);
+    walk_running = 1'b0;
+    expect_true(!ctl.walk_busy, $sformatf("%s: walker free after done", what));
+    expect_true(slot_fires - fires_before >= ((op == WALK_RSV_DISABLE) ? SETS / 4 : SETS * 5 / 4),
+                $sformatf("%s: every set and reserve row visited", what));
+    expect_true(min_slot_gap >= ((steal == 0) ? 1 : steal), $sformatf(
+                "%s: one slot in %0d cycles, closest %0d", what, steal, min_slot_gap));
+    $display("walk %s: %0d cycles, %0d slots, %0d replays so far", what, cyc - start,
+             slot_fires - fires_before, walk_replays);
+  endtask
+
+  task automatic quiesce(string what);
+    int unsigned start = cyc;
+    wait_done(what);
+    mem_block = '0;
+    mem_slow  = 0;
+    while (!ctl.idle) begin
+      @(posedge clk);
+      if (cyc - start > WATCHDOG) begin
+        $display("pipe busy %0d table %0d ecc %0d lock %0d credits %0d %0d %0d %0d mshr %0d wbb %0d retire %0d input %0d",
+                 dut.pipe_busy, dut.u_tag_pipe.table_empty, dut.u_tag_pipe.ecc_empty, dut.u_tag_pipe.lock_empty,
+                 dut.u_tag_pipe.bank_credit[0], dut.u_tag_pipe.bank_credit[1], dut.u_tag_pipe.read_credit,
+                 dut.u_tag_pipe.ack_credit, dut.mshr_empty, dut.wbb_alloc.free_count, dut.retire_idle, dut.input_empty);
+        expect_true(1'b0, $sformatf("%s: slice never idle", what));
+        break;
+      end
+    end
+  endtask
+
+  task automatic walk_phase();
+    logic hit;
+    line_addr_t sample[$];
+    logic [NUM_BUCKETS-1:0] mask;
+    int unsigned writes_before[line_addr_t];
+
+    // whole slice, after random traffic: memory gets every line and the cache is empty
+    quiesce("before walks");
+    run_walk(WALK_CLEAN_INV, WFILT_ALL, 3, "clean and invalidate, whole slice");
+    foreach (golden[line]) begin
+      if (sample.size() < 40) begin
+        sample.push_back(line);
+      end
+    end
+    foreach (sample[i]) begin
+      probe(sample[i], 1'b0, "after invalidating the slice");
+    end
+    quiesce("after the first walk");
+
+    // eight dirty lines per set, then a clean of a range of them
+    for (int t = 0; t < 8; t++) begin
+      for (int set = 0; set < int'(SETS); set++) begin
+        directed_q.push_back(directed_write(walk_line(t, set), '1, '0));
+        directed_q.push_back(directed_write(walk_line(t, set), line_mask_t'(64'hF0F0) << t, '0));
+      end
+    end
+    quiesce("eight lines per set");
+    walk_base  = walk_line(2, 0);
+    walk_limit = walk_line(5, int'(SETS) - 1);
+    run_walk(WALK_CLEAN, WFILT_RANGE, 0, "clean, line range");
+    foreach (writes_seen[line]) begin
+      writes_before[line] = writes_seen[line];
+    end
+    run_walk(WALK_CLEAN, WFILT_RANGE, 1, "clean of the same range again");
+    for (int t = 0; t < 8; t++) begin
+      for (int set = 0; set < int'(SETS); set++) begin
+        automatic line_addr_t line = walk_line(t, set);
+        automatic int unsigned first_count = writes_before.exists(line) ? writes_before[line] : 0;
+        automatic int unsigned second_count = writes_seen.exists(line) ? writes_seen[line] : 0;
+        expect_true(second_count == first_count, $sformatf("cleaned line %h stays clean", line));
+      end
+    end
+    for (int t = 0; t < 8; t++) begin
+      for (int set = 0; set < int'(SETS); set++) begin
+        probe(walk_line(t, set), 1'b1, "a clean keeps lines valid");
+      end
+    end
+
+    // clean and invalidate by bucket mask
+    mask = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+    walk_buckets = mask;
+    run_walk(WALK_CLEAN_INV, WFILT_BUCKET, 2, "clean and invalidate, bucket mask");
+    for (int t = 0; t < 8; t++) begin
+      for (int set = 0; set < int'(SETS); set++) begin
+        automatic line_addr_t line = walk_line(t, set);
+        probe(line, !mask[bucket_of(line)], "bucket filter");
+      end
+    end
+
+    // reserve disable: no reserve storage yet, so no normal way changes
+    run_walk(WALK_RSV_DISABLE, WFILT_ALL, 1, "reserve disable");
+    for (int set = 0; set < int'(SETS); set++) begin
+      probe(walk_line(0, set), 1'b1, "reserve disable keeps normal ways");
+    end
+    quiesce("after the filtered walks");
+  endtask
+
+  // A draining bucket never allocates: write hits go to memory and leave the line,
+  // write misses go to memory with their strobes, and read misses install nothing.
+  task automatic drain_phase();
+    logic [NUM_BUCKETS-1:0] mask;
+    line_mask_t wmask[line_addr_t];
+    line_addr_t busy_line;
+    $display("phase draining");
+    run_walk(WALK_CLEAN, WFILT_ALL, 1, "clean before the drain");
+    for (int t = 0; t < 8; t++) begin
+      for (int set = 0; set < int'(SETS); set++) begin
+        if (t < 4) begin
+          directed_q.push_back(directed_write(walk_line(t, set), '1, '0));
+        end else begin
+          directed_q.push_back(directed_read(walk_line(t, set)));
+        end
+      end
+    end
+    quiesce("lines before the drain");
+
+    mask = '0;
+    for (int set = 0; set < int'(SETS); set += 2) begin
+      mask[bucket_of(walk_line(0, set))] = 1'b1;
+      mask[bucket_of(walk_line(5, set))] = 1'b1;
+      mask[bucket_of(walk_line(9, set))] = 1'b1;
+      mask[bucket_of(walk_line(10, set))] = 1'b1;
+    end
+    @(negedge clk);
+    draining = mask;
+
+    // write hits to dirty (tags 0-3) and clean (tags 4-7) lines, write and read misses
+    for (int t = 0; t < 8; t++) begin
+      for (int set = 0; set < int'(SETS); set++) begin
+        automatic line_addr_t line = walk_line(t, set);
+        wmask[line] = line_mask_t'({$urandom, $urandom}) | line_mask_t'(1);
+        directed_q.push_back(directed_write(line, wmask[line], '0));
+      end
+    end
+    for (int set = 0; set < int'(SETS); set++) begin
+      directed_q.push_back(directed_write(walk_line(9, set), line_mask_t'(64'hFF00FF), '0));
+      directed_q.push_back(directed_read(walk_line(10, set)));
+    end
+    quiesce("draining traffic");
+    for (int t = 0; t < 8; t++) begin
+      for (int set = 0; set < int'(SETS); set++) begin
+        automatic line_addr_t line = walk_line(t, set);
+        if (mask[bucket_of(line)]) begin
+          expect_true(mem_line(line) == golden[line], $sformatf("written through: %h", line));
+          expect_true(last_strobe.exists(line) && last_strobe[line] == ((t < 4) ? '1 : wmask[line]),
+                      $sformatf("bytes written through for %s line %h", (t < 4) ? "dirty" : "clean",
+                                line));
+          probe(line, 1'b0, "a draining write hit leaves the line");
+        end else begin
+          probe(line, 1'b1, "a line outside the drain stays");
+        end
+      end
+    end
+    for (int set = 0; set < int'(SETS); set++) begin
+      automatic line_addr_t line = walk_line(9, set);
+      if (mask[bucket_of(line)]) begin
+        expect_true(mem_line(line) == golden[line] && last_strobe[line] == line_mask_t'(64'hFF00FF),
+                    $sformatf("write miss written through with its strobes: %h", line));
+        probe(line, 1'b0, "a draining write miss allocates nothing");
+      end
+      line = walk_line(10, set);
+      if (mask[bucket_of(line)]) begin
+        probe(line, 1'b0, "a draining read miss installs nothing");
+      end
+    end
+
+    // writes to one busy line merge into its waiting write-through
+    busy_line = walk_line(12, 1);
+    while (!mask[bucket_of(busy_line)]) begin
+      busy_line = busy_line + line_addr_t'(SETS);
+    end
+    quiesce("before the busy line");
+    writes_seen.delete(busy_line);
+    mem_block = '1;
+    for (int k = 0; k < 12; k++) begin
+      directed_q.push_back(directed_write(busy_line, line_mask_t'(32'hF) << (4 * k), '0));
+    end
+    wait_done("writes to a busy line");
+    repeat (50) @(posedge clk);
+    expect_true(!ctl.idle, "write-throughs waiting keep the slice busy");
+    quiesce("busy line");
+    expect_true(writes_seen.exists(busy_line) && writes_seen[busy_line] <= 3, $sformatf(
+                "twelve writes to a busy line reach memory in %0d writes",
+                writes_seen.exists(busy_line) ? writes_seen[busy_line] : 0));
+    expect_true(mem_line(busy_line) == golden[busy_line], "busy line in memory");
+
+    // a walk of the draining buckets leaves none of their lines
+    walk_buckets = mask;
+    run_walk(WALK_CLEAN_INV, WFILT_BUCKET, 1, "walk of the draining buckets");
+    for (int t = 0; t < 11; t++) begin
+      for (int set = 0; set < int'(SETS); set++) begin
+        automatic line_addr_t line = walk_line(t, set);
+        if (mask[bucket_of(line)] && golden.exists(line)) begin
+          probe(line, 1'b0, "no line of a walked draining bucket");
+        end
+      end
+    end
+    @(negedge clk);
+    draining = '0;
+    quiesce("end of the drain");
+  endtask
+
+  // A walker slot that needs more write-back entries than are free replays and claims
+  // them, so that a stream of write-throughs cannot starve it.
+  task automatic walk_admission_phase();
+    int unsigned replays_before;
+    int unsigned stream = 0;
+    logic streaming;
+    $display("phase walker admission");
+    run_walk(WALK_CLEAN_INV, WFILT_ALL, 1, "empty the slice");
+    for (int set = 3; set < 5; set++) begin
+      for (int t = 0; t < int'(NUM_WAYS); t++) begin
+        directed_q.push_back(directed_write(walk_line(20 + t, set), '1, '0));
+      end
+    end
+    quiesce("two fully dirty sets");
+
+    // write-throughs to distinct lines fill the buffer while memory takes nothing
+    @(negedge clk);
+    draining = '1;
+    mem_block = '1;
+    for (int k = 0; k < int'(WBB_ENTRIES) - 4; k++) begin
+      directed_q.push_back(directed_write(walk_line(200 + k, 9), line_mask_t'(64'hFF), '0));
+    end
+    wait_done("buffer filled");
+    replays_before = walk_replays;
+    streaming = 1'b1;
+    fork
+      run_walk(WALK_CLEAN_INV, WFILT_ALL, 1, "walk against a full write-back buffer");
+      begin
+        repeat (300) @(posedge clk);
+        mem_block = '0;
+        mem_slow  = 40;
+      end
+      begin
+        while (walk_running || streaming) begin
+          @(posedge clk);
+          streaming = walk_running;
+          if (directed_q.size() < 2) begin
+            directed_q.push_back(directed_write(walk_line(400 + int'(stream), 10), line_mask_t'(64'hFF00),
+                                                '0));
+            if (stream % 8 == 0) begin
+              directed_q.push_back(directed_read(walk_line(20 + int'(stream % NUM_WAYS), 3)));
+            end
+            stream++;
+          end
+        end
+      end
+    join
+    expect_true(walk_replays > replays_before && claim_cycles > 0,
+                "walker slots replayed for write-back entries");
+    expect_true(stream > 20, "write-throughs streamed during the walk");
+    @(negedge clk);
+    draining = '0;
+    quiesce("after the admission phase");
+  endtask
+
+  // a mark covers the entries live at it, not those allocated later
+  task automatic mark_phase();
+    line_addr_t early[3];
+    line_addr_t late[2];
+    $display("phase retirement marks");
+    quiesce("before the marks");
+    expect_true(ctl.mshr_marked_clear, "nothing marked at first");
+    fetch_hold = 1'b1;
+    for (int k = 0; k < 3; k++) begin
+      early[k] = walk_line(600 + k, k);
+      directed_q.push_back(directed_read(early[k]));
+    end
+    wait_fetch(early[2]);
+    @(negedge clk);
+    mshr_mark = 1'b1;
+    @(negedge clk);
+    mshr_mark = 1'b0;
+    expect_true(!ctl.mshr_marked_clear, "entries live at the mark");
+    for (int k = 0; k < 2; k++) begin
+      late[k] = walk_line(700 + k, k);
+      fetch_held[late[k]] = 1;
+      directed_q.push_back(directed_read(late[k]));
+    end
+    wait_fetch(late[1]);
+    repeat (100) @(posedge clk);
+    expect_true(!ctl.mshr_marked_clear, "marked entries wait for their fills");
+    fetch_hold = 1'b0;
+    begin
+      automatic int unsigned start = cyc;
+      while (!ctl.mshr_marked_clear && cyc - start < WATCHDOG) begin
+        @(posedge clk);
+      end
+    end
+    expect_true(ctl.mshr_marked_clear, "marked entries retire");
+    expect_true(reads.size() == 2, "entries allocated after the mark still wait");
+    expect_true(!ctl.idle, "waiting misses keep the slice busy");
+    fetch_held.delete();
+    quiesce("after the marks");
+    expect_true(ctl.mshr_marked_clear && ctl.idle, "marks clear and slice idle at the end");
+  endtask
+
   initial begin
     for (int p = 0; p < NUM_PARTITIONS; p++) begin
       part_mask[p] = '1;
@@ -522,6 +959,12 @@ module tb_slice;
     write_through_phase();
     repeat (50) @(posedge clk);
 
+    walk_phase();
+    drain_phase();
+    walk_admission_phase();
+    mark_phase();
+    repeat (50) @(posedge clk);
+
     for (int b = 0; b < NUM_BUCKETS; b++) begin
       expect_true(bucket_reported[b] == bucket_issued[b] && bucket_held[b] == 0, $sformatf(
                   "bucket %0d: retired %0d of %0d", b, bucket_reported[b], bucket_issued[b]));
@@ -529,7 +972,10 @@ module tb_slice;
     expect_true(retired == issued, $sformatf("retired %0d of %0d", retired, issued));
     expect_true(accesses == issued, "access events");
     expect_true(hit_events > 100, "hits seen");
+    expect_true(fence_checks > 500, "lines checked at walk ends");
     $display("issued %0d answered %0d retired %0d hits %0d", issued, answered, retired, hit_events);
+    $display("walks %0d, slots %0d, slot replays %0d, claim cycles %0d, fence checks %0d", walks_done,
+             slot_fires, walk_replays, claim_cycles, fence_checks);
     if (errors == 0) begin
       $display("PASS %0d checks", checks);
     end else begin

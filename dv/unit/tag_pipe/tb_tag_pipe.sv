@@ -32,6 +32,12 @@ module tb_tag_pipe;
   bucket_t merge_retire_bucket;
   logic [NUM_EVENTS-1:0] event_pulse;
   logic busy;
+  line_addr_t walk_base;
+  line_addr_t walk_limit;
+  logic [NUM_BUCKETS-1:0] walk_buckets;
+  logic walk_result_valid;
+  logic walk_result_replay;
+  logic walk_evicting;
 
   idl_tag_pipe #(
       .SETS(SETS)
@@ -49,6 +55,12 @@ module tb_tag_pipe;
       .mshr_cmd           (mshr_if.pipe),
       .wbb_alloc          (wbb_if.pipe),
       .cfg                (cfg_if.dst),
+      .walk_base          (walk_base),
+      .walk_limit         (walk_limit),
+      .walk_buckets       (walk_buckets),
+      .walk_result_valid  (walk_result_valid),
+      .walk_result_replay (walk_result_replay),
+      .walk_evicting      (walk_evicting),
       .ack_valid          (ack_valid),
       .ack                (ack),
       .read_credit_return (read_credit_return),
@@ -212,6 +224,7 @@ module tb_tag_pipe;
     int unsigned release_cycle;
     logic waiting;
     int unsigned waiting_cycle;
+    int unsigned made_cycle;
   } lock_t;
 
   lock_t locks[$];
@@ -371,6 +384,8 @@ module tb_tag_pipe;
     logic valid;
     line_addr_t line;
     logic data_ready;
+    logic overlay;
+    int retire;
     line_mask_t strobe;
     line_data_t data;
     int unsigned order;
@@ -396,6 +411,16 @@ module tb_tag_pipe;
       end
     end
     return 1'b0;
+  endfunction
+
+  // the memory port takes the entries of a line in allocation order
+  function automatic logic wbb_youngest(int idx);
+    for (int i = 0; i < WBB_ENTRIES; i++) begin
+      if (wbb[i].valid && wbb[i].line == wbb[idx].line && wbb[i].order > wbb[idx].order) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
   endfunction
 
   function automatic int wbb_free_idx();
@@ -427,6 +452,156 @@ module tb_tag_pipe;
   int unsigned fills_given_up = 0;
   int unsigned fills_waited = 0;
   int unsigned full_merges = 0;
+  int unsigned drain_hits = 0;
+  int unsigned wt_merges = 0;
+
+
+  // walker slots: one in flight, its outcome seen at stage 5
+  logic walking = 1'b0;
+  logic walk_pending = 1'b0;
+  walk_slot_t walk_cur;
+  int walk_writebacks[$];
+  line_addr_t walk_wb_line[$];
+  int unsigned walk_passes = 0;
+  int unsigned walk_lock_replays = 0;
+  int unsigned walk_room_replays = 0;
+  int unsigned walk_other_replays = 0;
+  int unsigned walk_evictions = 0;
+  int unsigned walk_invalidated = 0;
+  int unsigned walk_cleaned = 0;
+  int unsigned mshr_busy_cycle[SETS];
+  logic unit_model_valid = 1'b0;
+  int unit_model_group = 0;
+
+  function automatic logic walk_filter_covers(walk_slot_t slot, line_addr_t line);
+    unique case (slot.filter)
+      WFILT_RANGE: return (line >= walk_base) && (line <= walk_limit);
+      WFILT_BUCKET: return walk_buckets[bucket_of(line)];
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  // a miss entry of the set that has stopped gathering and will install
+  function automatic logic walk_mshr_busy(int set);
+    for (int i = 0; i < MSHR_ENTRIES; i++) begin
+      if (mshr[i].valid && int'(mshr[i].line[SET_W-1:0]) == set && mshr[i].install &&
+          (mshr[i].presented || mshr[i].targets >= int'(MSHR_TARGETS))) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // locks of the set made before the slot's stage 4 pass and not yet released
+  function automatic logic walk_set_locked(int set, logic strict);
+    foreach (locks[i]) begin
+      if (locks[i].set == set && (strict ? (!locks[i].released && locks[i].made_cycle + 1 < cyc) :
+                                           (!locks[i].released || locks[i].release_cycle + 4 > cyc))) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic observe_walk_result();
+    int set = int'(walk_cur.set[SET_W-1:0]);
+    int wanted = 0;
+    int bank_need[DA_BANKS];
+    logic[NUM_WAYS-1:0] covered;
+    walk_pending = 1'b0;
+    bank_need[0] = 0;
+    bank_need[1] = 0;
+    covered = '0;
+    if (!walk_cur.rsv_row) begin
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        covered[w] = ref_valid[set][w] &&
+            walk_filter_covers(walk_cur, {ref_tag[set][w], SET_W'(set)});
+        if (covered[w] && ref_dirty[set][w]) begin
+          wanted++;
+          bank_need[w%2]++;
+        end
+      end
+    end
+    if (walk_result_replay) begin
+      walk_replayed = walk_cur;
+      walk_redo = 1'b1;
+      // a replay needs a reason: a locked line, a busy miss entry, or too little room
+      expect_true(!walk_cur.rsv_row, "reserve-row slot replayed");
+      expect_true(!da_if.valid && !wbb_if.valid && !mshr_if.valid && !ack_valid,
+                  "replayed walker slot issued commands");
+      if (walk_set_locked(set, 1'b0)) begin
+        walk_lock_replays++;
+      end else if (wbb_cap - wbb_used() < wanted + 2 ||
+                   bank_queue[0].size() + bank_need[0] + 2 > BANK_DEPTH ||
+                   bank_queue[1].size() + bank_need[1] + 2 > BANK_DEPTH) begin
+        walk_room_replays++;
+      end else begin
+        // the pipe sees the MSHR status a few cycles late
+        expect_true(cyc - mshr_busy_cycle[set] <= 5, $sformatf(
+                    "walker slot of set %0d replayed without cause", set));
+        walk_other_replays++;
+      end
+      return;
+    end
+    expect_true(!walk_set_locked(set, 1'b1), $sformatf(
+                "walker slot of set %0d passed while a line of the set is locked", set));
+    walk_passes++;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (covered[w]) begin
+        if (ref_dirty[set][w]) begin
+          walk_writebacks.push_back(w);
+          walk_wb_line.push_back({ref_tag[set][w], SET_W'(set)});
+        end
+        ref_dirty[set][w] = 1'b0;
+        walk_cleaned++;
+        if (walk_cur.op == WALK_CLEAN_INV) begin
+          ref_valid[set][w] = 1'b0;
+          walk_invalidated++;
+        end
+      end
+    end
+    // the unit lock runs from the first normal set of a group to its reserve row
+    if (walk_cur.rsv_row) begin
+      unit_model_valid = 1'b0;
+    end else if ((set >> (SET_W - 2)) == 0) begin
+      unit_model_valid = 1'b1;
+      unit_model_group = set % (int'(SETS) / 4);
+    end
+  endtask
+
+  task automatic observe_walk_writeback_first();
+    if (walk_writebacks.size() != 0) begin
+      observe_walk_writeback();
+    end else begin
+      expect_true(!da_if.valid && !wbb_if.valid && !mshr_if.valid && !ack_valid,
+                  "walker slot without write-backs issued commands");
+    end
+  endtask
+
+  task automatic observe_walk_writeback();
+    int way;
+    line_addr_t line;
+    if (walk_writebacks.size() == 0) begin
+      expect_true(!da_if.valid && !wbb_if.valid, "walker write-back not expected");
+      return;
+    end
+    way = walk_writebacks.pop_front();
+    line = walk_wb_line.pop_front();
+    expect_true(
+        da_if.valid && da_if.cmd.op == DA_EVICT && int'(da_if.cmd.way) == way &&
+                    da_if.cmd.set == set_idx_t'(walk_cur.set) && da_if.cmd.wbb == wbb_if.alloc_idx,
+        $sformatf("walker write-back command of way %0d", way));
+    expect_true(
+        wbb_if.valid && !wbb_if.merge && wbb_if.alloc.line == line && !wbb_if.alloc.data_valid &&
+                    wbb_if.alloc.writeback && wbb_if.alloc.retire_count == '0 &&
+                    wbb_if.alloc.bucket == bucket_of(line) && wbb_if.alloc.strobe == '1,
+        $sformatf("walker write-back of line %h", line));
+    expect_true(!mshr_if.valid && !ack_valid && !fill_if.done_valid, "extra commands in a walk");
+    wbb_take_alloc(wbb_if.alloc);
+    push_bank(da_if.cmd);
+    walk_evictions++;
+    last_progress = cyc;
+  endtask
 
   // stage 5 observation
   task automatic observe_outputs();
@@ -443,7 +618,14 @@ module tb_tag_pipe;
     a = ack_valid;
     expect_events = '0;
 
-    if (fill_retry) begin
+    if (walk_result_valid && walking) begin
+      observe_walk_result();
+      if (!walk_result_replay) begin
+        observe_walk_writeback_first();
+      end
+    end else if (walk_evicting && walking) begin
+      observe_walk_writeback();
+    end else if (fill_retry) begin
       // a fill whose victim choice went stale is presented again
       int idx = int'(fill_if.done_idx);
       expect_true(
@@ -485,6 +667,8 @@ module tb_tag_pipe;
     wbb[idx].valid = 1'b1;
     wbb[idx].line = alloc.line;
     wbb[idx].data_ready = alloc.data_valid;
+    wbb[idx].overlay = wbb_if.overlay;
+    wbb[idx].retire = int'(alloc.retire_count);
     wbb[idx].strobe = alloc.strobe;
     wbb[idx].data = alloc.data;
     wbb[idx].order = wbb_order++;
@@ -576,6 +760,54 @@ module tb_tag_pipe;
     end
   endtask
 
+  // A write hit to a draining bucket merges, goes to memory and invalidates the line: the
+  // whole line if it was dirty, only its own bytes if it was clean.
+  task automatic observe_drain_hit(int uid, inout logic [NUM_EVENTS-1:0] expect_events);
+    request_t r = requests[uid];
+    int set = int'(r.line[SET_W-1:0]);
+    int way = ref_lookup(r.line);
+    logic whole;
+    if (way < 0) begin
+      fail("draining write hit on an absent line");
+      return;
+    end
+    whole = ref_dirty[set][way] && !(&r.mask);
+    expect_true(no_alloc_seen(r.part, r.bucket) && seen_draining[r.bucket],
+                "write hit written through outside a drain");
+    expect_true(!line_locked(r.line) && mshr_find(r.line) < 0, "write-through of a busy line");
+    expect_true(
+        wbb_if.valid && wbb_if.alloc.line == r.line && wbb_if.alloc.strobe == r.mask &&
+                    wbb_if.alloc.data == r.data && !wbb_if.alloc.writeback &&
+                    wbb_if.alloc.retire_count == RETIRE_COUNT_W'(1) &&
+                    wbb_if.alloc.bucket == r.bucket && wbb_if.alloc.data_valid == !whole &&
+                    wbb_if.overlay == whole,
+        $sformatf("write-through of draining write hit %h", r.line));
+    if (whole) begin
+      expect_true(
+          da_if.valid && da_if.cmd.op == DA_EVICT && int'(da_if.cmd.way) == way &&
+                      int'(da_if.cmd.set) == set && da_if.cmd.wbb == wbb_if.alloc_idx,
+          "array read of the dirty line under a draining write");
+    end else begin
+      expect_true(!da_if.valid, "array access by a clean draining write hit");
+    end
+    expect_true(!mshr_if.valid && ack_valid && !ack.retire && int'(ack.rsp.txn) == uid % 64 &&
+                int'(ack.rsp.port) == (uid >> 12), "draining write hit ack");
+    expect_events[EVT_DIRECT_HIT] = 1'b1;
+    hits++;
+    drain_hits++;
+    wbb_take_alloc(wbb_if.alloc);
+    if (whole) begin
+      push_bank(da_if.cmd);
+    end
+    ref_valid[set][way] = 1'b0;
+    ref_dirty[set][way] = 1'b0;
+    ref_plru[set] = ref_touch(ref_plru[set], way);
+    requests.delete(uid);
+    completed++;
+    ack_credit_delay.push_back(1 + $urandom_range(0, 3));
+    last_progress = cyc;
+  endtask
+
   task automatic observe_hit(inout logic [NUM_EVENTS-1:0] expect_events);
     line_req_t req = da_if.cmd.req;
     int uid = uid_of(req);
@@ -583,6 +815,10 @@ module tb_tag_pipe;
     int way = ref_lookup(req.line);
     if (!requests.exists(uid)) begin
       fail($sformatf("array command for unknown request %0d", uid));
+      return;
+    end
+    if (!requests[uid].is_read && seen_draining[req.bucket]) begin
+      observe_drain_hit(uid, expect_events);
       return;
     end
     expect_true(way >= 0 && int'(da_if.cmd.way) == way && int'(da_if.cmd.set) == set, $sformatf(
@@ -605,7 +841,7 @@ module tb_tag_pipe;
                       ack_valid && ack.retire == ref_dirty[set][way],
           "partial write hit command");
       if (!ref_dirty[set][way]) begin
-        locks.push_back('{req.line, set, way, 1'b0, 0, 1'b0, 0});
+        locks.push_back('{req.line, set, way, 1'b0, 0, 1'b0, 0, cyc});
       end
     end
     if (!requests[uid].is_read) begin
@@ -734,6 +970,11 @@ module tb_tag_pipe;
       if (uid < 0) begin
         return;
       end
+      if (way >= 0) begin
+        ack_credit_delay.pop_back();
+        observe_drain_hit(uid, expect_events);
+        return;
+      end
       expect_true(way < 0 && mshr_find(alloc.line) < 0 && !line_locked(alloc.line),
                   "write-through of a line held elsewhere");
       expect_true(no_alloc_seen(requests[uid].part, requests[uid].bucket),
@@ -748,6 +989,19 @@ module tb_tag_pipe;
       write_throughs++;
       requests.delete(uid);
       completed++;
+      if (wbb_if.merge) begin
+        // the youngest entry of the line, a write-through not yet taken by the memory port
+        int target = int'(wbb_if.merge_idx);
+        expect_true(wbb[target].valid && wbb[target].line == alloc.line && wbb_youngest(target) &&
+                    wbb[target].retire > 0 && wbb[target].retire < 7,
+                    $sformatf("merge of a write-through of line %h", alloc.line));
+        wbb[target].retire++;
+        wbb[target].data = merge_bytes(wbb[target].data, alloc.data, alloc.strobe);
+        wbb[target].strobe |= alloc.strobe;
+        wt_merges++;
+        last_progress = cyc;
+        return;
+      end
     end else begin
       expect_true(
           ecc_pending.size() > 0 && ecc_pending[0].line == alloc.line &&
@@ -798,6 +1052,16 @@ module tb_tag_pipe;
         read_credit_delay.push_back($urandom_range(0, 4));
       end
       DA_WRITE: da_store[set][way] = cmd.req.data;
+      DA_EVICT: begin
+        if (wbb[cmd.wbb].overlay) begin
+          wbb[cmd.wbb].data = merge_bytes(da_store[set][way], wbb[cmd.wbb].data,
+                                          wbb[cmd.wbb].strobe);
+        end else begin
+          wbb[cmd.wbb].data = da_store[set][way];
+        end
+        wbb[cmd.wbb].strobe = '1;
+        wbb[cmd.wbb].data_ready = 1'b1;
+      end
       DA_EVICT_WRITE: begin
         wbb[cmd.wbb].data = da_store[set][way];
         wbb[cmd.wbb].data_ready = 1'b1;
@@ -845,7 +1109,7 @@ module tb_tag_pipe;
         oldest = i;
       end
     end
-    if (oldest < 0 || !wbb[oldest].data_ready) begin
+    if (oldest < 0 || !wbb[oldest].data_ready || wbb_if.claim[oldest]) begin
       return;
     end
     mem[wbb[oldest].line] =
@@ -885,6 +1149,7 @@ module tb_tag_pipe;
   task automatic drive_status();
     mshr_status_t [MSHR_ENTRIES-1:0] status;
     line_status_t [WBB_ENTRIES-1:0] wstatus;
+    logic [WBB_ENTRIES-1:0] wopen;
     fill_t fill;
     for (int i = 0; i < MSHR_ENTRIES; i++) begin
       status[i].valid = mshr[i].valid;
@@ -900,6 +1165,11 @@ module tb_tag_pipe;
     mshr_if.free_count <= (MSHR_IDX_W + 1)'((mshr_cap > mshr_used()) ? mshr_cap - mshr_used() : 0);
     mshr_if.alloc_idx <= MSHR_IDX_W'(mshr_free_idx());
     wbb_if.status <= wstatus;
+    for (int i = 0; i < WBB_ENTRIES; i++) begin
+      wopen[i] = wbb[i].valid && wbb[i].retire > 0 && wbb[i].retire < 7 && wbb_youngest(i);
+    end
+    wbb_if.open <= wopen;
+
     wbb_if.free_count <= (WBB_IDX_W + 1)'((wbb_cap > wbb_used()) ? wbb_cap - wbb_used() : 0);
     wbb_if.alloc_idx <= WBB_IDX_W'(wbb_free_idx());
     fill = '0;
@@ -1011,8 +1281,49 @@ module tb_tag_pipe;
     next_uid++;
   endtask
 
-  // walker stand-in: tag initialization slots
+  // walker stand-in: tag initialization slots, then maintenance slots with their filter
   int init_set = 0;
+  int walk_budget = 0;
+  walk_slot_t walk_replayed;
+  logic walk_redo = 1'b0;
+
+  always_comb begin
+    walk_base = walk_base_q;
+    walk_limit = walk_limit_q;
+    walk_buckets = walk_buckets_q;
+  end
+
+  line_addr_t walk_base_q = '0;
+  line_addr_t walk_limit_q = '0;
+  logic [NUM_BUCKETS-1:0] walk_buckets_q = '0;
+
+  // a replayed slot comes back unchanged, as the walker presents it again
+  function automatic walk_slot_t next_walk_slot();
+    walk_slot_t slot;
+    line_addr_t a;
+    line_addr_t b;
+    if (walk_redo) begin
+      walk_redo = 1'b0;
+      return walk_replayed;
+    end
+    slot.op = ($urandom_range(0, 1) == 0) ? WALK_CLEAN : WALK_CLEAN_INV;
+    slot.set = set_idx_t'($urandom_range(0, hot_sets - 1));
+    slot.rsv_row = ($urandom_range(0, 4) == 0);
+    if (slot.rsv_row) begin
+      slot.set = set_idx_t'($urandom_range(0, int'(SETS) / 4 - 1));
+    end
+    unique case ($urandom_range(0, 2))
+      0: slot.filter = WFILT_ALL;
+      1: slot.filter = WFILT_RANGE;
+      default: slot.filter = WFILT_BUCKET;
+    endcase
+    a = tag_pool[$urandom_range(0, TAG_POOL - 1)] << SET_W;
+    b = (tag_pool[$urandom_range(0, TAG_POOL - 1)] << SET_W) | line_addr_t'(SETS - 1);
+    walk_base_q = (a < b) ? a : b & ~line_addr_t'(SETS - 1);
+    walk_limit_q = (a < b) ? b : a | line_addr_t'(SETS - 1);
+    walk_buckets_q = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+    return slot;
+  endfunction
 
   always @(posedge clk) begin
     cyc++;
@@ -1034,17 +1345,37 @@ module tb_tag_pipe;
         end
       end
 
-      // walker
-      if (walk_if.valid && walk_if.ready) begin
-        init_set++;
+      // the unit lock follows the slots that passed
+      if (walking) begin
+        expect_true(dut.unit_lock_valid == unit_model_valid &&
+                    (!unit_model_valid || int'(dut.unit_lock_group) == unit_model_group),
+                    "walk unit lock");
       end
-      walk_if.valid <= (init_set < int'(SETS));
-      walk_if.slot <= '{
-          op: WALK_INIT,
-          set: set_idx_t'(init_set),
-          rsv_row: 1'b0,
-          filter: WFILT_ALL
-      };
+
+      // walker
+      if (walking) begin
+        if (walk_if.valid && walk_if.ready) begin
+          walk_pending = 1'b1;
+          walk_cur = walk_if.slot;
+          walk_if.valid <= 1'b0;
+        end else if (!walk_if.valid && !walk_pending && walk_writebacks.size() == 0 &&
+                     !walk_evicting && walk_budget > 0 && $urandom_range(0, 3) == 0) begin
+          walk_if.valid <= 1'b1;
+          walk_if.slot <= next_walk_slot();
+          walk_budget--;
+        end
+      end else begin
+        if (walk_if.valid && walk_if.ready) begin
+          init_set++;
+        end
+        walk_if.valid <= (init_set < int'(SETS));
+        walk_if.slot <= '{
+            op: WALK_INIT,
+            set: set_idx_t'(init_set),
+            rsv_row: 1'b0,
+            filter: WFILT_ALL
+        };
+      end
 
       // new requests
       if (req_if.valid && req_if.ready) begin
@@ -1071,6 +1402,11 @@ module tb_tag_pipe;
         end
       end
 
+      for (int set = 0; set < int'(SETS); set++) begin
+        if (walk_mshr_busy(set)) begin
+          mshr_busy_cycle[set] = cyc;
+        end
+      end
       run_array();
       run_wbb();
       run_mshr();
@@ -1413,6 +1749,81 @@ module tb_tag_pipe;
     end
     wait_quiet();
 
+    // walker slots under traffic, with partial writes that lock clean lines of the walked sets
+    hot_sets = 4;
+    same_line_rate = 20;
+    walk_budget = 600;
+    walking = 1'b1;
+    fork
+      begin
+        run_phase("walker slots under traffic", 2500);
+      end
+      begin
+        while (walk_budget > 0) begin
+          repeat ($urandom_range(50, 200)) @(posedge clk);
+          @(negedge clk);
+          cfg_draining = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
+                          $urandom} & {8{$urandom}};
+          wbb_cap = ($urandom_range(0, 2) == 0) ? 6 : WBB_ENTRIES;
+        end
+      end
+    join
+    while ((walk_budget > 0 || walk_pending || walk_writebacks.size() != 0) &&
+           cyc - last_progress < WATCHDOG) begin
+      @(posedge clk);
+    end
+    @(negedge clk);
+    cfg_draining = '0;
+    wbb_cap = WBB_ENTRIES;
+    wait_quiet();
+    walking = 1'b0;
+    $display("walker slots: %0d passed, replays on locks %0d, on room %0d, on miss entries %0d",
+             walk_passes, walk_lock_replays, walk_room_replays, walk_other_replays);
+    $display("walker write-backs %0d, lines cleaned %0d, invalidated %0d", walk_evictions,
+             walk_cleaned, walk_invalidated);
+    expect_true(walk_passes > 300 && walk_evictions > 100 && walk_invalidated > 50 &&
+                walk_lock_replays > 0 && walk_room_replays > 0, "walker slot mix");
+
+    // A stream of draining writes to one uncached line while the memory port is slow:
+    // each one merges into the waiting write-through, so the line holds one entry.
+    $display("phase write-throughs to one busy line");
+    @(negedge clk);
+    cfg_draining = '1;
+    wbb_take_rate = 3;
+    begin
+      automatic int unsigned merges_before = wt_merges;
+      automatic int peak = 0;
+      automatic line_addr_t busy_line = line_addr_t'({32'h00F0_0000, SET_W'(7)});
+      for (int k = 0; k < 24; k++) begin
+        automatic line_req_t req = '0;
+        req.op = LREQ_WRITE;
+        req.line = busy_line;
+        req.bucket = bucket_of(req.line);
+        req.mask = line_mask_t'(64'hFF) << (8 * (k % 8));
+        req.data = {LINE_W / 32{$urandom}};
+        directed.push_back(req);
+      end
+      while (directed.size() != 0 || requests.size() != 0) begin
+        automatic int held = 0;
+        @(posedge clk);
+        for (int i = 0; i < WBB_ENTRIES; i++) begin
+          held += int'(wbb[i].valid && wbb[i].line == busy_line);
+        end
+        peak = (held > peak) ? held : peak;
+        if (cyc - last_progress > WATCHDOG) begin
+          fail("watchdog in the busy-line phase");
+          break;
+        end
+      end
+      expect_true(wt_merges - merges_before >= 12, $sformatf(
+                  "writes merged into the waiting write-through: %0d", wt_merges - merges_before));
+      expect_true(peak <= 5, $sformatf("entries held by one busy line: %0d", peak));
+    end
+    @(negedge clk);
+    cfg_draining = '0;
+    wbb_take_rate = 50;
+    wait_quiet();
+
     hot_sets = int'(SETS);
     same_line_rate = 10;
     bank_rate = 30;
@@ -1439,7 +1850,7 @@ module tb_tag_pipe;
 
     expect_true(
         hits > 100 && misses > 100 && evictions > 50 && reruns > 5 &&
-                    write_throughs > 5 && fills_kept_out > 5 && merges > 50,
+                    write_throughs > 5 && fills_kept_out > 5 && merges > 50 && drain_hits > 5,
         "traffic mix");
     $display("issued %0d completed %0d hits %0d misses %0d evictions %0d", issued, completed, hits,
              misses, evictions);
@@ -1447,6 +1858,7 @@ module tb_tag_pipe;
              merges, reruns, write_throughs, fills_kept_out, fill_retries);
     $display("fills sent back on locks %0d, left out on re-run locks %0d", fills_waited,
              fills_given_up);
+    $display("draining write hits %0d, write-throughs merged %0d", drain_hits, wt_merges);
     if (errors == 0) begin
       $display("PASS %0d checks", checks);
     end else begin

@@ -269,6 +269,10 @@ module tb_wbb;
         bus_alloc.retire_count = bus_alloc.data_valid ? RETIRE_COUNT_W'($urandom) : '0;
       end
       alloc_if.valid <= bus_valid;
+      alloc_if.overlay <= 1'b0;
+      alloc_if.merge <= 1'b0;
+      alloc_if.merge_idx <= '0;
+      alloc_if.claim <= '0;
       alloc_if.alloc <= bus_valid ? bus_alloc : wbb_alloc_t'({$urandom, $urandom});
 
       data_if.valid  <= 1'b0;
@@ -351,6 +355,10 @@ module tb_wbb;
     end
     model_reset();
     alloc_if.valid = 1'b0;
+    alloc_if.overlay = 1'b0;
+    alloc_if.merge = 1'b0;
+    alloc_if.merge_idx = '0;
+    alloc_if.claim = '0;
     data_if.valid = 1'b0;
     req_ready = '0;
     rst_n = 1'b0;

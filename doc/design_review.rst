@@ -48,14 +48,16 @@ suite, mostly because the reconfiguration they exercise is not built yet.
      - high
      - Separate walker slots for the normal ways and the reserve row, 32 write-back entries reserved at stage
        4, and a slot that cannot reserve all it needs replays.
-     - ``make model`` (``slice_pipe``, ``FIX_DR4``), planned ``dr4_walker_wbb_reserve``
+     - ``make model`` (``slice_pipe``, ``FIX_DR4``), ``unit-slice`` (walker admission phase),
+       ``unit-tag_pipe`` (walker slots under traffic), planned ``dr4_walker_wbb_reserve``
    * - DR-5
      - A dirty line of a moving bucket sits in the old slice's write-back buffer when the walk ends. The bucket
        flips and a read at the new slice fetches old data before the write-back.
      - high
      - The walk finishes only when every write-back entry present at its last slot has been taken by the
        memory port.
-     - ``make model`` (``handoff``, ``FIX_DR5``), planned ``dr5_walk_fence``
+     - ``make model`` (``handoff``, ``FIX_DR5``), ``unit-slice`` (memory checked at every walk end), planned
+       ``dr5_walk_fence``
    * - DR-6
      - Requests leaving a hold queue were not counted, so their retirements drove the in-flight counter below
        zero and a later move of the bucket hung or flipped early.
@@ -111,7 +113,8 @@ suite, mostly because the reconfiguration they exercise is not built yet.
      - high
      - The walk treats a fellow group (four sets and the reserve row) as one unit, and moves inside the group
        replay until the unit is done.
-     - ``make model`` (``handoff``, ``FIX_WALK_UNIT``), planned ``sr1_walk_unit_reserve_move``
+     - ``make model`` (``handoff``, ``FIX_WALK_UNIT``), ``unit-tag_pipe`` for the lock itself, planned
+       ``sr1_walk_unit_reserve_move``
    * - SR-2
      - The draining mask bit drops when the bucket becomes HELD, so a write routed while DRAINING allocates in
        the old slice and stays there after the flip.
@@ -141,4 +144,5 @@ suite, mostly because the reconfiguration they exercise is not built yet.
      - high
      - Later writes merge into the line's waiting write-through entry, a request blocked by its line holds no
        memory tracker, and a waiting walker slot collects freed write-back entries until it has enough.
-     - not yet covered, planned ``sr5_busy_line_drain``
+     - ``unit-slice`` (busy line and walker admission phases), ``unit-tag_pipe`` (busy line phase), planned
+       ``sr5_busy_line_drain``

@@ -41,7 +41,8 @@ watchdog.
      - ``idl_tag_pipe``
      - hit, miss, merge, replay, victim way, PLRU bits and issued commands against a reference tag model,
        back-to-back same-set and same-line traffic, full MSHR and write-back buffer, masks changed and
-       emptied, fills, ECC re-runs
+       emptied, fills, ECC re-runs, draining write hits and misses, later write-throughs merged into a
+       waiting entry, walker slots under traffic with their write-backs, filters, replays and unit lock
    * - ``unit-mshr``
      - ``idl_mshr``
      - merges, full-line writes without fetch, fetch held behind a write-back entry, downstream errors, all
@@ -58,7 +59,9 @@ watchdog.
    * - ``unit-slice``
      - ``idl_slice``
      - the slice's units together: read data, write acknowledgements, retirements, events, clamped outputs
-       while not powered
+       while not powered, walks through the control port with their filters, steal rate and write-back
+       fence, draining writes and reads, a walker slot against a full write-back buffer and a stream of
+       write-throughs, retirement marks, idle
 
 Top-level tests
 ---------------

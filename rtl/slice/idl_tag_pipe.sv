@@ -107,6 +107,7 @@ module idl_tag_pipe
   logic s4_walk_mshr_busy;
   logic [WBB_ENTRIES-1:0] s4_wbb_hit;
   logic s4_wbb_fresh;
+  way_mask_t s4_walk_filter;
 
   logic s5_valid;
   set_idx_t s5_set;
@@ -489,6 +490,21 @@ module idl_tag_pipe
     end
   end
 
+  // ways whose line the filter of the running walk covers
+  way_mask_t s3_walk_filter;
+
+  always_comb begin
+    line_addr_t way_line;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      way_line = LINE_ADDR_W'({s3_row_fwd.way[w].tag, s3_set[SetW-1:0]});
+      unique case (s3_op.walk.filter)
+        WFILT_RANGE: s3_walk_filter[w] = (way_line >= walk_base) && (way_line <= walk_limit);
+        WFILT_BUCKET: s3_walk_filter[w] = walk_buckets[bucket_of(way_line)];
+        default: s3_walk_filter[w] = 1'b1;
+      endcase
+    end
+  end
+
   // the op in stage 5 has issued, but the status vectors show it only next cycle
   assign s3_older_block = s5_valid &&
       ((s5_dec.line_effect && (s5_op.req.line == s3_op.req.line)) ||
@@ -541,6 +557,7 @@ module idl_tag_pipe
     s4_walk_mshr_busy <= s3_walk_mshr_busy;
     s4_wbb_hit <= s3_wbb_hit;
     s4_wbb_fresh <= s3_wbb_fresh;
+    s4_walk_filter <= s3_walk_filter;
   end
 
   // stage 4: decide and reserve
@@ -594,27 +611,24 @@ module idl_tag_pipe
         !(wbb_alloc.valid && !wbb_alloc.merge && (wbb_alloc.alloc.line == s4_op.req.line));
   end
 
-  // walker filter over the ways of the row
+  // walker filter over the ways of the row, from the tags of stage 3
   way_mask_t s4_walk_covered;
   way_mask_t s4_walk_evict;
   logic [EvictCountW-1:0] s4_evict_count;
   logic [DA_BANKS-1:0][EvictCountW-1:0] s4_evict_bank;
   logic s4_walk_wbb_ok;
   logic s4_walk_room_ok;
+  logic s4_walk_stale;
+
+  // Only an install changes a tag, so a walker slot right behind an install into its set
+  // replays rather than filter on the old tags.
+  assign s4_walk_stale = s5_valid && s5_dec.fill_installed && (s5_set == s4_set);
 
   always_comb begin
-    line_addr_t way_line;
-    logic covered;
     s4_evict_count = '0;
     s4_evict_bank  = '0;
     for (int w = 0; w < NUM_WAYS; w++) begin
-      way_line = LINE_ADDR_W'({s4_row_fwd.way[w].tag, s4_set[SetW-1:0]});
-      unique case (s4_op.walk.filter)
-        WFILT_RANGE: covered = (way_line >= walk_base) && (way_line <= walk_limit);
-        WFILT_BUCKET: covered = walk_buckets[bucket_of(way_line)];
-        default: covered = 1'b1;
-      endcase
-      s4_walk_covered[w] = s4_row_fwd.way[w].valid && covered && !s4_op.walk.rsv_row;
+      s4_walk_covered[w] = s4_row_fwd.way[w].valid && s4_walk_filter[w] && !s4_op.walk.rsv_row;
       s4_walk_evict[w] = s4_walk_covered[w] && s4_row_fwd.way[w].dirty;
       s4_evict_count += EvictCountW'(s4_walk_evict[w]);
       s4_evict_bank[w%DA_BANKS] += EvictCountW'(s4_walk_evict[w]);
@@ -660,7 +674,7 @@ module idl_tag_pipe
       .walk_covered(s4_walk_covered),
       .walk_evict(s4_walk_evict),
       .walk_room_ok(s4_walk_room_ok),
-      .walk_set_busy((lock_ways != '0) || s4_walk_mshr_busy),
+      .walk_set_busy((lock_ways != '0) || s4_walk_mshr_busy || s4_walk_stale),
       .alloc_mask(cfg.alloc_mask[s4_op.req.part]),
       .draining(cfg.draining[s4_op.req.bucket]),
       .entry_install(install_flag[s4_op.fill_idx]),
@@ -835,8 +849,14 @@ module idl_tag_pipe
   logic s4_unit_first;
   logic unit_locked;
 
-  assign s4_group = GroupW'(s4_set[SetW-1:0]);
-  assign s4_unit_first = !s4_op.walk.rsv_row && (s4_set[SetW-1:0] >> GroupW == '0);
+  // the member is the top two bits of the set, so a build of four sets or fewer has one group
+  if (SetW > 2) begin : g_groups
+    assign s4_group = s4_set[GroupW-1:0];
+    assign s4_unit_first = !s4_op.walk.rsv_row && (s4_set[SetW-1:GroupW] == '0);
+  end else begin : g_one_group
+    assign s4_group = '0;
+    assign s4_unit_first = !s4_op.walk.rsv_row && (s4_set[SetW-1:0] == '0);
+  end
   assign unit_locked = unit_lock_valid && (unit_lock_group == s4_group);
 
   always_ff @(posedge clk) begin

@@ -470,6 +470,7 @@ module tb_tag_pipe;
   int unsigned walk_invalidated = 0;
   int unsigned walk_cleaned = 0;
   int unsigned mshr_busy_cycle[SETS];
+  int unsigned install_cycle[SETS];
   logic unit_model_valid = 1'b0;
   int unit_model_group = 0;
 
@@ -531,6 +532,9 @@ module tb_tag_pipe;
                   "replayed walker slot issued commands");
       if (walk_set_locked(set, 1'b0)) begin
         walk_lock_replays++;
+      end else if (cyc - install_cycle[set] <= 2) begin
+        // an install into the set right ahead of the slot changed a tag that it filtered
+        walk_other_replays++;
       end else if (wbb_cap - wbb_used() < wanted + 2 ||
                    bank_queue[0].size() + bank_need[0] + 2 > BANK_DEPTH ||
                    bank_queue[1].size() + bank_need[1] + 2 > BANK_DEPTH) begin
@@ -730,6 +734,7 @@ module tb_tag_pipe;
         wbb_take_alloc(wbb_if.alloc);
       end
       push_bank(da_if.cmd);
+      install_cycle[set] = cyc;
       ref_valid[set][victim] = 1'b1;
       ref_dirty[set][victim] = mshr[idx].dirty;
       ref_tag[set][victim] = line[LINE_ADDR_W-1:SET_W];

@@ -50,7 +50,8 @@ watchdog.
    * - ``unit-wbb``
      - ``idl_wbb``
      - per-port order, a stalled port not blocking the others, data from the allocation and from the array,
-       status until the memory port takes an entry
+       status until the memory port takes an entry, later write-throughs merged into the youngest waiting
+       entry of their line after a claim, a draining write laid over the line read from the array
    * - ``unit-data_array``
      - ``idl_data_array``
      - reads, writes, merges, evictions and moves against a reference memory, single-bit correction,

@@ -62,6 +62,11 @@ module tb_wbb;
   int cov_stall_other_moves;
   int cov_full;
   int cov_same_line;
+  int cov_merges;
+  int cov_overlays;
+  int cov_claims_lost;
+  int merge_percent;
+  int overlay_percent;
 
   task automatic check(input bit ok, input string what);
     checks++;
@@ -78,6 +83,7 @@ module tb_wbb;
     int                        idx;
     line_addr_t                line;
     bit                        through;
+    bit                        overlay;
     line_data_t                data;
     line_mask_t                strobe;
     bit                        poison;
@@ -103,7 +109,36 @@ module tb_wbb;
 
   wbb_alloc_t bus_alloc;
   bit bus_valid;
+  bit bus_overlay;
+  bit bus_merge;
+  int bus_merge_idx;
+  int claim_idx;
   bit expect_event;
+
+  // the youngest entry of a line, which alone takes merges
+  function automatic bit youngest_of_line(int idx);
+    int p;
+    int last;
+    p = port_of_line(m_line[idx]);
+    last = -1;
+    for (int k = 0; k < port_q[p].size(); k++) begin
+      if (port_q[p][k].line == m_line[idx]) begin
+        last = port_q[p][k].idx;
+      end
+    end
+    return last == idx;
+  endfunction
+
+  function automatic int queue_pos(int idx);
+    int p;
+    p = port_of_line(m_line[idx]);
+    for (int k = 0; k < port_q[p].size(); k++) begin
+      if (port_q[p][k].idx == idx) begin
+        return k;
+      end
+    end
+    return -1;
+  endfunction
 
   function automatic int port_of_line(line_addr_t line);
     return int'(line[1:0] ^ line[11:10]);
@@ -143,6 +178,8 @@ module tb_wbb;
     end
     data_q.delete();
     bus_valid = 1'b0;
+    bus_merge = 1'b0;
+    claim_idx = -1;
     expect_event = 1'b0;
   endtask
 
@@ -169,8 +206,30 @@ module tb_wbb;
       check(writeback_event == expect_event, "write-back event");
       expect_event = 1'b0;
 
+      // merge taking effect at this edge: a later write-through laid over a waiting one
+      if (bus_valid && bus_merge) begin
+        int p;
+        int k;
+        p = port_of_line(bus_alloc.line);
+        k = queue_pos(bus_merge_idx);
+        check(m_live[bus_merge_idx] && m_line[bus_merge_idx] == bus_alloc.line && k >= 0 &&
+              youngest_of_line(bus_merge_idx), "merge into the youngest entry of its line");
+        if (k >= 0) begin
+          check(port_q[p][k].retire_count != '0 && port_q[p][k].retire_count != '1,
+                "merge into a write-through with room in its count");
+          for (int b = 0; b < LINE_BYTES; b++) begin
+            if (bus_alloc.strobe[b]) begin
+              port_q[p][k].data[b*8+:8] = bus_alloc.data[b*8+:8];
+            end
+          end
+          port_q[p][k].strobe |= bus_alloc.strobe;
+          port_q[p][k].retire_count += bus_alloc.retire_count;
+        end
+        cov_merges++;
+      end
+
       // allocation taking effect at this edge
-      if (bus_valid) begin
+      if (bus_valid && !bus_merge) begin
         entry_m e;
         int idx;
         int p;
@@ -179,6 +238,7 @@ module tb_wbb;
         e.idx = idx;
         e.line = bus_alloc.line;
         e.through = bus_alloc.data_valid;
+        e.overlay = bus_overlay;
         e.data = bus_alloc.data;
         e.strobe = bus_alloc.strobe;
         e.poison = bus_alloc.poison;
@@ -232,6 +292,15 @@ module tb_wbb;
           if (port_q[p].size() > 0) begin
             e = port_q[p].pop_front();
             expect_data = e.through ? e.data : m_evict_data[e.idx];
+            if (e.overlay) begin
+              for (int b = 0; b < LINE_BYTES; b++) begin
+                if (e.strobe[b]) begin
+                  expect_data[b*8+:8] = e.data[b*8+:8];
+                end
+              end
+              e.strobe = '1;
+              cov_overlays++;
+            end
             check(m_data_ready[e.idx], "write sent before its data arrived");
             check(req_payload[p].op == MREQ_WRITE, "write opcode");
             check(req_payload[p].line == e.line, "write line or order");
@@ -254,25 +323,54 @@ module tb_wbb;
       end
 
       // drive the next cycle
+      // A merge claims its entry for a cycle first, as the tag pipeline does, and goes ahead
+      // only if the entry was still open while claimed.
       bus_valid = 1'b0;
-      if (generate_on && chance(
+      bus_merge = 1'b0;
+      bus_overlay = 1'b0;
+      if (claim_idx >= 0) begin
+        if (alloc_if.open[claim_idx] && generate_on) begin
+          bus_valid = 1'b1;
+          bus_merge = 1'b1;
+          bus_merge_idx = claim_idx;
+          bus_alloc = '0;
+          bus_alloc.line = m_line[claim_idx];
+          bus_alloc.data_valid = 1'b1;
+          bus_alloc.strobe = line_mask_t'({$urandom, $urandom});
+          bus_alloc.data = random_line();
+          bus_alloc.retire_count = RETIRE_COUNT_W'(1);
+        end else begin
+          cov_claims_lost++;
+        end
+        claim_idx = -1;
+      end else if (generate_on && chance(merge_percent)) begin
+        for (int i = 0; i < Entries; i++) begin
+          if (claim_idx < 0 && alloc_if.open[i] && chance(50)) begin
+            claim_idx = i;
+          end
+        end
+      end
+      if (!bus_valid && claim_idx < 0 && generate_on && chance(
               alloc_percent
-          ) && int'(alloc_if.free_count) - int'(alloc_if.valid) > 0) begin
+          ) && int'(alloc_if.free_count) - int'(alloc_if.valid && !alloc_if.merge) > 0) begin
         bus_valid = 1'b1;
         bus_alloc.line = pool_line[$urandom%PoolSize];
         bus_alloc.data_valid = chance(through_percent);
-        bus_alloc.writeback = !bus_alloc.data_valid;
+        bus_overlay = !bus_alloc.data_valid && chance(overlay_percent);
+        bus_alloc.writeback = !bus_alloc.data_valid && !bus_overlay;
         bus_alloc.poison = bus_alloc.data_valid && chance(10);
-        bus_alloc.strobe = bus_alloc.data_valid ? line_mask_t'({$urandom, $urandom}) : '1;
+        bus_alloc.strobe = (bus_alloc.data_valid || bus_overlay) ?
+            line_mask_t'({$urandom, $urandom}) : '1;
         bus_alloc.data = random_line();
         bus_alloc.bucket = bucket_t'($urandom);
-        bus_alloc.retire_count = bus_alloc.data_valid ? RETIRE_COUNT_W'($urandom) : '0;
+        bus_alloc.retire_count = (bus_alloc.data_valid || bus_overlay) ?
+            RETIRE_COUNT_W'($urandom_range(1, 6)) : '0;
       end
       alloc_if.valid <= bus_valid;
-      alloc_if.overlay <= 1'b0;
-      alloc_if.merge <= 1'b0;
-      alloc_if.merge_idx <= '0;
-      alloc_if.claim <= '0;
+      alloc_if.overlay <= bus_overlay;
+      alloc_if.merge <= bus_merge;
+      alloc_if.merge_idx <= wbb_idx_t'(bus_merge ? bus_merge_idx : 0);
+      alloc_if.claim <= (claim_idx >= 0) ? (WBB_ENTRIES'(1) << claim_idx) : '0;
       alloc_if.alloc <= bus_valid ? bus_alloc : wbb_alloc_t'({$urandom, $urandom});
 
       data_if.valid  <= 1'b0;
@@ -320,6 +418,8 @@ module tb_wbb;
     data_delay_max = 20;
     stalled_port = -1;
     generate_on = 1'b0;
+    merge_percent = 0;
+    overlay_percent = 0;
   endtask
 
   task automatic wait_idle(input string phase);
@@ -385,6 +485,15 @@ module tb_wbb;
     run_random(3000);
     wait_idle("slow data");
 
+    // later write-throughs merged into waiting ones, and draining writes laid over array data
+    set_defaults();
+    merge_percent   = 30;
+    overlay_percent = 40;
+    through_percent = 50;
+    ready_percent   = 15;
+    run_random(3000);
+    wait_idle("merges and overlays");
+
     // reset in mid-traffic, then an allocation in the first cycle after it
     set_defaults();
     generate_on = 1'b1;
@@ -405,8 +514,11 @@ module tb_wbb;
     check(cov_stall_other_moves > 0, "cover: a stalled port does not block the others");
     check(cov_full > 0, "cover: buffer full");
     check(cov_same_line > 0, "cover: two entries of one line");
+    check(cov_merges > 100 && cov_overlays > 100, "cover: merges and overlays");
     $display("cover: head waits %0d, stalled port bypassed %0d, full cycles %0d, same line %0d",
              cov_head_waits_other_moves, cov_stall_other_moves, cov_full, cov_same_line);
+    $display("cover: merges %0d, overlays %0d, claims that found the entry closed %0d", cov_merges,
+             cov_overlays, cov_claims_lost);
     if (errors == 0) begin
       $display("%0d cycles", cycle);
       $display("PASS %0d checks", checks);

@@ -30,7 +30,15 @@ module idl_slice_chk
     input mshr_idx_t                    mem_rsp_idx,
     input logic      [ENTRIES-1:0][2:0] mshr_state,
     input logic      [ENTRIES-1:0]      mshr_fetch_issued,
-    input logic      [ENTRIES-1:0]      mshr_arrived
+    input logic      [ENTRIES-1:0]      mshr_arrived,
+
+    // control port
+    input logic walk_start,
+    input logic walk_busy,
+    input logic walk_done,
+    input logic idle,
+    input logic mshr_marked_clear,
+    input logic mshr_empty
 );
 
   // entry state of an MSHR that gathers its targets and data
@@ -55,6 +63,18 @@ module idl_slice_chk
   // boundary interfaces
   retire_counts :
   assert property (@(posedge clk) disable iff (!rst_n) retire_valid |-> (retire.count != '0));
+
+  // control port: one walk at a time, done inside it, and idle only when nothing is left
+  walk_start_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n || !alive) walk_start |-> !walk_busy);
+
+  walk_done_in_walk :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_done |-> walk_busy);
+
+  idle_means_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idle |-> !walk_busy && mshr_empty && mshr_marked_clear && !line_rsp_valid &&
+      (mem_req_valid == '0));
 
   mem_rsp_only_while_alive :
   assert property (@(posedge clk) disable iff (!rst_n) mem_rsp_valid |-> alive);
@@ -86,5 +106,11 @@ bind idl_slice idl_slice_chk u_slice_chk (
     .mem_rsp_idx      (mem_rsp.rsp.mshr),
     .mshr_state       (u_mshr.state),
     .mshr_fetch_issued(u_mshr.fetch_issued),
-    .mshr_arrived     (u_mshr.arrived)
+    .mshr_arrived     (u_mshr.arrived),
+    .walk_start       (ctl.walk_start),
+    .walk_busy        (ctl.walk_busy),
+    .walk_done        (ctl.walk_done),
+    .idle             (ctl.idle),
+    .mshr_marked_clear(ctl.mshr_marked_clear),
+    .mshr_empty       (mshr_empty)
 );

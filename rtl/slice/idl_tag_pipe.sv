@@ -104,10 +104,8 @@ module idl_tag_pipe
   logic s4_mshr_read_ok;
   logic s4_mshr_write_ok;
   logic s4_wbb_match;
-  logic s4_walk_mshr_busy;
   logic [WBB_ENTRIES-1:0] s4_wbb_hit;
   logic s4_wbb_fresh;
-  way_mask_t s4_walk_filter;
 
   logic s5_valid;
   set_idx_t s5_set;
@@ -476,35 +474,6 @@ module idl_tag_pipe
   assign s3_wbb_fresh = wbb_alloc.valid && !wbb_alloc.merge &&
       (wbb_alloc.alloc.line == s3_op.req.line);
 
-  // A walker slot replays while a line of its set belongs to a miss entry that has
-  // passed gathering and installs, whose targets may still replay against it.
-  logic s3_walk_mshr_busy;
-
-  always_comb begin
-    s3_walk_mshr_busy = 1'b0;
-    for (int i = 0; i < MSHR_ENTRIES; i++) begin
-      if (mshr_cmd.status[i].valid && !mshr_cmd.status[i].read_merge_ok && install_flag[i] &&
-          (mshr_cmd.status[i].line[SetW-1:0] == s3_set[SetW-1:0])) begin
-        s3_walk_mshr_busy = 1'b1;
-      end
-    end
-  end
-
-  // ways whose line the filter of the running walk covers
-  way_mask_t s3_walk_filter;
-
-  always_comb begin
-    line_addr_t way_line;
-    for (int w = 0; w < NUM_WAYS; w++) begin
-      way_line = LINE_ADDR_W'({s3_row_fwd.way[w].tag, s3_set[SetW-1:0]});
-      unique case (s3_op.walk.filter)
-        WFILT_RANGE: s3_walk_filter[w] = (way_line >= walk_base) && (way_line <= walk_limit);
-        WFILT_BUCKET: s3_walk_filter[w] = walk_buckets[bucket_of(way_line)];
-        default: s3_walk_filter[w] = 1'b1;
-      endcase
-    end
-  end
-
   // the op in stage 5 has issued, but the status vectors show it only next cycle
   assign s3_older_block = s5_valid &&
       ((s5_dec.line_effect && (s5_op.req.line == s3_op.req.line)) ||
@@ -554,10 +523,8 @@ module idl_tag_pipe
     s4_mshr_read_ok <= s3_mshr_read_ok;
     s4_mshr_write_ok <= s3_mshr_write_ok;
     s4_wbb_match <= s3_wbb_match;
-    s4_walk_mshr_busy <= s3_walk_mshr_busy;
     s4_wbb_hit <= s3_wbb_hit;
     s4_wbb_fresh <= s3_wbb_fresh;
-    s4_walk_filter <= s3_walk_filter;
   end
 
   // stage 4: decide and reserve
@@ -611,46 +578,50 @@ module idl_tag_pipe
         !(wbb_alloc.valid && !wbb_alloc.merge && (wbb_alloc.alloc.line == s4_op.req.line));
   end
 
-  // walker filter over the ways of the row, from the tags of stage 3
+  // walker slots: filter, write-backs, admission and the walk unit lock
   way_mask_t s4_walk_covered;
   way_mask_t s4_walk_evict;
   logic [EvictCountW-1:0] s4_evict_count;
   logic [DA_BANKS-1:0][EvictCountW-1:0] s4_evict_bank;
-  logic s4_walk_wbb_ok;
   logic s4_walk_room_ok;
+  logic s4_walk_mshr_busy;
   logic s4_walk_stale;
+  logic unit_locked;
 
   // Only an install changes a tag, so a walker slot right behind an install into its set
   // replays rather than filter on the old tags.
   assign s4_walk_stale = s5_valid && s5_dec.fill_installed && (s5_set == s4_set);
 
-  always_comb begin
-    s4_evict_count = '0;
-    s4_evict_bank  = '0;
-    for (int w = 0; w < NUM_WAYS; w++) begin
-      s4_walk_covered[w] = s4_row_fwd.way[w].valid && s4_walk_filter[w] && !s4_op.walk.rsv_row;
-      s4_walk_evict[w] = s4_walk_covered[w] && s4_row_fwd.way[w].dirty;
-      s4_evict_count += EvictCountW'(s4_walk_evict[w]);
-      s4_evict_bank[w%DA_BANKS] += EvictCountW'(s4_walk_evict[w]);
-    end
-    s4_walk_wbb_ok = (wbb_room >= (WBB_IDX_W + 1)'(s4_evict_count));
-    s4_walk_room_ok = s4_walk_wbb_ok;
-    for (int b = 0; b < DA_BANKS; b++) begin
-      if (BankCreditW'(s4_evict_bank[b]) > bank_credit[b]) begin
-        s4_walk_room_ok = 1'b0;
-      end
-    end
-  end
-
-  // A walker slot that lacks write-back entries claims them, and requests may not take
-  // entries below the claim until the slot passes.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      walk_need <= '0;
-    end else if (s4_valid && s4_walk) begin
-      walk_need <= (s4_dec.replay && !s4_walk_wbb_ok) ? (WBB_IDX_W + 1)'(s4_evict_count) : '0;
-    end
-  end
+  idl_tag_pipe_walk #(
+      .SETS(SETS)
+  ) u_walk (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .walk_base      (walk_base),
+      .walk_limit     (walk_limit),
+      .walk_buckets   (walk_buckets),
+      .s3_ways        (s3_row_fwd.way),
+      .s3_set         (s3_set[SetW-1:0]),
+      .s3_filter      (s3_op.walk.filter),
+      .mshr_status    (mshr_cmd.status),
+      .install_flag   (install_flag[MSHR_ENTRIES-1:0]),
+      .s4_ways        (s4_row_fwd.way),
+      .s4_set         (s4_set[SetW-1:0]),
+      .s4_walk        (s4_walk),
+      .s4_rsv_row     (s4_op.walk.rsv_row),
+      .s4_pass        (s4_dec.pass),
+      .s4_replay      (s4_dec.replay),
+      .wbb_room       (wbb_room),
+      .bank_credit    (bank_credit),
+      .covered        (s4_walk_covered),
+      .evict          (s4_walk_evict),
+      .evict_count    (s4_evict_count),
+      .evict_bank     (s4_evict_bank),
+      .room_ok        (s4_walk_room_ok),
+      .mshr_busy      (s4_walk_mshr_busy),
+      .need           (walk_need),
+      .unit_locked    (unit_locked)
+  );
 
   idl_tag_pipe_decide #(
       .SETS(SETS)
@@ -835,42 +806,6 @@ module idl_tag_pipe
 
   always_ff @(posedge clk) begin
     merge_retire_bucket <= da_merge.done.req.bucket;
-  end
-
-  // walk unit lock
-  // From the stage 4 pass of the first normal-set slot of a fellow group until the pass of
-  // its reserve-row slot, moves between the group's normal sets and its reserve row must
-  // replay. Reserve storage reads unit_locked for its swaps and victim moves.
-  localparam int unsigned GroupW = (SetW > 2) ? SetW - 2 : 1;
-
-  logic unit_lock_valid;
-  logic [GroupW-1:0] unit_lock_group;
-  logic [GroupW-1:0] s4_group;
-  logic s4_unit_first;
-  logic unit_locked;
-
-  // the member is the top two bits of the set, so a build of four sets or fewer has one group
-  if (SetW > 2) begin : g_groups
-    assign s4_group = s4_set[GroupW-1:0];
-    assign s4_unit_first = !s4_op.walk.rsv_row && (s4_set[SetW-1:GroupW] == '0);
-  end else begin : g_one_group
-    assign s4_group = '0;
-    assign s4_unit_first = !s4_op.walk.rsv_row && (s4_set[SetW-1:0] == '0);
-  end
-  assign unit_locked = unit_lock_valid && (unit_lock_group == s4_group);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      unit_lock_valid <= 1'b0;
-      unit_lock_group <= '0;
-    end else if (s4_walk && s4_dec.pass) begin
-      if (s4_op.walk.rsv_row) begin
-        unit_lock_valid <= 1'b0;
-      end else if (s4_unit_first) begin
-        unit_lock_valid <= 1'b1;
-        unit_lock_group <= s4_group;
-      end
-    end
   end
 
   // install flag of every MSHR entry, kept from its allocation

@@ -1352,8 +1352,8 @@ module tb_tag_pipe;
 
       // the unit lock follows the slots that passed
       if (walking) begin
-        expect_true(dut.unit_lock_valid == unit_model_valid &&
-                    (!unit_model_valid || int'(dut.unit_lock_group) == unit_model_group),
+        expect_true(dut.u_walk.unit_lock_valid == unit_model_valid &&
+                    (!unit_model_valid || int'(dut.u_walk.unit_lock_group) == unit_model_group),
                     "walk unit lock");
       end
 

@@ -47,7 +47,8 @@ watchdog.
      - ``idl_tag_pipe``
      - hit, miss, merge, replay, victim way, PLRU bits and issued commands against a reference tag model,
        back-to-back same-set and same-line traffic, full MSHR and write-back buffer, masks changed and
-       emptied, fills, ECC re-runs
+       emptied, fills, ECC re-runs, draining write hits and misses, later write-throughs merged into a
+       waiting entry, walker slots under traffic with their write-backs, filters, replays and unit lock
    * - ``unit-mshr``
      - ``idl_mshr``
      - merges, full-line writes without fetch, fetch held behind a write-back entry, downstream errors, all
@@ -55,7 +56,8 @@ watchdog.
    * - ``unit-wbb``
      - ``idl_wbb``
      - per-port order, a stalled port not blocking the others, data from the allocation and from the array,
-       status until the memory port takes an entry
+       status until the memory port takes an entry, later write-throughs merged into the youngest waiting
+       entry of their line after a claim, a draining write laid over the line read from the array
    * - ``unit-data_array``
      - ``idl_data_array``
      - reads, writes, merges, evictions and moves against a reference memory, single-bit correction,
@@ -72,6 +74,9 @@ watchdog.
        counts per period, policy decisions at exact thresholds and ties, step order of every power-down,
        power-up, return and move, flip targets, accepted and refused commands and walks, Q-channel
        handshakes, interrupt causes, at 16 and 2 slices
+       while not powered, walks through the control port with their filters, steal rate and write-back
+       fence, draining writes and reads, a walker slot against a full write-back buffer and a stream of
+       write-throughs, retirement marks, idle
 
 Top-level tests
 ---------------

@@ -138,6 +138,7 @@ module idl_top
   idl_mem_req_if mem_req[MemReqs] ();
   idl_mem_rsp_if mem_rsp[NUM_SLICES] ();
   idl_event_if slice_events[NUM_SLICES] ();
+  idl_slice_ctl_if slice_ctl[NUM_SLICES] ();
 
   bucket_t [NUM_PORTS-1:0] lookup_bucket;
   slice_idx_t [NUM_PORTS-1:0] lookup_slice;
@@ -153,10 +154,8 @@ module idl_top
   logic [MAX_HOLD_QUEUES-1:0] hold_flipped;
   slice_idx_t [MAX_HOLD_QUEUES-1:0] hold_slice;
   logic [NUM_SLICES-1:0] slice_powered;
-  logic [NUM_SLICES-1:0] slice_tags_ready;
   logic [NUM_SLICES-1:0] slice_usage_access;
   logic [NUM_SLICES-1:0] slice_draining;
-  idl_slice_ctl_if slice_ctl[NUM_SLICES] ();
   way_mask_t part_mask[NUM_PARTITIONS];
   logic drain_share_enable;
   logic [3:0] drain_share;
@@ -320,21 +319,6 @@ module idl_top
   // slices
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_slice
     idl_mem_req_if slice_mem_req[NUM_MEM_PORTS] ();
-    idl_walker_ctl_if walk_ctl ();
-
-    // The slice still takes the older walker port and reports neither idle nor its marked
-    // miss entries, so this adapter stands in until it takes the slice control port.
-    assign walk_ctl.start = slice_ctl[slice].walk_start;
-    assign walk_ctl.op = slice_ctl[slice].walk_op;
-    assign walk_ctl.filter = slice_ctl[slice].walk_filter;
-    assign walk_ctl.range_base = slice_ctl[slice].walk_base;
-    assign walk_ctl.range_limit = slice_ctl[slice].walk_limit;
-    assign walk_ctl.bucket_mask = slice_ctl[slice].walk_buckets;
-    assign slice_ctl[slice].walk_busy = walk_ctl.busy;
-    assign slice_ctl[slice].walk_done = walk_ctl.done;
-    assign slice_ctl[slice].tags_ready = slice_tags_ready[slice];
-    assign slice_ctl[slice].idle = 1'b0;
-    assign slice_ctl[slice].mshr_marked_clear = 1'b0;
 
     idl_slice #(
         .SETS(SETS)
@@ -349,8 +333,7 @@ module idl_top
         .mem_rsp      (mem_rsp[slice]),
         .cfg          (cfg),
         .events       (slice_events[slice]),
-        .walk_ctl     (walk_ctl),
-        .tags_ready   (slice_tags_ready[slice]),
+        .ctl          (slice_ctl[slice]),
         .usage_access (slice_usage_access[slice])
     );
 

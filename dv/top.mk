@@ -9,8 +9,9 @@ TOP_DEFS_full := -DIDL_TB_SLICES=16 -DIDL_TB_SETS=1024
 
 TOP_RTL_F ?= rtl/idl_top.f
 TOP_CHK_F ?= $(wildcard rtl/idl_top_chk.f)
+TOP_TB_SV := dv/tb/idl_tb_ecc_inject.sv
 TOP_CXX := $(abspath $(wildcard dv/tb/*.cpp dv/model/*.cpp))
-TOP_DEPS := $(wildcard dv/tb/*.cpp dv/tb/*.h dv/model/*.cpp dv/model/*.h rtl/*.f rtl/*.sv rtl/*/*.sv)
+TOP_DEPS := $(wildcard dv/tb/*.cpp dv/tb/*.h dv/tb/*.sv dv/model/*.cpp dv/model/*.h rtl/*.f rtl/*.sv rtl/*/*.sv)
 TOP_SIM_FLAGS := --cc --exe --build -j 2 --top-module idl_top -O2 --x-assign unique --x-initial unique --assert
 TOP_KNOWN := dv/known_failures.txt
 TOP_TEST_TIMEOUT ?= 1800
@@ -21,7 +22,7 @@ top-build: $(foreach c,$(TOP_CONFIGS),$(TOP_BUILD)/$(c)/tb)
 
 $(TOP_BUILD)/%/tb: $(TOP_DEPS)
 	@mkdir -p $(TOP_BUILD)/$*
-	$(CXX_SIM) $(TOP_SIM_FLAGS) -f $(TOP_RTL_F) $(addprefix -f ,$(TOP_CHK_F)) $(TOP_PARAMS_$*) \
+	$(CXX_SIM) $(TOP_SIM_FLAGS) -f $(TOP_RTL_F) $(addprefix -f ,$(TOP_CHK_F)) $(TOP_TB_SV) $(TOP_PARAMS_$*) \
 	  -Mdir $(TOP_BUILD)/$* -o tb $(TOP_CXX) \
 	  -CFLAGS "-O2 -I$(abspath dv/tb) -I$(abspath dv/model) -I$(abspath rtl/include) $(TOP_DEFS_$*)"
 

@@ -288,7 +288,8 @@ package idl_pkg;
     DA_MERGE       = 3'd2,
     DA_EVICT       = 3'd3,
     DA_EVICT_WRITE = 3'd4,
-    DA_MOVE        = 3'd5
+    DA_MOVE        = 3'd5,
+    DA_ATOMIC      = 3'd6
   } da_op_e;
 
   typedef struct packed {
@@ -451,6 +452,30 @@ package idl_pkg;
       return base + 4'd1;
     end
     return base + 4'd2;
+  endfunction
+
+  // atomic unit
+  // cycles from an operation entering the atomic unit to its new line
+  localparam int unsigned ATOMIC_LATENCY = 3;
+
+  // AtomicCompare works on the half of its container that the address points at
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [AXI_SIZE_W-1:0] atomic_value_size(atomic_desc_t desc);
+    return (desc.atop == ATOP_COMPARE) ? desc.size - AXI_SIZE_W'(1) : desc.size;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // bytes of the line that an atomic reads and can write
+  function automatic line_mask_t atomic_value_mask(atomic_desc_t desc);
+    line_mask_t mask;
+    logic [AXI_SIZE_W-1:0] value_size;
+    logic [OFFSET_W-1:0] distance;
+    value_size = atomic_value_size(desc);
+    for (int byte_idx = 0; byte_idx < LINE_BYTES; byte_idx++) begin
+      distance = OFFSET_W'(byte_idx) ^ desc.offset;
+      mask[byte_idx] = (distance >> value_size) == '0;
+    end
+    return mask;
   endfunction
 
 endpackage

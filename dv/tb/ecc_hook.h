@@ -12,16 +12,17 @@ extern "C" void idl_inject_error(int set, int way, int word, int bit_a, int bit_
 
 namespace idl {
 
-// scope of the data array of one slice; the generate block naming depends on the simulator
+// scope of the injection module bound into the data array of one slice; the generate block naming
+// depends on the simulator
 inline svScope data_array_scope(int slice) {
   static std::vector<svScope> cache(64, nullptr);
   if (cache[slice]) return cache[slice];
   const std::string index = std::to_string(slice);
   const std::vector<std::string> names = {
-      "TOP.idl_top.gen_slice[" + index + "].u_slice.u_data_array",
-      "TOP.idl_top.gen_slice__BRA__" + index + "__KET__.u_slice.u_data_array",
-      "TOP.idl_top.gen_slices[" + index + "].u_slice.u_data_array",
-      "TOP.idl_top.gen_slices__BRA__" + index + "__KET__.u_slice.u_data_array",
+      "TOP.idl_top.gen_slice[" + index + "].u_slice.u_data_array.u_ecc_inject",
+      "TOP.idl_top.gen_slice__BRA__" + index + "__KET__.u_slice.u_data_array.u_ecc_inject",
+      "TOP.idl_top.gen_slices[" + index + "].u_slice.u_data_array.u_ecc_inject",
+      "TOP.idl_top.gen_slices__BRA__" + index + "__KET__.u_slice.u_data_array.u_ecc_inject",
   };
   for (const std::string& name : names) {
     svScope scope = svGetScopeFromName(name.c_str());

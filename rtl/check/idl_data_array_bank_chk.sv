@@ -1,9 +1,16 @@
-module idl_data_array_bank_chk (
+module idl_data_array_bank_chk
+  import idl_pkg::*;
+(
     input logic clk,
     input logic rst_n,
     input logic pop,
     input logic issue_want,
     input logic d_writes,
+    input logic a_writes,
+    input logic a_allowed,
+    input logic d_atomic,
+    input logic d_line_clean,
+    input logic d_uncorrectable,
     input logic hazard,
     input logic head_cross_source,
     input logic head_move_dest,
@@ -23,6 +30,17 @@ module idl_data_array_bank_chk (
 
   second_access_owns_slot :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> !d_writes);
+
+  atomic_write_owns_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> !a_writes);
+
+  one_write_per_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) !(a_writes && d_writes));
+
+  // an atomic in a clean line with a bad word is refetched, never written
+  clean_bad_line_not_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d_atomic && d_line_clean && d_uncorrectable |-> ##ATOMIC_LATENCY !a_allowed);
 
   no_issue_over_pending_write :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> !hazard);
@@ -55,6 +73,11 @@ bind idl_data_array_bank idl_data_array_bank_chk u_data_array_bank_chk (
     .pop              (pop),
     .issue_want       (issue_want),
     .d_writes         (d_writes),
+    .a_writes         (a_writes),
+    .a_allowed        (a_allowed[ATOMIC_LATENCY]),
+    .d_atomic         (d_atomic),
+    .d_line_clean     (d_cmd.line_clean),
+    .d_uncorrectable  (|d_word_uncorrectable),
     .hazard           (hazard),
     .head_cross_source(head_cross_source),
     .head_move_dest   (head.move_dest),

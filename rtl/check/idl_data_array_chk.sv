@@ -22,7 +22,10 @@ module idl_data_array_chk
     input logic                      rsp_ready,
     input slice_rsp_t                rsp,
     input logic                      wbb_valid,
-    input logic                      merge_valid
+    input logic                      merge_valid,
+    input logic       [DA_BANKS-1:0] bank_atomic_valid,
+    input logic       [DA_BANKS-1:0] bank_atomic_writes,
+    input logic                      atomic_out_valid
 );
 
   // commands
@@ -31,7 +34,7 @@ module idl_data_array_chk
 
   cmd_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_valid |-> (cmd_op <= DA_MOVE) && (32'(cmd_set) < SETS) &&
+      cmd_valid |-> (cmd_op <= DA_ATOMIC) && (32'(cmd_set) < SETS) &&
       ((cmd_op != DA_MOVE) || (32'(cmd_move_set) < SETS)));
 
   // queue entries against credits
@@ -71,6 +74,15 @@ module idl_data_array_chk
   one_merge_done :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_merge_valid));
 
+  // the shared atomic unit serves one bank at a time, and its result lands in that bank's slot
+  one_atomic_start :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_atomic_valid));
+
+  atomic_result_in_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      bank_atomic_writes
+  ) && (atomic_out_valid == (|bank_atomic_writes)));
+
   // answer handshake
   rsp_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -87,22 +99,25 @@ endmodule
 bind idl_data_array idl_data_array_chk #(
     .SETS(SETS)
 ) u_data_array_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .cmd_valid       (cmd_if.valid),
-    .cmd_op          (cmd_if.cmd.op),
-    .cmd_set         (cmd_if.cmd.set),
-    .cmd_move_set    (cmd_if.cmd.move_set),
-    .credit          (cmd_if.credit),
-    .push            (push),
-    .issue_want      (issue_want),
-    .issue_grant     (issue_grant),
-    .bank_rsp_valid  (bank_rsp_valid),
-    .bank_wbb_valid  (bank_wbb_valid),
-    .bank_merge_valid(bank_merge_valid),
-    .rsp_valid       (rsp_if.valid),
-    .rsp_ready       (rsp_if.ready),
-    .rsp             (rsp_if.rsp),
-    .wbb_valid       (wbb_if.valid),
-    .merge_valid     (merge_if.valid)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .cmd_valid         (cmd_if.valid),
+    .cmd_op            (cmd_if.cmd.op),
+    .cmd_set           (cmd_if.cmd.set),
+    .cmd_move_set      (cmd_if.cmd.move_set),
+    .credit            (cmd_if.credit),
+    .push              (push),
+    .issue_want        (issue_want),
+    .issue_grant       (issue_grant),
+    .bank_rsp_valid    (bank_rsp_valid),
+    .bank_wbb_valid    (bank_wbb_valid),
+    .bank_merge_valid  (bank_merge_valid),
+    .rsp_valid         (rsp_if.valid),
+    .rsp_ready         (rsp_if.ready),
+    .rsp               (rsp_if.rsp),
+    .wbb_valid         (wbb_if.valid),
+    .merge_valid       (merge_if.valid),
+    .bank_atomic_valid (bank_atomic_valid),
+    .bank_atomic_writes({gen_bank[1].u_bank.a_writes, gen_bank[0].u_bank.a_writes}),
+    .atomic_out_valid  (atomic_out_valid)
 );

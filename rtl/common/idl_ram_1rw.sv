@@ -47,8 +47,14 @@ module idl_ram_1rw #(
       fresh <= '0;
     end
     if (powered && en && we) begin
-      store[addr] <= wdata;
       fresh[addr] <= 1'b1;
+    end
+  end
+
+  // a plain always block, because flip_bits() also writes the array
+  always @(posedge clk) begin
+    if (powered && en && we) begin
+      store[addr] <= wdata;
     end
   end
 
@@ -57,6 +63,15 @@ module idl_ram_1rw #(
       rdata <= fresh[addr] ? store[addr] : noise;
     end
   end
+
+`ifndef SYNTHESIS
+  // Testbenches flip stored bits through this function to model upset cells. A flip stays until
+  // the word is written again.
+  function automatic void flip_bits(input logic [AddrW-1:0] flip_addr,
+                                    input logic [WIDTH-1:0] flip_mask);
+    store[flip_addr] = store[flip_addr] ^ flip_mask;
+  endfunction
+`endif
 `endif
 
 endmodule

@@ -27,7 +27,7 @@ module idl_data_array
   da_entry_t      [DA_BANKS-1:0] push_entry;
   logic           [DA_BANKS-1:0] pop;
   logic           [DA_BANKS-1:0] issue_want;
-  da_out_e        [DA_BANKS-1:0] issue_class;
+  da_out_t        [DA_BANKS-1:0] issue_outputs;
   logic           [DA_BANKS-1:0] issue_grant;
   logic           [DA_BANKS-1:0] xfer_valid;
   line_ecc_t      [DA_BANKS-1:0] xfer_line;
@@ -41,6 +41,12 @@ module idl_data_array
   logic           [DA_BANKS-1:0] event_valid;
   da_ecc_event_t  [DA_BANKS-1:0] event_head;
   logic           [DA_BANKS-1:0] event_pop;
+  logic           [DA_BANKS-1:0] bank_atomic_valid;
+  line_data_t     [DA_BANKS-1:0] bank_atomic_line;
+  atomic_desc_t   [DA_BANKS-1:0] bank_atomic_desc;
+  line_data_t     [DA_BANKS-1:0] bank_atomic_operand;
+  line_data_t                    atomic_new_line;
+  line_mask_t                    atomic_new_mask;
 
   // command split
   // A move whose ways sit in different banks takes an entry, and a credit, in each bank.
@@ -66,8 +72,8 @@ module idl_data_array
   end
 
   // issue arbitration
-  // Every output class takes one command per cycle, so two banks that want the same class
-  // alternate. A read issues only when the answer fifo has room for it and the read in decode.
+  // Every output takes one command per cycle, so two banks that want a common output alternate.
+  // A read or atomic issues only when the answer fifo has room for it and the answer in decode.
   logic                 rsp_push;
   // room is judged from the count and the read in decode
   /* verilator lint_off UNUSEDSIGNAL */
@@ -85,12 +91,11 @@ module idl_data_array
 
   always_comb begin
     for (int bank = 0; bank < DA_BANKS; bank++) begin
-      issue_ready[bank] = issue_want[bank] && ((issue_class[bank] != DA_OUT_RSP) || rsp_room);
+      issue_ready[bank] = issue_want[bank] && (!issue_outputs[bank].rsp || rsp_room);
     end
   end
 
-  assign clash = (&issue_ready) && (issue_class[0] == issue_class[1]) &&
-      (issue_class[0] != DA_OUT_NONE);
+  assign clash = (&issue_ready) && ((issue_outputs[0] & issue_outputs[1]) != '0);
   assign issue_grant[0] = issue_ready[0] && !(clash && favour);
   assign issue_grant[1] = issue_ready[1] && !(clash && !favour);
 
@@ -114,7 +119,7 @@ module idl_data_array
         .push_entry     (push_entry[bank]),
         .pop            (pop[bank]),
         .issue_want     (issue_want[bank]),
-        .issue_class    (issue_class[bank]),
+        .issue_outputs  (issue_outputs[bank]),
         .issue_grant    (issue_grant[bank]),
         .xfer_valid     (xfer_valid[bank]),
         .xfer_line      (xfer_line[bank]),
@@ -130,9 +135,41 @@ module idl_data_array
         .merge_done     (bank_merge_done[bank]),
         .event_valid    (event_valid[bank]),
         .event_head     (event_head[bank]),
-        .event_pop      (event_pop[bank])
+        .event_pop      (event_pop[bank]),
+        .atomic_valid   (bank_atomic_valid[bank]),
+        .atomic_line    (bank_atomic_line[bank]),
+        .atomic_desc    (bank_atomic_desc[bank]),
+        .atomic_operand (bank_atomic_operand[bank]),
+        .atomic_new_line(atomic_new_line),
+        .atomic_new_mask(atomic_new_mask)
     );
   end
+
+  // atomic unit
+  // Atomics answer and report through outputs that both banks share, so at most one bank starts
+  // one per cycle and a single unit serves both. Each bank keeps its own atomics' write slots and
+  // takes the result in its slot. The answer has already left from the decode.
+  logic       atomic_in_bank;
+  // the bank times its own write and answers from the decode, two cycles before the unit
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       atomic_out_valid;
+  line_data_t atomic_old_line;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign atomic_in_bank = bank_atomic_valid[1];
+
+  idl_atomic u_atomic (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (|bank_atomic_valid),
+      .in_line     (bank_atomic_line[atomic_in_bank]),
+      .in_desc     (bank_atomic_desc[atomic_in_bank]),
+      .in_data     (bank_atomic_operand[atomic_in_bank]),
+      .out_valid   (atomic_out_valid),
+      .out_line    (atomic_new_line),
+      .out_mask    (atomic_new_mask),
+      .out_old_line(atomic_old_line)
+  );
 
   // read answers
   idl_fifo #(
@@ -178,36 +215,5 @@ module idl_data_array
   assign ecc_corrected = (|event_valid) && event_head[event_bank].corrected;
   assign ecc_uncorrectable = (|event_valid) && event_head[event_bank].uncorrectable;
   assign ecc_line = event_head[event_bank].line;
-
-  // error injection for testbenches
-`ifndef SYNTHESIS
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Flips bit_a, and bit_b unless it is negative, of codeword word (0 to 7) of the line at
-  // (set, way); bits 0 to 63 are data and 64 to 71 the check bits. The flips stay until the line is
-  // written again. Call it while no command to that line is queued.
-  // The C++ harness reaches it as idl_inject_error after setting the scope to this instance.
-  export "DPI-C" function idl_inject_error;
-
-  function automatic void idl_inject_error(input int set, input int way, input int word,
-                                           input int bit_a, input int bit_b);
-    inject_error(set, way, word, bit_a, bit_b);
-  endfunction
-
-  function automatic void inject_error(input int set, input int way, input int word, input int bit_a,
-                                       input int bit_b);
-    line_ecc_t flips;
-    flips = '0;
-    flips[word*CODEWORD_W+bit_a] = 1'b1;
-    if (bit_b >= 0) begin
-      flips[word*CODEWORD_W+bit_b] = 1'b1;
-    end
-    if (way % 2 == 0) begin
-      gen_bank[0].u_bank.inject_flips(set_idx_t'(set), way_t'(way), flips);
-    end else begin
-      gen_bank[1].u_bank.inject_flips(set_idx_t'(set), way_t'(way), flips);
-    end
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-`endif
 
 endmodule

@@ -21,7 +21,7 @@ module idl_data_array_bank
 
     // issue arbitration between the banks
     output logic    issue_want,
-    output da_out_e issue_class,
+    output da_out_t issue_outputs,
     input  logic    issue_grant,
 
     // move to the other bank, this bank as source
@@ -47,7 +47,15 @@ module idl_data_array_bank
     // ecc events
     output logic          event_valid,
     output da_ecc_event_t event_head,
-    input  logic          event_pop
+    input  logic          event_pop,
+
+    // atomic unit, shared by the banks
+    output logic         atomic_valid,
+    output line_data_t   atomic_line,
+    output atomic_desc_t atomic_desc,
+    output line_data_t   atomic_operand,
+    input  line_data_t   atomic_new_line,
+    input  line_mask_t   atomic_new_mask
 );
 
   typedef logic [LineIdxW-1:0] line_idx_t;
@@ -99,7 +107,6 @@ module idl_data_array_bank
   logic                       r_valid;
   da_cmd_t                    r_cmd;
   logic                       r_cross;
-  line_ecc_t                  r_flips;
 
   logic                       d_valid;
   da_cmd_t                    d_cmd;
@@ -130,34 +137,75 @@ module idl_data_array_bank
   end
 
   always_comb begin
-    case (head.cmd.op)
-      DA_READ: issue_class = DA_OUT_RSP;
-      DA_MERGE: issue_class = DA_OUT_MERGE;
-      DA_EVICT, DA_EVICT_WRITE: issue_class = DA_OUT_WBB;
-      default: issue_class = DA_OUT_NONE;
-    endcase
-    if (head.move_dest) begin
-      issue_class = DA_OUT_NONE;
+    issue_outputs = '0;
+    if (!head.move_dest) begin
+      issue_outputs.rsp   = (head.cmd.op == DA_READ) || (head.cmd.op == DA_ATOMIC);
+      issue_outputs.wbb   = (head.cmd.op == DA_EVICT) || (head.cmd.op == DA_EVICT_WRITE);
+      issue_outputs.merge = (head.cmd.op == DA_MERGE) || (head.cmd.op == DA_ATOMIC);
     end
   end
 
+  // atomics in the shared unit, ATOMIC_LATENCY cycles from stage d to their write
+  logic      [ATOMIC_LATENCY:1]                a_valid;
+  line_idx_t [ATOMIC_LATENCY:1]                a_line;
+  logic      [ATOMIC_LATENCY:1]                a_allowed;
+  logic      [ATOMIC_LATENCY:1][ECC_WORDS-1:0] a_poison;
+  logic                                        a_writes;
+  logic                                        a_line_busy;
+
+  assign a_writes = a_valid[ATOMIC_LATENCY];
+
   // issue
-  // The slot two cycles after a read-then-write command belongs to its write. A command that
-  // touches the line whose write is still one cycle away waits, so it never reads stale data or
-  // has its own write overtaken.
+  // The slot two cycles after a read-then-write command belongs to its write, and the slot
+  // ATOMIC_LATENCY + 2 cycles after an atomic to the atomic's write. A command waits while its line
+  // has a write still to come, so it never reads stale data or has its own write overtaken, and a
+  // command with a second access waits when that access would meet an atomic's write.
   logic      d_writes;
   logic      r_writes;
   line_idx_t r_write_line;
+  logic      r_atomic;
+  logic      d_atomic;
   logic      hazard;
+  logic      slot_taken;
   logic      xfer_busy;
   logic      event_room;
 
   assign d_writes = d_valid && writes_later(d_cmd.op, d_cross);
   assign r_writes = r_valid && writes_later(r_cmd.op, r_cross);
   assign r_write_line = later_line(r_cmd.op, r_cmd.set, r_cmd.way, r_cmd.move_set, r_cmd.move_way);
-  assign hazard = r_writes && (r_write_line == head_line);
+  assign r_atomic = r_valid && (r_cmd.op == DA_ATOMIC);
+  assign d_atomic = d_valid && (d_cmd.op == DA_ATOMIC);
 
-  assign issue_want = !queue_empty && !d_writes && !hazard &&
+  // A move inside the bank writes a line other than the one it reads, and must not overtake an
+  // atomic's write to it.
+  line_idx_t head_write_line;
+  line_idx_t d_line;
+  logic      head_second_access;
+
+  assign head_write_line = later_line(
+      head.cmd.op, head.cmd.set, head.cmd.way, head.cmd.move_set, head.cmd.move_way
+  );
+  assign d_line = line_index(d_cmd.set, d_cmd.way);
+  assign head_second_access = !head.move_dest && writes_later(head.cmd.op, head_cross);
+
+  always_comb begin
+    a_line_busy = 1'b0;
+    for (int stage = 1; stage <= ATOMIC_LATENCY; stage++) begin
+      a_line_busy |= a_valid[stage] &&
+          ((a_line[stage] == head_line) || (a_line[stage] == head_write_line));
+    end
+    if (r_atomic) begin
+      a_line_busy |= (r_write_line == head_line) || (r_write_line == head_write_line);
+    end
+    if (d_atomic) begin
+      a_line_busy |= (d_line == head_line) || (d_line == head_write_line);
+    end
+  end
+
+  assign hazard = (r_writes && (r_write_line == head_line)) || a_line_busy;
+  assign slot_taken = d_writes || a_writes || (a_valid[ATOMIC_LATENCY-2] && head_second_access);
+
+  assign issue_want = !queue_empty && !slot_taken && !hazard &&
       !(head_cross_source && xfer_busy) && !(head.move_dest && !peer_xfer_valid) &&
       !(head_checked && !event_room);
   assign pop = issue_want && issue_grant;
@@ -188,7 +236,10 @@ module idl_data_array_bank
   always_comb begin
     encode_data   = head.cmd.req.data;
     encode_poison = '0;
-    if (d_writes) begin
+    if (a_writes) begin
+      encode_data   = atomic_new_line;
+      encode_poison = a_poison[ATOMIC_LATENCY];
+    end else if (d_writes) begin
       encode_data = (d_cmd.op == DA_MERGE) ? merged_data : d_cmd.req.data;
       if (d_cmd.op == DA_MERGE) begin
         encode_poison = d_word_uncorrectable & ~word_full;
@@ -222,7 +273,12 @@ module idl_data_array_bank
     ram_we = 1'b0;
     ram_addr = head_line;
     ram_wdata = encoded_line;
-    if (d_writes) begin
+    if (a_writes) begin
+      // an atomic that changes nothing leaves the stored codewords as they are
+      ram_en   = a_allowed[ATOMIC_LATENCY] && (atomic_new_mask != '0);
+      ram_we   = 1'b1;
+      ram_addr = a_line[ATOMIC_LATENCY];
+    end else if (d_writes) begin
       ram_en   = !((d_cmd.op == DA_MERGE) && merge_replay);
       ram_we   = 1'b1;
       ram_addr = later_line(d_cmd.op, d_cmd.set, d_cmd.way, d_cmd.move_set, d_cmd.move_way);
@@ -251,44 +307,13 @@ module idl_data_array_bank
       .rdata  (ram_rdata)
   );
 
-  // injected errors
-`ifndef SYNTHESIS
-  // Simulation keeps injected bit flips per stored line and applies them to the line when it is
-  // read, so they behave like flipped cells: they stay until the line is written again and a move
-  // carries them along. inject_error() is the entry point for testbenches.
-  line_ecc_t stored_flips[int unsigned];
-
-  always @(posedge clk) begin
-    if (!powered) begin
-      stored_flips.delete();
-    end else if (ram_en && ram_we && stored_flips.exists(int'(ram_addr))) begin
-      stored_flips.delete(int'(ram_addr));
-    end
-    if (ram_en && !ram_we) begin
-      r_flips <= stored_flips.exists(int'(ram_addr)) ? stored_flips[int'(ram_addr)] : '0;
-    end
-  end
-
-  function automatic void inject_flips(input set_idx_t set, input way_t way, input line_ecc_t flips);
-    int unsigned index;
-    index = int'(line_index(set, way));
-    if (stored_flips.exists(index)) begin
-      stored_flips[index] = stored_flips[index] ^ flips;
-    end else begin
-      stored_flips[index] = flips;
-    end
-  endfunction
-`else
-  assign r_flips = '0;
-`endif
-
   // decode
   line_ecc_t                  read_line;
   line_data_t                 read_data;
   logic       [ECC_WORDS-1:0] word_corrected;
   logic       [ECC_WORDS-1:0] word_uncorrectable;
 
-  assign read_line = ram_rdata ^ r_flips;
+  assign read_line = ram_rdata;
 
   for (genvar word = 0; word < ECC_WORDS; word++) begin : gen_decode
     idl_ecc_dec u_dec (
@@ -300,16 +325,34 @@ module idl_data_array_bank
     );
   end
 
-  // read answer
-  assign rsp_valid = r_valid && (r_cmd.op == DA_READ);
+  // read and atomic answers
+  // An atomic answers with the line as it was before the atomic. In a clean line with an
+  // uncorrectable word it gives no answer and is replayed as a miss, and in a dirty line it fails
+  // when one of its own words is uncorrectable.
+  logic [ECC_WORDS-1:0] r_atomic_words;
+  logic                 r_atomic_replay;
+  logic                 r_atomic_error;
+
+  always_comb begin
+    line_mask_t value_mask;
+    value_mask = atomic_value_mask(r_cmd.req.atomic);
+    for (int word = 0; word < ECC_WORDS; word++) begin
+      r_atomic_words[word] = |value_mask[word*(ECC_WORD_W/8)+:ECC_WORD_W/8];
+    end
+  end
+
+  assign r_atomic_replay = r_cmd.line_clean && (|word_uncorrectable);
+  assign r_atomic_error = |(word_uncorrectable & r_atomic_words);
+
+  assign rsp_valid = r_valid && ((r_cmd.op == DA_READ) || (r_atomic && !r_atomic_replay));
 
   always_comb begin
     rsp = '0;
-    rsp.rsp.kind = LRSP_READ;
+    rsp.rsp.kind = r_atomic ? LRSP_ATOMIC : LRSP_READ;
     rsp.rsp.port = r_cmd.req.port;
     rsp.rsp.slot = r_cmd.req.slot;
     rsp.rsp.txn = r_cmd.req.txn;
-    rsp.rsp.error = |word_uncorrectable;
+    rsp.rsp.error = r_atomic ? r_atomic_error : (|word_uncorrectable);
     rsp.rsp.data = read_data;
     rsp.bucket = r_cmd.req.bucket;
     rsp.retire = 1'b1;
@@ -345,6 +388,37 @@ module idl_data_array_bank
     if (r_valid && r_cmd.op == DA_MOVE && !r_cross) begin
       d_raw <= read_line;
     end
+  end
+
+  // atomic outcome, kept from the decode
+  logic                 d_atomic_allowed;
+  logic [ECC_WORDS-1:0] d_atomic_poison;
+
+  always_ff @(posedge clk) begin
+    if (r_atomic) begin
+      d_atomic_allowed <= !r_atomic_replay && !r_atomic_error;
+      d_atomic_poison  <= word_uncorrectable;
+    end
+  end
+
+  // atomic through the shared unit
+  assign atomic_valid   = d_atomic;
+  assign atomic_line    = d_data;
+  assign atomic_desc    = d_cmd.req.atomic;
+  assign atomic_operand = d_cmd.req.data;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      a_valid <= '0;
+    end else begin
+      a_valid <= {a_valid[ATOMIC_LATENCY-1:1], d_atomic};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    a_line    <= {a_line[ATOMIC_LATENCY-1:1], d_line};
+    a_allowed <= {a_allowed[ATOMIC_LATENCY-1:1], d_atomic_allowed};
+    a_poison  <= {a_poison[ATOMIC_LATENCY-1:1], d_atomic_poison};
   end
 
   // hand-over to the other bank
@@ -390,7 +464,7 @@ module idl_data_array_bank
   assign wbb_data.poison = |d_word_uncorrectable;
   assign wbb_data.data = d_data;
 
-  assign merge_valid = d_valid && (d_cmd.op == DA_MERGE);
+  assign merge_valid = d_valid && ((d_cmd.op == DA_MERGE) || (d_cmd.op == DA_ATOMIC));
   assign merge_done.set = d_cmd.set;
   assign merge_done.way = d_cmd.way;
   assign merge_done.uncorrectable = |d_word_uncorrectable;

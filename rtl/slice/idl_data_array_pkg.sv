@@ -78,13 +78,14 @@ package idl_data_array_pkg;
   // whatever the data bits hold.
   localparam logic [ECC_CHECK_W-1:0] ECC_POISON = 8'hff;
 
-  // output that an issued command uses, at most one command per class issues per cycle
-  typedef enum logic [1:0] {
-    DA_OUT_NONE  = 2'd0,
-    DA_OUT_RSP   = 2'd1,
-    DA_OUT_WBB   = 2'd2,
-    DA_OUT_MERGE = 2'd3
-  } da_out_e;
+  // outputs that an issued command drives, each a fixed number of cycles after issue
+  // The read answer comes one cycle after issue, eviction data and the merge outcome two. Two
+  // commands that share an output never issue in the same cycle.
+  typedef struct packed {
+    logic rsp;
+    logic wbb;
+    logic merge;
+  } da_out_t;
 
   // ecc event of one line, either flag or both
   typedef struct packed {

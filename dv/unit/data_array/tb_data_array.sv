@@ -186,6 +186,7 @@ module tb_data_array;
   // expectations, per bank in command order
   typedef struct {
     int unsigned id;
+    logic atomic;
     logic [LINE_W-1:0] data;
     logic [WORDS-1:0] unknown;
     logic error;
@@ -234,6 +235,12 @@ module tb_data_array;
   int unsigned seen_bank_waits;
   int unsigned max_read_latency;
   int unsigned last_read_latency;
+  int unsigned seen_atomic_answers;
+  int unsigned seen_atomic_replays;
+  int unsigned seen_atomic_errors;
+  int unsigned seen_atomic_dirty_poison;
+  int unsigned seen_atomic_unchanged;
+  int unsigned seen_atomic_back_to_back;
 
   // command driver, runs on the falling edge
   int credits[DA_BANKS];
@@ -290,6 +297,7 @@ module tb_data_array;
     case (cmd.op)
       DA_READ: begin
         read_entry.id = {cmd.req.port, cmd.req.slot};
+        read_entry.atomic = 1'b0;
         read_entry.data = model_data[set][way];
         read_entry.unknown = uncorrectable;
         read_entry.error = |uncorrectable;
@@ -326,6 +334,21 @@ module tb_data_array;
           end
         end
       end
+      DA_ATOMIC: begin
+        // A clean line with an uncorrectable word is refetched instead, and a dirty line fails
+        // the atomic when one of its own words is uncorrectable.
+        merge_entry.set = cmd.set;
+        merge_entry.way = cmd.way;
+        merge_entry.uncorrectable = |uncorrectable;
+        merge_entry.replay = cmd.line_clean && (|uncorrectable);
+        merge_entry.req = cmd.req;
+        exp_merge[bank].push_back(merge_entry);
+        expect_event(bank, corrected, uncorrectable, cmd.req.line);
+        if (!merge_entry.replay) begin
+          model_atomic(cmd, uncorrectable, read_entry);
+          exp_read[bank].push_back(read_entry);
+        end
+      end
       DA_EVICT, DA_EVICT_WRITE: begin
         wbb_entry.idx = cmd.wbb;
         wbb_entry.data = model_data[set][way];
@@ -351,6 +374,61 @@ module tb_data_array;
       end
       default:  check(1'b0, "testbench built an illegal command");
     endcase
+  endtask
+
+  // words holding the bytes that an atomic reads and can write
+  function automatic logic [WORDS-1:0] atomic_words(atomic_desc_t desc);
+    int value_bytes;
+    logic [WORDS-1:0] words;
+    value_bytes = (desc.atop == ATOP_COMPARE) ? (1 << desc.size) / 2 : (1 << desc.size);
+    words = '0;
+    for (
+        int byte_idx = int'(desc.offset); byte_idx < int'(desc.offset) + value_bytes; byte_idx++
+    ) begin
+      words[byte_idx/WORD_BYTES] = 1'b1;
+    end
+    return words;
+  endfunction
+
+  task automatic model_atomic(input da_cmd_t cmd, input logic [WORDS-1:0] uncorrectable,
+                              output exp_read_t answer);
+    int set;
+    int way;
+    atomic_model_pkg::result_t result;
+    set = int'(cmd.set);
+    way = int'(cmd.way);
+    answer.id = {cmd.req.port, cmd.req.slot};
+    answer.atomic = 1'b1;
+    answer.data = model_data[set][way];
+    answer.unknown = uncorrectable;
+    answer.error = |(uncorrectable & atomic_words(cmd.req.atomic));
+    answer.txn = cmd.req.txn;
+    answer.bucket = cmd.req.bucket;
+    answer.sent = cycle + 1;
+    if (answer.error) begin
+      seen_atomic_errors++;
+      return;
+    end
+    result = atomic_model_pkg::apply(
+        model_data[set][way],
+        cmd.req.atomic.atop,
+        int'(cmd.req.atomic.size),
+        int'(cmd.req.atomic.offset),
+        cmd.req.data
+    );
+    if (result.written == '0) begin
+      seen_atomic_unchanged++;
+      return;
+    end
+    // the whole line is rewritten, and a bad word outside the atomic stays bad as poison
+    model_data[set][way] = result.new_line;
+    for (int word = 0; word < WORDS; word++) begin
+      model_poison[set][way][word] = uncorrectable[word];
+      model_flips[set][way][word]  = '0;
+      if (uncorrectable[word]) begin
+        seen_atomic_dirty_poison++;
+      end
+    end
   endtask
 
   task automatic send(input da_cmd_t cmd);
@@ -422,7 +500,7 @@ module tb_data_array;
     cmd.line_clean = 1'($urandom);
     cmd.wbb = wbb_idx_t'(next_wbb);
     next_wbb++;
-    cmd.req.op = (op == DA_READ) ? LREQ_READ : LREQ_WRITE;
+    cmd.req.op = (op == DA_READ) ? LREQ_READ : (op == DA_ATOMIC) ? LREQ_ATOMIC : LREQ_WRITE;
     cmd.req.line = {32'($urandom), 10'(set)};
     cmd.evict_line = {32'($urandom), 10'(set)};
     {cmd.req.port, cmd.req.slot} = (PORT_W + RDB_SLOT_W)'(next_read_id);
@@ -432,7 +510,48 @@ module tb_data_array;
     cmd.req.bucket = bucket_t'($urandom);
     cmd.req.mask = random_mask();
     cmd.req.data = random_line_data();
+    if (op == DA_ATOMIC) begin
+      set_atomic(cmd, random_atomic_desc());
+    end
     return cmd;
+  endfunction
+
+  function automatic atomic_desc_t random_atomic_desc();
+    atomic_desc_t desc;
+    int value_bytes;
+    case ($urandom_range(
+        3
+    ))
+      0: begin
+        desc.atop = ATOP_COMPARE;
+        desc.size = AXI_SIZE_W'($urandom_range(1, 5));
+      end
+      1: begin
+        desc.atop = ATOP_SWAP;
+        desc.size = AXI_SIZE_W'($urandom_range(3));
+      end
+      default: begin
+        desc.atop = {($urandom_range(1) == 0) ? ATOP_STORE : ATOP_LOAD, 4'($urandom)};
+        desc.size = AXI_SIZE_W'($urandom_range(3));
+      end
+    endcase
+    value_bytes = (desc.atop == ATOP_COMPARE) ? (1 << desc.size) / 2 : (1 << desc.size);
+    desc.offset = OFFSET_W'($urandom_range(LINE_BYTES - 1) & ~(value_bytes - 1));
+    return desc;
+  endfunction
+
+  // the request carries the outbound bytes of its container, as the ingress places them
+  function automatic void set_atomic(ref da_cmd_t cmd, input atomic_desc_t desc);
+    int container;
+    int base;
+    cmd.req.op = LREQ_ATOMIC;
+    cmd.req.atomic = desc;
+    container = 1 << desc.size;
+    base = int'(desc.offset) & ~(container - 1);
+    cmd.req.mask = '0;
+    for (int byte_idx = base; byte_idx < base + container; byte_idx++) begin
+      cmd.req.mask[byte_idx] = 1'b1;
+    end
   endfunction
 
   function automatic da_cmd_t make_move(int set, int way, int move_set, int move_way);
@@ -469,9 +588,10 @@ module tb_data_array;
     pick = $urandom_range(99);
     if (pick < 30) op = DA_READ;
     else if (pick < 45) op = DA_WRITE;
-    else if (pick < 65) op = DA_MERGE;
-    else if (pick < 75) op = DA_EVICT;
-    else if (pick < 85) op = DA_EVICT_WRITE;
+    else if (pick < 60) op = DA_MERGE;
+    else if (pick < 68) op = DA_EVICT;
+    else if (pick < 76) op = DA_EVICT_WRITE;
+    else if (pick < 88) op = DA_ATOMIC;
     else op = DA_MOVE;
 
     cmd = make_cmd(op, set, way);
@@ -504,7 +624,7 @@ module tb_data_array;
   // error injection, into words that hold no error yet
   task automatic inject(input int set, input int way, input int word, input int bit_a,
                         input int bit_b);
-    dut.inject_error(set, way, word, bit_a, bit_b);
+    dut.u_ecc_inject.idl_inject_error(set, way, word, bit_a, bit_b);
     model_flips[set][way][word][bit_a] ^= 1'b1;
     if (bit_b >= 0) begin
       model_flips[set][way][word][bit_b] ^= 1'b1;
@@ -611,14 +731,17 @@ module tb_data_array;
       return;
     end
     expected = exp_read[bank].pop_front();
-    check(rsp_if.rsp.rsp.kind == LRSP_READ && rsp_if.rsp.retire, "read answer kind or retire");
+    check(rsp_if.rsp.rsp.kind == (expected.atomic ? LRSP_ATOMIC : LRSP_READ) && rsp_if.rsp.retire,
+          $sformatf("answer %0d kind or retire", id));
     check(rsp_if.rsp.rsp.txn == expected.txn && rsp_if.rsp.bucket == expected.bucket,
           "read answer txn or bucket");
     check(rsp_if.rsp.rsp.error == expected.error, $sformatf(
           "read answer %0d error %0b, expected %0b", id, rsp_if.rsp.rsp.error, expected.error));
     check(words_equal(rsp_if.rsp.rsp.data, expected.data, expected.unknown), $sformatf(
           "read answer %0d data", id));
-    if (expected.error) begin
+    if (expected.atomic) begin
+      seen_atomic_answers++;
+    end else if (expected.error) begin
       seen_read_errors++;
     end
     last_read_latency = cycle - expected.sent;
@@ -672,7 +795,9 @@ module tb_data_array;
         expected.replay
         ));
     check(merge_if.done.req == expected.req, "merge outcome request");
-    if (expected.replay) begin
+    if (expected.replay && expected.req.op == LREQ_ATOMIC) begin
+      seen_atomic_replays++;
+    end else if (expected.replay) begin
       seen_replays++;
     end
   endtask
@@ -817,6 +942,139 @@ module tb_data_array;
     quiesce();
   endtask
 
+  // atomics
+  function automatic atomic_desc_t make_desc(logic [AXI_ATOP_W-1:0] atop, int size, int offset);
+    atomic_desc_t desc;
+    desc.atop   = atop;
+    desc.size   = AXI_SIZE_W'(size);
+    desc.offset = OFFSET_W'(offset);
+    return desc;
+  endfunction
+
+  function automatic da_cmd_t make_atomic(int set, int way, logic clean, atomic_desc_t desc);
+    da_cmd_t cmd;
+    cmd = make_cmd(DA_ATOMIC, set, way);
+    cmd.line_clean = clean;
+    set_atomic(cmd, desc);
+    return cmd;
+  endfunction
+
+  // a compare value equal to the stored one
+  function automatic da_cmd_t make_matching_compare(int set, int way, logic clean, int size,
+                                                    int offset);
+    da_cmd_t cmd;
+    cmd = make_atomic(set, way, clean, make_desc(ATOP_COMPARE, size, offset));
+    for (int byte_idx = offset; byte_idx < offset + (1 << size) / 2; byte_idx++) begin
+      cmd.req.data[byte_idx*8+:8] = model_data[set][way][byte_idx*8+:8];
+    end
+    return cmd;
+  endfunction
+
+  // unit starts of a burst of atomics
+  int unsigned atomic_starts;
+  int unsigned first_atomic_start;
+  int unsigned last_atomic_start;
+  logic last_cycle_atomic;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_atomic.in_valid) begin
+      if (atomic_starts == 0) begin
+        first_atomic_start = cycle;
+      end
+      atomic_starts++;
+      last_atomic_start = cycle;
+      if (last_cycle_atomic) begin
+        seen_atomic_back_to_back++;
+      end
+    end
+    last_cycle_atomic = rst_n && dut.u_atomic.in_valid;
+  end
+
+  task automatic atomic_directed();
+    localparam logic [AXI_ATOP_W-1:0] LoadAddLittle = {ATOP_LOAD, 1'b0, AOP_ADD};
+    localparam logic [AXI_ATOP_W-1:0] LoadUmaxBig = {ATOP_LOAD, 1'b1, AOP_UMAX};
+    localparam logic [AXI_ATOP_W-1:0] StoreSetLittle = {ATOP_STORE, 1'b0, AOP_SET};
+    localparam logic [AXI_ATOP_W-1:0] StoreSminBig = {ATOP_STORE, 1'b1, AOP_SMIN};
+    localparam int unsigned BurstLength = 32;
+    da_cmd_t cmd;
+
+    // clean line, single-bit error in the atomic's word: corrected and performed
+    quiesce();
+    inject(15, 0, 2, 7, -1);
+    send(make_atomic(15, 0, 1'b1, make_desc(LoadAddLittle, 3, 16)));
+    send(make_cmd(DA_READ, 15, 0));
+
+    // clean line, double-bit error in another word: replayed, line unchanged
+    quiesce();
+    inject(15, 1, 5, 3, 9);
+    send(make_atomic(15, 1, 1'b1, make_desc(ATOP_SWAP, 2, 4)));
+    send(make_cmd(DA_READ, 15, 1));
+
+    // dirty line, double-bit error in the atomic's word: error, nothing changes
+    quiesce();
+    inject(15, 2, 3, 0, 70);
+    send(make_atomic(15, 2, 1'b0, make_desc(StoreSetLittle, 0, 27)));
+    send(make_cmd(DA_READ, 15, 2));
+
+    // dirty line, a 16-byte compare value over a good and a bad word
+    quiesce();
+    inject(15, 3, 5, 1, 2);
+    send(make_matching_compare(15, 3, 1'b0, 5, 32));
+    send(make_cmd(DA_READ, 15, 3));
+
+    // dirty line, bad word outside the atomic: performed, the bad word stays bad
+    quiesce();
+    inject(15, 4, 7, 12, 50);
+    inject(15, 4, 6, 4, -1);
+    send(make_atomic(15, 4, 1'b0, make_desc(LoadUmaxBig, 3, 8)));
+    send(make_cmd(DA_READ, 15, 4));
+    send(make_cmd(DA_EVICT, 15, 4));
+
+    // dirty line, single-bit error in the atomic's word and a failing compare: nothing written
+    quiesce();
+    inject(15, 5, 0, 66, -1);
+    cmd = make_matching_compare(15, 5, 1'b0, 1, 6);
+    cmd.req.data[6*8] ^= 1'b1;
+    send(cmd);
+    send(make_cmd(DA_READ, 15, 5));
+
+    // compares that match, in both halves of their container
+    send(make_matching_compare(15, 6, 1'b1, 3, 12));
+    send(make_matching_compare(15, 6, 1'b0, 4, 48));
+    send(make_matching_compare(15, 7, 1'b1, 5, 0));
+    send(make_cmd(DA_READ, 15, 6));
+    send(make_cmd(DA_READ, 15, 7));
+
+    // atomics to one line back to back, with a read and a merge between them
+    quiesce();
+    for (int index = 0; index < 6; index++) begin
+      send(make_atomic(14, 5, 1'b0, make_desc(LoadAddLittle, 3, 0)));
+    end
+    send(make_cmd(DA_READ, 14, 5));
+    send(make_atomic(14, 5, 1'b0, make_desc(StoreSminBig, 1, 2)));
+    send(make_cmd(DA_MERGE, 14, 5));
+    send(make_atomic(14, 5, 1'b0, make_desc(ATOP_SWAP, 0, 3)));
+    send(make_cmd(DA_EVICT_WRITE, 14, 5));
+    send(make_atomic(14, 5, 1'b0, make_desc(ATOP_SWAP, 3, 0)));
+    send(make_cmd(DA_READ, 14, 5));
+
+    // atomics to different lines of alternating banks start one per cycle
+    quiesce();
+    rsp_ready_random = 1'b0;
+    atomic_starts = 0;
+    for (int index = 0; index < BurstLength; index++) begin
+      send(make_atomic(12 + index / WAYS, index % WAYS, 1'($urandom), random_atomic_desc()));
+    end
+    quiesce();
+    check(atomic_starts == BurstLength, $sformatf(
+          "%0d atomics started, %0d sent", atomic_starts, BurstLength));
+    check(last_atomic_start - first_atomic_start + 1 == BurstLength, $sformatf(
+          "%0d atomics took %0d cycles to start",
+          BurstLength,
+          last_atomic_start - first_atomic_start + 1
+          ));
+  endtask
+
   // error storm: every read of both banks finds an error while answers are held back
   task automatic error_storm();
     int word;
@@ -921,6 +1179,7 @@ module tb_data_array;
     rst_n = 1'b1;
     preload();
     directed();
+    atomic_directed();
 
     error_storm();
     event_pressure();
@@ -954,6 +1213,14 @@ module tb_data_array;
     check(seen_same_line_pairs > 0, "no back-to-back commands to one line");
     check(seen_held_answers > 0, "answer backpressure never applied");
     check(seen_event_stalls > 0, "event queue never full");
+    check(seen_atomic_answers > 0 && seen_atomic_replays > 0 && seen_atomic_errors > 0,
+          "atomic answers, replays or errors not covered");
+    check(seen_atomic_dirty_poison > 0 && seen_atomic_unchanged > 0,
+          "atomics next to a bad word or changing nothing not covered");
+    check(seen_atomic_back_to_back > 0, "no atomics started back to back");
+    $display("atomics answered %0d, replayed %0d, failed %0d, unchanged %0d, back to back %0d",
+             seen_atomic_answers, seen_atomic_replays, seen_atomic_errors, seen_atomic_unchanged,
+             seen_atomic_back_to_back);
     $display("read latency max %0d, held answers %0d, credit waits %0d, same-line pairs %0d",
              max_read_latency, seen_held_answers, seen_bank_waits, seen_same_line_pairs);
     $display("events corrected %0d uncorrectable %0d, replays %0d, dirty poison %0d, stalls %0d",

@@ -69,8 +69,9 @@ suite, mostly because the reconfiguration they exercise is not built yet.
      - A write or atomic meeting an uncorrectable word in a clean line invalidates it and replays as a miss.
        In a dirty line such an atomic gets SLVERR and changes nothing. A clean draining write-through sends
        only its own bytes.
-     - top-level tests ``ecc_clean_partial_write``, ``ecc_dirty_partial_write``, ``ecc_evict_poison``; atomics
-       (``ecc_atomic``, a known failure) and the drain not yet covered, planned ``dr7_drain_double_error``
+     - top-level tests ``ecc_clean_partial_write``, ``ecc_dirty_partial_write``, ``ecc_evict_poison``; the
+       atomic cases in ``unit-data_array``; atomics at the top (``ecc_atomic``, a known failure) and the drain
+       not yet covered, planned ``dr7_drain_double_error``
    * - DR-8
      - A firmware move targets a slice that is being powered down, so the slice powers off owning the bucket
        and its lines, or a move targets a slice still initializing its tags.

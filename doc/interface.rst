@@ -253,17 +253,53 @@ monitor, so an exclusive sequence always fails at the master.
 Atomics
 ~~~~~~~
 
-A write with ``awatop`` not zero is an AXI5 atomic. It must have ``awlen`` = 0, lie inside one line and be
-aligned to its size. AtomicStore, AtomicLoad and AtomicSwap take 1, 2, 4 or 8 bytes, aligned to that size.
-AtomicCompare carries a compare value and a swap value of equal size, 2, 4, 8, 16 or 32 bytes together as given
-by ``awsize``. Its address is aligned to half that size and points at the compare value, and the swap value
-fills the other half of the ``awsize``-aligned container. The operation works on the half-size value at the
-address. The operations of AtomicStore and AtomicLoad are ADD, CLR, EOR, SET, SMAX, SMIN, UMAX and UMIN,
-little-endian when ``awatop[3]`` is 0 and big-endian when it is 1. An atomic allocates like a write.
+A write with ``awatop`` not zero is an AXI5 atomic. AtomicStore, AtomicLoad and AtomicSwap take 1, 2, 4 or 8
+bytes, aligned to that size. AtomicCompare carries a compare value and a swap value of equal size, 2, 4, 8, 16
+or 32 bytes together as given by ``awsize``. Its address is aligned to half that size and points at the compare
+value, and the swap value fills the other half of the ``awsize``-aligned container. The operation works on the
+half-size value at the address, and writes the swap value there only when every byte equals the compare value.
+The operations of AtomicStore and AtomicLoad are ADD, CLR, EOR, SET, SMAX, SMIN, UMAX and UMIN, little-endian
+when ``awatop[3]`` is 0 and big-endian when it is 1. An atomic allocates like a write and is ordered like a
+write (same ID in address order, effect at the ordering point of its line).
+
 AtomicLoad, AtomicSwap and AtomicCompare return the original data as one R beat with ``rid`` = ``awid`` and
-``rlast`` set, as well as a B response. An atomic that breaks these rules is answered SLVERR (and, where it
-returns data, with one SLVERR R beat of zero data) and changes nothing. An atomic whose bytes touch an
-uncorrectable word in a dirty line is answered SLVERR and changes nothing.
+``rlast`` set, as well as a B response. As for a read, ``rdata`` carries the aligned 32-byte half of the line
+that holds the address, as the line stood before the atomic. The returned value is in the byte lanes of its
+address, and the other lanes hold the rest of that half. The R beat and B carry the same response, and both
+leave only after the slice has read the line, because the line's ECC result decides the response.
+
+An atomic must meet every rule below. The block answers one that breaks any of them with SLVERR and changes
+nothing. Where ``awatop`` encodes AtomicLoad, AtomicSwap or AtomicCompare, it also sends one SLVERR R beat of
+zero data. A reserved ``awatop`` encoding gets B only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - rule
+   * - ``awatop``
+     - AtomicStore (``01eooo``), AtomicLoad (``10eooo``), AtomicSwap (``110000``) or AtomicCompare (``110001``)
+   * - ``awlen``
+     - 0, one beat
+   * - ``awsize``
+     - 0 to 3 for AtomicStore, AtomicLoad and AtomicSwap, 1 to 5 for AtomicCompare
+   * - ``awaddr``
+     - aligned to the value size (half of ``awsize`` for AtomicCompare), so the atomic lies inside one line
+   * - ``awburst``
+     - INCR or WRAP (AXI5 asks for WRAP when the compare value is the upper half of its container, and both
+       describe the same single beat)
+   * - ``wstrb``
+     - set on every byte of the outbound data (the whole ``awsize`` container)
+
+``awlock`` is ignored on an atomic. An atomic whose bytes touch an uncorrectable word in a dirty line is
+answered SLVERR and changes nothing. A compare value or operand touches the words that hold its own bytes, so
+an AtomicCompare swap value and the rest of the line are not counted. An atomic that meets an uncorrectable
+word anywhere in a clean line is performed on memory's good copy, as for a partial write.
+
+AXI5 forbids a master to reuse the ID of an outstanding atomic, or to issue an atomic with the ID of an
+outstanding transaction. The block does not check it. If it happens, every transaction still completes and B
+responses of the ID keep their address order, but the R beat of the atomic and the R beats of reads with the
+same ID can arrive in either order.
 
 Ordering
 --------

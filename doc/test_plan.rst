@@ -52,9 +52,16 @@ watchdog.
        status until the memory port takes an entry
    * - ``unit-data_array``
      - ``idl_data_array``
-     - reads, writes, merges, evictions and moves against a reference memory, single-bit correction,
-       double-bit detection in clean and dirty merges, poison, credits, the ECC code for every single-bit
-       flip
+     - reads, writes, merges, atomics, evictions and moves against a reference memory, single-bit
+       correction, double-bit detection in clean and dirty merges and atomics (replay in a clean line, SLVERR
+       in a dirty line when the atomic's own words are bad, poison kept in the other words), poison, credits,
+       atomics to one line in order, atomics to alternating banks starting every cycle, the ECC code for
+       every single-bit flip
+   * - ``unit-atomic``
+     - ``idl_atomic``
+     - every operation, size, endianness and aligned offset in the line against an integer model written
+       from the AXI5 rules, operands at the carry and sign boundaries, matching and failing compares, a new
+       operation every cycle with results in order at the fixed latency, reset with operations in flight
    * - ``unit-slice``
      - ``idl_slice``
      - the slice's units together: read data, write acknowledgements, retirements, events, clamped outputs

@@ -34,18 +34,14 @@ module idl_atomic
     KIND_COMPARE = 2'd2
   } kind_e;
 
-  // Reverses the low 2**size bytes, which turns a big-endian value into a number and back.
+  // Reverses the low 2**size bytes, which turns a big-endian value into a number and back. The
+  // bytes above them come out zero.
   function automatic number_t swap_bytes(number_t value, number_size_t size);
-    number_t result;
-    int unsigned bytes;
-    result = value;
-    bytes  = 1 << size;
+    number_t reversed;
     for (int byte_idx = 0; byte_idx < NumberW / 8; byte_idx++) begin
-      if (byte_idx < bytes) begin
-        result[byte_idx*8+:8] = value[(bytes-1-byte_idx)*8+:8];
-      end
+      reversed[byte_idx*8+:8] = value[(NumberW/8-1-byte_idx)*8+:8];
     end
-    return result;
+    return reversed >> (NumberW - (8 << size));
   endfunction
 
   // value as a 64-bit number, sign- or zero-extended from 2**size bytes
@@ -74,6 +70,7 @@ module idl_atomic
   // decode
   kind_e                       in_kind;
   logic                        in_signed;
+  logic                        in_big;
   logic       [AXI_SIZE_W-1:0] in_value_size;
   logic       [  OFFSET_W-1:0] in_swap_offset;
   line_mask_t                  in_mask;
@@ -93,6 +90,7 @@ module idl_atomic
   end
 
   assign in_signed = (in_desc.atop[2:0] == AOP_SMAX) || (in_desc.atop[2:0] == AOP_SMIN);
+  assign in_big = (in_kind == KIND_ARITH) && in_desc.atop[3];
   assign in_value_size = atomic_value_size(in_desc);
   assign in_mask = atomic_value_mask(in_desc);
   assign in_swap_offset = in_desc.offset ^ (OFFSET_W'(1) << in_value_size);
@@ -128,7 +126,7 @@ module idl_atomic
     if (in_valid) begin
       s1_kind <= in_kind;
       s1_op <= atomic_op_e'(in_desc.atop[2:0]);
-      s1_big <= (in_kind == KIND_ARITH) && in_desc.atop[3];
+      s1_big <= in_big;
       s1_size <= NumberSizeW'(in_value_size);
       s1_offset <= in_desc.offset;
       s1_mask <= in_mask;
@@ -137,16 +135,10 @@ module idl_atomic
       s1_operand <= in_operand;
       s1_swap_value <= in_swap_value;
       s1_old_number <= to_number(
-          in_old_value[NumberW-1:0],
-          NumberSizeW'(in_value_size),
-          (in_kind == KIND_ARITH) && in_desc.atop[3],
-          in_signed
+          in_old_value[NumberW-1:0], NumberSizeW'(in_value_size), in_big, in_signed
       );
       s1_operand_number <= to_number(
-          in_operand[NumberW-1:0],
-          NumberSizeW'(in_value_size),
-          (in_kind == KIND_ARITH) && in_desc.atop[3],
-          in_signed
+          in_operand[NumberW-1:0], NumberSizeW'(in_value_size), in_big, in_signed
       );
       s1_line <= in_line;
     end

@@ -284,10 +284,9 @@ zero data. A reserved ``awatop`` encoding gets B only.
    * - ``awsize``
      - 0 to 3 for AtomicStore, AtomicLoad and AtomicSwap, 1 to 5 for AtomicCompare
    * - ``awaddr``
-     - aligned to the value size (half of ``awsize`` for AtomicCompare), so the atomic lies inside one line
+     - aligned to the value size (half the container for AtomicCompare), so the atomic lies inside one line
    * - ``awburst``
-     - INCR or WRAP (AXI5 asks for WRAP when the compare value is the upper half of its container, and both
-       describe the same single beat)
+     - INCR or WRAP, which describe the same beat when ``awlen`` is 0, so the block does not tell them apart
    * - ``wstrb``
      - set on every byte of the outbound data (the whole ``awsize`` container)
 

@@ -37,10 +37,19 @@ module idl_atomic_chk
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> misalign == '0);
 
   // fixed latency, one result per operation
+  // The history restarts at reset, so operations sampled during reset are never expected.
+  logic [ATOMIC_LATENCY-1:0] in_history;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_history <= '0;
+    end else begin
+      in_history <= {in_history[ATOMIC_LATENCY-2:0], in_valid};
+    end
+  end
+
   out_after_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid == $past(
-      in_valid, ATOMIC_LATENCY
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid == in_history[ATOMIC_LATENCY-1]);
 
   // only the value at the address changes
   logic [LINE_BYTES-1:0] unchanged_differs;

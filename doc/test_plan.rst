@@ -75,6 +75,11 @@ full-size build. Every read's data and response, every write response and the fi
 against the reference model, and every transaction against the completion bound. Every test starts from a
 random state of every flop and RAM. A test listed in ``dv/known_failures.txt`` still runs and is reported.
 
+Data errors are injected as bit flips in the stored codewords. The testbench module ``idl_tb_ecc_inject``
+(``dv/tb/``) is bound into every data array and exports the DPI function ``idl_inject_error``, which flips bits
+of one line through the ``flip_bits`` function of the bank's RAM model. A flip stays until the line is written
+again and travels with a move. The unit testbench of the data array uses the same module.
+
 .. list-table::
    :header-rows: 1
 
@@ -85,7 +90,7 @@ random state of every flop and RAM. A test listed in ``dv/known_failures.txt`` s
    * - ``bursts``, ``illegal``, ``exclusive``
      - burst shapes, SLVERR cases, exclusive accesses
    * - ``atomics``
-     - every atomic operation (known failure: the atomic unit is not built)
+     - every atomic operation (known failure: atomics are not yet passed to the atomic unit)
    * - ``mem_errors``
      - downstream read and write errors
    * - ``reset``, ``rand_init``
@@ -106,7 +111,7 @@ random state of every flop and RAM. A test listed in ``dv/known_failures.txt`` s
    * - ``busy_line_writes``
      - eight ports writing one line under other traffic, with the completion bound on every transaction
    * - ``ecc_atomic``, ``ecc_reserve_move``
-     - known failures until the atomic unit and reserve storage are built
+     - known failures until atomics reach the atomic unit and reserve storage is built
    * - ``throughput``
      - sustained-throughput target, full size
    * - ``hit_latency``

@@ -362,7 +362,7 @@ Errors
      - ``MEM_WRITE_ERR`` logged, no upstream response changes
 
 Every read of the data array checks all eight words of the line: a read hit, the read of a partial write's
-merge and the read of an evicted line. Each such read that finds a corrected word counts once in ``ECC_CORR``
+merge or of an atomic, and the read of an evicted line. Each such read that finds a corrected word counts once in ``ECC_CORR``
 and sets ``IRQ_STATUS.ECC_CORR``. Each that finds an uncorrectable or poisoned word counts once in
 ``ECC_UNCORR``, sets ``IRQ_STATUS.ECC_UNCORR`` and is logged with the address of the line read, TYPE 2 and the
 line's downstream port in ``MEM_PORT``. Single-bit errors are not logged. Corrected data is not written back to

@@ -60,9 +60,16 @@ watchdog.
        entry of their line after a claim, a draining write laid over the line read from the array
    * - ``unit-data_array``
      - ``idl_data_array``
-     - reads, writes, merges, evictions and moves against a reference memory, single-bit correction,
-       double-bit detection in clean and dirty merges, poison, credits, the ECC code for every single-bit
-       flip
+     - reads, writes, merges, atomics, evictions and moves against a reference memory, single-bit
+       correction, double-bit detection in clean and dirty merges and atomics (replay in a clean line, SLVERR
+       in a dirty line when the atomic's own words are bad, poison kept in the other words), poison, credits,
+       atomics to one line in order, atomics to alternating banks starting every cycle, the ECC code for
+       every single-bit flip
+   * - ``unit-atomic``
+     - ``idl_atomic``
+     - every operation, size, endianness and aligned offset in the line against an integer model written
+       from the AXI5 rules, operands at the carry and sign boundaries, matching and failing compares, a new
+       operation every cycle with results in order at the fixed latency, reset with operations in flight
    * - ``unit-slice``
      - ``idl_slice``
      - the slice's units together: read data, write acknowledgements, retirements, events, clamped outputs
@@ -95,6 +102,10 @@ written line back, running a clean walk of every slice in service and comparing 
 model. After a walk, memory must hold the latest data of every covered line that was not written since the
 walk started, and serialized reads, counted in ``EVENT[s][MISS]``, must hit after a clean and miss after a
 clean and invalidate.
+Data errors are injected as bit flips in the stored codewords. The testbench module ``idl_tb_ecc_inject``
+(``dv/tb/``) is bound into every data array and exports the DPI function ``idl_inject_error``, which flips bits
+of one line through the ``flip_bits`` function of the bank's RAM model. A flip stays until the line is written
+again and travels with a move. The unit testbench of the data array uses the same module.
 
 .. list-table::
    :header-rows: 1
@@ -106,7 +117,7 @@ clean and invalidate.
    * - ``bursts``, ``illegal``, ``exclusive``
      - burst shapes, SLVERR cases, exclusive accesses
    * - ``atomics``
-     - every atomic operation (known failure: the atomic unit is not built)
+     - every atomic operation (known failure: atomics are not yet passed to the atomic unit)
    * - ``mem_errors``
      - downstream read and write errors
    * - ``registers``, ``registers_reconfig``
@@ -131,7 +142,7 @@ clean and invalidate.
    * - ``busy_line_writes``
      - eight ports writing one line under other traffic, with the completion bound on every transaction
    * - ``ecc_atomic``, ``ecc_reserve_move``
-     - known failures until the atomic unit and reserve storage are built
+     - known failures until atomics reach the atomic unit and reserve storage is built
    * - ``throughput``
      - sustained-throughput target, full size
    * - ``hit_latency``

@@ -61,6 +61,7 @@ rtl/slice/idl_ecc_enc.sv
 rtl/slice/idl_ecc_dec.sv
 rtl/slice/idl_data_array_bank.sv
 rtl/slice/idl_data_array.sv
+rtl/slice/idl_atomic.sv
 rtl/reconfig/idl_qch_ctrl.sv
 rtl/reconfig/idl_reconfig_usage.sv
 rtl/reconfig/idl_reconfig_target.sv

@@ -10,10 +10,14 @@ RTL_F := rtl/idl_top.f
 CHK_F := rtl/idl_top_chk.f
 
 # shipped builds: full size, the two-slice proof build and the reduced layout slice
-BUILDS := full proof layout
+BUILDS := full proof layout macros
 PARAMS_full :=
 PARAMS_proof := -GNUM_SLICES=2 -GSETS=4
 PARAMS_layout := -GSETS=64
+
+# the layout build with the arrays on SRAM macros, whose simulation models come first
+PARAMS_macros := -GSETS=64 -DIDL_RAM_MACROS
+FILES_macros := -f rtl/ram_macros.f
 
 # Verilator -O0 skips the optimization passes, which add no lint findings (the same
 # warnings on every build) but doubled the time of the full build.
@@ -34,10 +38,10 @@ check: lint test elab mutants
 lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
 
 lint-verilator-%:
-	$(VERILATOR_LINT) --top-module $(TOP) -f $(RTL_F) -f $(CHK_F) $(PARAMS_$*)
+	$(VERILATOR_LINT) --top-module $(TOP) $(FILES_$*) -f $(RTL_F) -f $(CHK_F) $(PARAMS_$*)
 
 lint-slang-%:
-	$(SLANG_LINT) --top $(TOP) -f $(RTL_F) -f $(CHK_F) $(PARAMS_$*)
+	$(SLANG_LINT) --top $(TOP) $(FILES_$*) -f $(RTL_F) -f $(CHK_F) $(PARAMS_$*)
 
 # elab: synthesis reads the full design, without the checkers
 elab:

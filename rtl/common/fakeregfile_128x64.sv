@@ -1,0 +1,35 @@
+module fakeregfile_128x64 (
+    input  logic        rclk,
+    input  logic        ren_in,
+    input  logic [ 6:0] raddr_in,
+    output logic [63:0] rdata_out,
+    input  logic        wclk,
+    input  logic        wen_in,
+    input  logic [ 6:0] waddr_in,
+    input  logic [63:0] wdata_in,
+    input  logic [63:0] wmask_in
+);
+
+  logic [63:0] mem[128];
+
+  // Plain always, not always_ff, because flip_bits writes the array from the testbench.
+  // A read of the row being written returns the old row.
+  always @(posedge wclk) begin
+    if (wen_in) begin
+      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
+
+  always_ff @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_out <= mem[raddr_in];
+    end
+  end
+
+`ifndef SYNTHESIS
+  function automatic void flip_bits(input logic [6:0] addr, input logic [63:0] mask);
+    mem[addr] = mem[addr] ^ mask;
+  endfunction
+`endif
+
+endmodule

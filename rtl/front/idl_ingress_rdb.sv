@@ -105,6 +105,17 @@ module idl_ingress_rdb
   logic [RD_TXNS-1:0] grant_vec;
   logic [RD_TXN_W-1:0] grant_idx;
   logic grant_any;
+
+  // heads ready from their own state, and the head whose line arrives this cycle
+  logic [RD_TXNS-1:0] stored_ready;
+  logic [RD_TXNS-1:0] stored_grant;
+  logic [RD_TXN_W-1:0] stored_idx;
+  logic stored_any;
+  logic [RD_TXNS-1:0] bypass_ready;
+  logic [RD_TXN_W-1:0] bypass_idx;
+  logic bypass_any;
+  logic stored_error;
+  rdb_slot_t stored_slot;
   // queue occupancy is visible through full and empty
   /* verilator lint_off UNUSEDSIGNAL */
   logic [AtomicCountW-1:0] atomic_count;
@@ -193,25 +204,59 @@ module idl_ingress_rdb
   always_comb begin
     for (int t = 0; t < RD_TXNS; t++) begin
       fill_hit[t] = fill_valid && cur_valid[t] && (cur_slot[t] == fill_slot);
-      beat_ready[t] = txn_head[t] && (error_only[t] || (cur_valid[t] && (cur_filled[t] || fill_hit[t])));
+      stored_ready[t] = txn_head[t] && (error_only[t] || (cur_valid[t] && cur_filled[t]));
+      bypass_ready[t] = txn_head[t] && fill_hit[t];
     end
   end
+
+  assign beat_ready = stored_ready | bypass_ready;
 
   assign out_take   = !r_valid_q || rready;
   assign atomic_pop = out_take && !atomic_empty;
   assign beat_fire  = out_take && atomic_empty && grant_any;
 
+  // The round-robin arbitration sees only heads that are ready from their own state, so the
+  // crossbar register and the slot compare stay out of it. A head whose line arrives now goes
+  // straight to the output when no other head is ready, and otherwise joins the arbitration in
+  // the next cycle.
   idl_rr_arb #(
       .N(RD_TXNS)
   ) u_beat_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (beat_ready),
+      .request    (stored_ready),
       .advance    (beat_fire),
-      .grant      (grant_vec),
-      .grant_idx  (grant_idx),
-      .grant_valid(grant_any)
+      .grant      (stored_grant),
+      .grant_idx  (stored_idx),
+      .grant_valid(stored_any)
   );
+
+  // a slot belongs to one transaction, so at most one head matches the arriving line
+  always_comb begin
+    bypass_idx = '0;
+    for (int t = 0; t < RD_TXNS; t++) begin
+      if (bypass_ready[t]) begin
+        bypass_idx = bypass_idx | RD_TXN_W'(t);
+      end
+    end
+  end
+
+  assign bypass_any = |bypass_ready;
+  assign grant_any  = stored_any || bypass_any;
+  assign grant_vec  = stored_any ? stored_grant : bypass_ready;
+  assign grant_idx  = stored_any ? stored_idx : bypass_idx;
+
+  // buffer read of a stored head, which needs nothing of the arriving line
+  always_comb begin
+    stored_error = 1'b0;
+    stored_slot  = '0;
+    for (int t = 0; t < RD_TXNS; t++) begin
+      if (stored_grant[t]) begin
+        stored_error = stored_error | error_only[t];
+        stored_slot  = stored_slot | cur_slot[t];
+      end
+    end
+  end
 
   assign beat_at = beat_fire ? grant_vec : '0;
 
@@ -424,8 +469,8 @@ module idl_ingress_rdb
   ) u_lines (
       .clk    (clk),
       .powered(1'b1),
-      .ren    (beat_fire && !g_error && g_filled),
-      .raddr  (g_slot),
+      .ren    (out_take && atomic_empty && stored_any && !stored_error),
+      .raddr  (stored_slot),
       .rdata  (ram_rdata),
       .wen    (fill_valid),
       .waddr  (fill_slot),

@@ -16,3 +16,10 @@ CXX_SIM ?= poppy verilate
 # nets, also in logic that no output reads (portable); the clock gate wrapper stays a black box
 ELAB_TOOL ?= gatesyn
 ELAB = $(ELAB_TOOL) lint --top $(1) --rules chip --no-latches --portable --blackbox idl_clock_gate -f $(2)
+
+# synthesis of the full-size design with the settings of syn/synth.mk; the log goes to
+# $(SYNTH_DIR)/synth.log and the summary by unit to $(SYNTH_DIR)/summary.txt
+SYNTH_TOOL ?= gatesyn
+SYNTH_CMD = $(SYNTH_TOOL) tools/synth.tcl $(SYNTH_DIR) $(TOP) $(SYNTH_SDC) $(SYNTH_FILES) $(SYNTH_THREADS) \
+  "$(SYNTH_UNITS)" "$(SYNTH_CELL_LIBS)" "$(SYNTH_MACRO_LIBS)" "$(SYNTH_LEFS)"
+SYNTH_REPORT = python3 tools/synth_report.py $(SYNTH_DIR)/synth.log $(SYNTH_DIR)/summary.txt $(TOP) $(SYNTH_UNITS)

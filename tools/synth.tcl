@@ -1,0 +1,49 @@
+# gatesyn script: the full-size design with its units kept, each unit built once
+# words: OUT TOP SDC FILE_LIST THREADS UNITS CELL_LIBS MACRO_LIBS LEFS
+lassign $argv out top sdc file_list threads units cell_libs macro_libs lefs
+file mkdir $out
+set_thread_count $threads
+
+# standard cells first, since the first library sets the time unit
+foreach lib [concat $cell_libs $macro_libs] {
+  read_liberty $lib
+}
+read_lef $lefs
+
+# sources
+set files {}
+set handle [open $file_list]
+foreach line [split [read $handle] "\n"] {
+  set line [string trim $line]
+  if {$line ne "" && ![string match "#*" $line] && ![string match "//*" $line]} {
+    lappend files $line
+  }
+}
+close $handle
+read_rtl -top $top -define IDL_RAM_MACROS {*}$files
+
+if {[llength $units] > 0} {
+  set_keep_hierarchy -ports {*}$units
+}
+# Arrays that the RTL keeps in registers outside the RAM wrappers are built as registers
+# whatever their size, and the memory report lists them.
+set_memory_limit 100000000
+set_design_rules -same_polarity
+link_design $top
+read_sdc $sdc
+
+synthesize
+
+# reports: the estimate times the whole design with wires, clock tree and port buffers of the
+# layout; the worst paths below are those of the netlist itself, with ideal clocks and no repair
+puts "== results"
+report_results
+puts "== cells by module"
+report_cell_usage
+puts "== memories"
+report_memories
+puts "== estimate"
+report_estimate -path_count 4
+puts "== worst paths"
+report_checks -path_count 20
+write_netlist [file join $out $top.v]

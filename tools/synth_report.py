@@ -1,0 +1,174 @@
+#!/usr/bin/env python3
+"""Summary of a gatesyn run of tools/synth.tcl: per unit cells, area, flip-flops, macros and
+worst slack by the layout estimate, then the 20 worst estimated paths of the design.
+usage: synth_report.py LOG SUMMARY UNIT..."""
+import re
+import sys
+
+SECTIONS = ["== results", "== cells by module", "== memories", "== estimate", "== worst paths"]
+
+
+def split_sections(text):
+    parts = {}
+    current = None
+    for line in text.splitlines():
+        if line in SECTIONS:
+            current = line
+            parts[current] = []
+        elif current:
+            parts[current].append(line)
+    return parts
+
+
+def unit_of(module, units):
+    base = re.split(r"__|\$", module)[0]
+    return base if base in units else None
+
+
+def cell_usage(lines):
+    """module -> {cells, area, flops, latches, macros: {name: count}, subs: {module: count}}"""
+    modules = {}
+    module = None
+    in_subs = False
+    for line in lines:
+        match = re.match(r"=== (.+) ===", line)
+        if match:
+            module = "(design)" if match.group(1) == "design hierarchy" else match.group(1)
+            modules[module] = {"cells": 0, "area": 0.0, "flops": 0, "latches": 0, "macros": {},
+                               "macro_area": 0.0, "subs": {}}
+            in_subs = False
+            continue
+        if module is None:
+            continue
+        entry = modules[module]
+        if re.match(r"\s+\d+\s+-\s+submodules", line):
+            in_subs = True
+            continue
+        match = re.match(r"\s+(\d+)\s+-\s+(\S+)$", line)
+        if in_subs and match:
+            entry["subs"][match.group(2)] = int(match.group(1))
+            continue
+        match = re.match(r"\s+(\d+)\s+([\d.]+)\s+(\S+)$", line)
+        if match:
+            count, area, cell = int(match.group(1)), float(match.group(2)), match.group(3)
+            if cell == "cells":
+                continue
+            if cell.startswith("fake"):
+                entry["macros"][cell] = entry["macros"].get(cell, 0) + count
+                entry["macro_area"] += area
+                continue
+            entry["cells"] += count
+            entry["area"] += area
+            if re.match(r"(DFF|SDF)", cell):
+                entry["flops"] += count
+            elif re.match(r"D[HL]Lx", cell):
+                entry["latches"] += count
+    return modules
+
+
+def estimate_paths(lines):
+    """(module, slack, text) for every path of the estimate"""
+    paths = []
+    module = None
+    for line in lines:
+        match = re.match(r"Module (\S+): period", line)
+        if match:
+            module = match.group(1)
+            continue
+        match = re.match(r"Path from (\S+) to (\S+): .* slack (-?[\d.]+)", line)
+        if match and module:
+            paths.append((module, float(match.group(3)), f"{match.group(1)} -> {match.group(2)}"))
+    return paths
+
+
+def instance_counts(modules, top, units):
+    """places of each unit in the design, through the kept hierarchy"""
+    counts = {}
+
+    def walk(module, factor):
+        for sub, count in modules.get(module, {}).get("subs", {}).items():
+            if sub.startswith("fake"):
+                continue
+            counts[sub] = counts.get(sub, 0) + factor * count
+            walk(sub, factor * count)
+
+    walk(top, 1)
+    return counts
+
+
+def main():
+    log, summary, top, units = sys.argv[1], sys.argv[2], sys.argv[3], set(sys.argv[4:])
+    text = open(log).read()
+    parts = split_sections(text)
+    missing = [name for name in SECTIONS if not parts.get(name)]
+    if missing:
+        sys.exit(f"synth_report: sections missing from {log}: {', '.join(missing)}")
+
+    note = re.search(r"\[FLOW-040\] (.*)", text)
+    if not note:
+        sys.exit("synth_report: the run gave no result note (FLOW-040)")
+    modules = cell_usage(parts["== cells by module"])
+    if top not in modules:
+        sys.exit(f"synth_report: no cell usage for the top {top}")
+    paths = estimate_paths(parts["== estimate"])
+    if not paths:
+        sys.exit("synth_report: the estimate holds no timed path")
+    places = instance_counts(modules, top, units)
+
+    out = []
+    out.append("Synthesis of the full-size design, slow corner, clock 1875 ps")
+    out.append("")
+    out.append("Whole design: " + note.group(1))
+    out.append("")
+    header = (f"{'unit':<16} {'module':<28} {'places':>6} {'cells':>9} {'area um2':>10} "
+              f"{'flops':>8} {'latches':>7} {'macros':>6} {'worst slack ps':>14}")
+    out.append(header)
+    totals = {"cells": 0, "area": 0.0, "flops": 0, "macros": 0, "macro_area": 0.0}
+    macro_counts = {}
+    for module in sorted(modules):
+        unit = unit_of(module, units) or ("(top)" if module == top else None)
+        if unit is None:
+            continue
+        entry = modules[module]
+        count = 1 if module == top else places.get(module, 0)
+        slacks = [slack for name, slack, _ in paths if name == module]
+        worst = f"{min(slacks):.1f}" if slacks else "none"
+        macros = sum(entry["macros"].values())
+        out.append(f"{unit:<16} {module:<28} {count:>6} {entry['cells']:>9} {entry['area']:>10.1f} "
+                   f"{entry['flops']:>8} {entry['latches']:>7} {macros:>6} {worst:>14}")
+        totals["cells"] += count * entry["cells"]
+        totals["area"] += count * entry["area"]
+        totals["flops"] += count * entry["flops"]
+        totals["macros"] += count * macros
+        totals["macro_area"] += count * entry["macro_area"]
+        for name, number in entry["macros"].items():
+            key = (unit, name)
+            macro_counts[key] = macro_counts.get(key, 0) + number
+    design = modules.get("(design)")
+    if design is None:
+        sys.exit("synth_report: no total for the whole design")
+    macros = sum(design["macros"].values())
+    out.append(f"{'design':<16} {'':<28} {'':>6} {design['cells']:>9} {design['area']:>10.1f} "
+               f"{design['flops']:>8} {design['latches']:>7} {macros:>6}")
+    if design["flops"] != totals["flops"]:
+        sys.exit(f"synth_report: flip-flops by unit add up to {totals['flops']}, not {design['flops']}")
+    out.append(f"macro area um2: {design['macro_area']:.1f}")
+    out.append("")
+    out.append("Macros per place of each unit")
+    for (unit, name), number in sorted(macro_counts.items()):
+        out.append(f"  {unit:<16} {name:<22} {number:>5}")
+    out.append("")
+    out.append("20 worst paths by the layout estimate (module, slack ps, start -> end)")
+    for module, slack, text_path in sorted(paths, key=lambda path: path[1])[:20]:
+        out.append(f"  {module:<28} {slack:>9.1f}  {text_path}")
+    out.append("")
+    out.append("Arrays built as flip-flops outside the RAM wrappers")
+    out.extend("  " + line for line in parts["== memories"] if line.strip())
+
+    with open(summary, "w") as handle:
+        handle.write("\n".join(out) + "\n")
+    print("\n".join(out))
+
+
+if __name__ == "__main__":
+    main()

@@ -26,7 +26,7 @@ SLANG_LINT := slang --quiet --error-limit=0 -Werror -Wwidth-trunc -Wwidth-expand
 
 # units whose mutants run; a unit joins once its own tests pass
 MUTANT_UNITS := ingress bucket_map mem_port regs tag_pipe mshr wbb data_array
-MUTANT_JOBS ?= 4
+MUTANT_JOBS ?= $(shell nproc)
 
 .PHONY: all check lint elab test unit top mutants clean
 
@@ -66,6 +66,16 @@ mutants: $(addprefix unit-,$(MUTANT_UNITS))
 	  dv/mutants/run.sh -j $(MUTANT_JOBS) dv/mutants/mutants.tsv $(MUTANT_UNITS)
 
 -include model/model.mk
+
+# synth: the full-size design for ASAP7, not part of check
+-include syn/synth.mk
+
+.PHONY: synth
+synth:
+	$(if $(FLOW_HOME),,$(error synth needs FLOW_HOME, the OpenROAD flow scripts folder with the asap7 platform))
+	@mkdir -p $(SYNTH_DIR)
+	$(SYNTH_CMD) >$(SYNTH_DIR)/synth.log 2>&1 || { tail -n 20 $(SYNTH_DIR)/synth.log; exit 1; }
+	$(SYNTH_REPORT)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,24 @@
+# synthesis settings: ASAP7 at the slow corner with the SRAM macros as black boxes, units kept apart
+
+SYNTH_DIR ?= $(BUILD)/synth
+SYNTH_SDC := syn/idl.sdc
+SYNTH_FILES := rtl/idl_top.f
+SYNTH_THREADS ?= 2
+
+# full-size units, each built once however many places it has
+SYNTH_UNITS := idl_ingress idl_bucket_map idl_xbar_req idl_xbar_rsp idl_slice idl_mem_port idl_regs idl_qch_ctrl
+
+ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+ASAP7_LEF := $(FLOW_HOME)/platforms/asap7/lef
+SYNTH_CELL_LIBS := \
+  $(ASAP7_LIB)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $(ASAP7_LIB)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $(ASAP7_LIB)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+
+# the macros that the RAM wrappers choose from
+SYNTH_MACROS := fakeram7_2048x39 fakeram7_256x256 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+SYNTH_MACRO_LIBS := $(addprefix $(ASAP7_LIB)/,$(addsuffix .lib,$(SYNTH_MACROS)))
+SYNTH_LEFS := $(ASAP7_LEF)/asap7_tech_1x_201209.lef $(ASAP7_LEF)/asap7sc7p5t_28_R_1x_220121a.lef \
+  $(addprefix $(ASAP7_LEF)/,$(addsuffix .lef,$(SYNTH_MACROS)))

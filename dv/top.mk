@@ -11,13 +11,18 @@ TOP_RTL_F ?= rtl/idl_top.f
 TOP_CHK_F ?= $(wildcard rtl/idl_top_chk.f)
 TOP_CXX := $(abspath $(wildcard dv/tb/*.cpp dv/model/*.cpp))
 TOP_DEPS := $(wildcard dv/tb/*.cpp dv/tb/*.h dv/model/*.cpp dv/model/*.h rtl/*.f rtl/*.sv rtl/*/*.sv)
-TOP_SIM_FLAGS := --cc --exe --build -j 2 --top-module idl_top -O2 --x-assign unique --x-initial unique --assert
+# The C++ compile takes every core: the full-size build leads the longest chain of a CI run.
+TOP_BUILD_JOBS ?= $(shell nproc)
+TOP_SIM_FLAGS := --cc --exe --build -j $(TOP_BUILD_JOBS) --top-module idl_top -O2 --x-assign unique --x-initial unique --assert
 TOP_KNOWN := dv/known_failures.txt
 TOP_TEST_TIMEOUT ?= 1800
 
-.PHONY: top-build top-tests
+.PHONY: top-build top-tests $(addprefix top-build-,$(TOP_CONFIGS)) $(addprefix top-tests-,$(TOP_CONFIGS))
 
 top-build: $(foreach c,$(TOP_CONFIGS),$(TOP_BUILD)/$(c)/tb)
+
+$(addprefix top-build-,$(TOP_CONFIGS)): top-build-%: $(TOP_BUILD)/%/tb
+	@true
 
 $(TOP_BUILD)/%/tb: $(TOP_DEPS)
 	@mkdir -p $(TOP_BUILD)/$*
@@ -26,8 +31,15 @@ $(TOP_BUILD)/%/tb: $(TOP_DEPS)
 	  -CFLAGS "-O2 -I$(abspath dv/tb) -I$(abspath dv/model) -I$(abspath rtl/include) $(TOP_DEFS_$*)"
 
 # Tests that need the full-size build run on it, the rest on the reduced one. A failing test listed in
-# the known failures still runs and is reported, but does not fail the target.
-TOP_JOBS ?= 6
+# the known failures still runs and is reported, but does not fail the target. Each configuration
+# starts its tests as soon as its own build is done, so the reduced tests run while the full-size
+# build compiles.
+TOP_JOBS ?= $(shell nproc)
 
-top-tests: top-build
-	@dv/run_top_tests.sh $(TOP_BUILD) $(TOP_KNOWN) $(TOP_JOBS) $(TOP_TEST_TIMEOUT) $(TOP_CONFIGS)
+# name prefixes of reduced-size tests that take minutes, started ahead of the rest
+TOP_FIRST ?= ecc_lock_victim
+
+top-tests: $(addprefix top-tests-,$(TOP_CONFIGS))
+
+$(addprefix top-tests-,$(TOP_CONFIGS)): top-tests-%: $(TOP_BUILD)/%/tb
+	@TOP_FIRST="$(TOP_FIRST)" dv/run_top_tests.sh $(TOP_BUILD) $(TOP_KNOWN) $(TOP_JOBS) $(TOP_TEST_TIMEOUT) $*

@@ -1,6 +1,7 @@
-# gatesyn script: the full-size design with its units kept, each unit built once
-# words: OUT TOP SDC FILE_LIST THREADS UNITS CELL_LIBS MACRO_LIBS LEFS
-lassign $argv out top sdc file_list threads units cell_libs macro_libs lefs
+# gatesyn script: one block of the full-size design, with the units named in KEPT kept and each built
+# once, and those named in BOXES left as black boxes
+# words: OUT TOP SDC FILE_LIST THREADS KEPT BOXES CELL_LIBS MACRO_LIBS LEFS
+lassign $argv out top sdc file_list threads units boxes cell_libs macro_libs lefs
 file mkdir $out
 set_thread_count $threads
 
@@ -20,7 +21,11 @@ foreach line [split [read $handle] "\n"] {
   }
 }
 close $handle
-read_rtl -top $top -define IDL_RAM_MACROS {*}$files
+set box_options {}
+foreach box $boxes {
+  lappend box_options -blackbox $box
+}
+read_rtl -top $top -define IDL_RAM_MACROS {*}$box_options {*}$files
 
 if {[llength $units] > 0} {
   set_keep_hierarchy -ports {*}$units

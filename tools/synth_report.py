@@ -100,7 +100,11 @@ def main():
     log, summary, top, units = sys.argv[1], sys.argv[2], sys.argv[3], set(sys.argv[4:])
     text = open(log).read()
     parts = split_sections(text)
-    missing = [name for name in SECTIONS if not parts.get(name)]
+    # every report must be there, and all but the memory list must say something
+    untimed = "no timed path" in text
+    may_be_empty = ["== memories"] + (["== estimate"] if untimed else [])
+    missing = [name for name in SECTIONS
+               if name not in parts or (name not in may_be_empty and not any(line.strip() for line in parts[name]))]
     if missing:
         sys.exit(f"synth_report: sections missing from {log}: {', '.join(missing)}")
 
@@ -111,14 +115,21 @@ def main():
     if top not in modules:
         sys.exit(f"synth_report: no cell usage for the top {top}")
     paths = estimate_paths(parts["== estimate"])
-    if not paths:
+    if not paths and not untimed:
         sys.exit("synth_report: the estimate holds no timed path")
     places = instance_counts(modules, top, units)
 
     out = []
-    out.append("Synthesis of the full-size design, slow corner, clock 1875 ps")
+    out.append(f"Synthesis of {top} at full size, slow corner, clock 1875 ps")
     out.append("")
     out.append("Whole design: " + note.group(1))
+    latest = re.search(r"\[FLOW-046\] the latest path runs from (\S+) to (\S+?)[,;]", text)
+    if latest:
+        out.append(f"Latest path of the whole: {latest.group(1)} -> {latest.group(2)}")
+    whole = re.search(r"(missed by|met with) (\d+) ps", note.group(1))
+    whole_slack = None
+    if whole:
+        whole_slack = float(whole.group(2)) * (-1 if whole.group(1) == "missed by" else 1)
     out.append("")
     header = (f"{'unit':<16} {'module':<28} {'places':>6} {'cells':>9} {'area um2':>10} "
               f"{'flops':>8} {'latches':>7} {'macros':>6} {'worst slack ps':>14}")
@@ -132,6 +143,9 @@ def main():
         entry = modules[module]
         count = 1 if module == top else places.get(module, 0)
         slacks = [slack for name, slack, _ in paths if name == module]
+        # the timing of the whole, with paths across the kept borders, counts for the top
+        if module == top and whole_slack is not None:
+            slacks.append(whole_slack)
         worst = f"{min(slacks):.1f}" if slacks else "none"
         macros = sum(entry["macros"].values())
         out.append(f"{unit:<16} {module:<28} {count:>6} {entry['cells']:>9} {entry['area']:>10.1f} "
@@ -144,9 +158,8 @@ def main():
         for name, number in entry["macros"].items():
             key = (unit, name)
             macro_counts[key] = macro_counts.get(key, 0) + number
-    design = modules.get("(design)")
-    if design is None:
-        sys.exit("synth_report: no total for the whole design")
+    # a design without kept modules has no hierarchy total, and its top holds every cell
+    design = modules.get("(design)", modules[top])
     macros = sum(design["macros"].values())
     out.append(f"{'design':<16} {'':<28} {'':>6} {design['cells']:>9} {design['area']:>10.1f} "
                f"{design['flops']:>8} {design['latches']:>7} {macros:>6}")

@@ -17,9 +17,11 @@ CXX_SIM ?= poppy verilate
 ELAB_TOOL ?= gatesyn
 ELAB = $(ELAB_TOOL) lint --top $(1) --rules chip --no-latches --portable --blackbox idl_clock_gate -f $(2)
 
-# synthesis of the full-size design with the settings of syn/synth.mk; the log goes to
-# $(SYNTH_DIR)/synth.log and the summary by unit to $(SYNTH_DIR)/summary.txt
+# synthesis of one block of the full-size design with the settings of syn/synth.mk: folder, top,
+# units kept inside it, units left as black boxes. The log goes to synth.log in the folder, the
+# summary by unit to summary.txt.
 SYNTH_TOOL ?= gatesyn
-SYNTH_CMD = $(SYNTH_TOOL) tools/synth.tcl $(SYNTH_DIR) $(TOP) $(SYNTH_SDC) $(SYNTH_FILES) $(SYNTH_THREADS) \
-  "$(SYNTH_UNITS)" "$(SYNTH_CELL_LIBS)" "$(SYNTH_MACRO_LIBS)" "$(SYNTH_LEFS)"
-SYNTH_REPORT = python3 tools/synth_report.py $(SYNTH_DIR)/synth.log $(SYNTH_DIR)/summary.txt $(TOP) $(SYNTH_UNITS)
+SYNTH_RUN = $(SYNTH_TOOL) tools/synth.tcl $(1) $(2) $(SYNTH_SDC) $(SYNTH_FILES) $(SYNTH_THREADS) \
+  "$(3)" "$(4)" "$(SYNTH_CELL_LIBS)" "$(SYNTH_MACRO_LIBS)" "$(SYNTH_LEFS)" >$(1)/synth.log 2>&1 \
+  || { tail -n 20 $(1)/synth.log; exit 1; }
+SYNTH_REPORT = python3 tools/synth_report.py $(1)/synth.log $(1)/summary.txt $(2) $(3)

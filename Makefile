@@ -67,15 +67,31 @@ mutants: $(addprefix unit-,$(MUTANT_UNITS))
 
 -include model/model.mk
 
-# synth: the full-size design for ASAP7, not part of check
+# synth: the full-size design for ASAP7, not part of check. Each unit is synthesized alone, then the
+# top with the units as black boxes; synth-whole builds the whole design at once with the units kept.
 -include syn/synth.mk
 
-.PHONY: synth
-synth:
+.PHONY: synth synth-whole synth-top synth-check-flow $(addprefix synth-,$(SYNTH_UNITS))
+synth: $(addprefix synth-,$(SYNTH_UNITS)) synth-top
+	cat $(foreach b,$(SYNTH_UNITS) top,$(SYNTH_DIR)/$(b)/summary.txt) >$(SYNTH_DIR)/summary.txt
+
+synth-check-flow:
 	$(if $(FLOW_HOME),,$(error synth needs FLOW_HOME, the OpenROAD flow scripts folder with the asap7 platform))
-	@mkdir -p $(SYNTH_DIR)
-	$(SYNTH_CMD) >$(SYNTH_DIR)/synth.log 2>&1 || { tail -n 20 $(SYNTH_DIR)/synth.log; exit 1; }
-	$(SYNTH_REPORT)
+
+$(addprefix synth-,$(SYNTH_UNITS)): synth-%: synth-check-flow
+	@mkdir -p $(SYNTH_DIR)/$*
+	$(call SYNTH_RUN,$(SYNTH_DIR)/$*,$*,,)
+	$(call SYNTH_REPORT,$(SYNTH_DIR)/$*,$*,)
+
+synth-top: synth-check-flow
+	@mkdir -p $(SYNTH_DIR)/top
+	$(call SYNTH_RUN,$(SYNTH_DIR)/top,$(TOP),,$(SYNTH_UNITS))
+	$(call SYNTH_REPORT,$(SYNTH_DIR)/top,$(TOP),)
+
+synth-whole: synth-check-flow
+	@mkdir -p $(SYNTH_DIR)/whole
+	$(call SYNTH_RUN,$(SYNTH_DIR)/whole,$(TOP),$(SYNTH_UNITS),)
+	$(call SYNTH_REPORT,$(SYNTH_DIR)/whole,$(TOP),$(SYNTH_UNITS))
 
 clean:
 	rm -rf $(BUILD)

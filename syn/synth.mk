@@ -5,8 +5,8 @@ SYNTH_SDC := syn/idl.sdc
 SYNTH_FILES := rtl/idl_top.f
 SYNTH_THREADS ?= 2
 
-# full-size units, each built once however many places it has
-SYNTH_UNITS := idl_ingress idl_bucket_map idl_xbar_req idl_xbar_rsp idl_slice idl_mem_port idl_regs idl_qch_ctrl
+# full-size units; the top with these as black boxes holds the Q-channel controllers and the glue
+SYNTH_UNITS := idl_ingress idl_bucket_map idl_xbar_req idl_xbar_rsp idl_slice idl_mem_port idl_regs
 
 ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 ASAP7_LEF := $(FLOW_HOME)/platforms/asap7/lef

@@ -10,10 +10,14 @@ RTL_F := rtl/idl_top.f
 CHK_F := rtl/idl_top_chk.f
 
 # shipped builds: full size, the two-slice proof build and the reduced layout slice
-BUILDS := full proof layout
+BUILDS := full proof layout macros
 PARAMS_full :=
 PARAMS_proof := -GNUM_SLICES=2 -GSETS=4
 PARAMS_layout := -GSETS=64
+
+# the layout build with the arrays on SRAM macros, whose simulation models come first
+PARAMS_macros := -GSETS=64 -DIDL_RAM_MACROS
+FILES_macros := -f rtl/ram_macros.f
 
 # Verilator -O0 skips the optimization passes, which add no lint findings (the same
 # warnings on every build) but doubled the time of the full build.
@@ -22,7 +26,7 @@ SLANG_LINT := slang --quiet --error-limit=0 -Werror -Wwidth-trunc -Wwidth-expand
 
 # units whose mutants run; a unit joins once its own tests pass
 MUTANT_UNITS := ingress bucket_map mem_port regs tag_pipe mshr wbb data_array
-MUTANT_JOBS ?= 4
+MUTANT_JOBS ?= $(shell nproc)
 
 .PHONY: all check lint elab test unit top mutants clean
 
@@ -34,10 +38,10 @@ check: lint test elab mutants
 lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
 
 lint-verilator-%:
-	$(VERILATOR_LINT) --top-module $(TOP) -f $(RTL_F) -f $(CHK_F) $(PARAMS_$*)
+	$(VERILATOR_LINT) --top-module $(TOP) $(FILES_$*) -f $(RTL_F) -f $(CHK_F) $(PARAMS_$*)
 
 lint-slang-%:
-	$(SLANG_LINT) --top $(TOP) -f $(RTL_F) -f $(CHK_F) $(PARAMS_$*)
+	$(SLANG_LINT) --top $(TOP) $(FILES_$*) -f $(RTL_F) -f $(CHK_F) $(PARAMS_$*)
 
 # elab: synthesis reads the full design, without the checkers
 elab:
@@ -62,6 +66,32 @@ mutants: $(addprefix unit-,$(MUTANT_UNITS))
 	  dv/mutants/run.sh -j $(MUTANT_JOBS) dv/mutants/mutants.tsv $(MUTANT_UNITS)
 
 -include model/model.mk
+
+# synth: the full-size design for ASAP7, not part of check. Each unit is synthesized alone, then the
+# top with the units as black boxes; synth-whole builds the whole design at once with the units kept.
+-include syn/synth.mk
+
+.PHONY: synth synth-whole synth-top synth-check-flow $(addprefix synth-,$(SYNTH_UNITS))
+synth: $(addprefix synth-,$(SYNTH_UNITS)) synth-top
+	cat $(foreach b,$(SYNTH_UNITS) top,$(SYNTH_DIR)/$(b)/summary.txt) >$(SYNTH_DIR)/summary.txt
+
+synth-check-flow:
+	$(if $(FLOW_HOME),,$(error synth needs FLOW_HOME, the OpenROAD flow scripts folder with the asap7 platform))
+
+$(addprefix synth-,$(SYNTH_UNITS)): synth-%: synth-check-flow
+	@mkdir -p $(SYNTH_DIR)/$*
+	$(call SYNTH_RUN,$(SYNTH_DIR)/$*,$*,,)
+	$(call SYNTH_REPORT,$(SYNTH_DIR)/$*,$*,)
+
+synth-top: synth-check-flow
+	@mkdir -p $(SYNTH_DIR)/top
+	$(call SYNTH_RUN,$(SYNTH_DIR)/top,$(TOP),,$(SYNTH_UNITS))
+	$(call SYNTH_REPORT,$(SYNTH_DIR)/top,$(TOP),)
+
+synth-whole: synth-check-flow
+	@mkdir -p $(SYNTH_DIR)/whole
+	$(call SYNTH_RUN,$(SYNTH_DIR)/whole,$(TOP),$(SYNTH_UNITS),)
+	$(call SYNTH_REPORT,$(SYNTH_DIR)/whole,$(TOP),$(SYNTH_UNITS))
 
 clean:
 	rm -rf $(BUILD)

@@ -3,8 +3,8 @@ Design review
 
 The architecture was reviewed against the requirements by working concrete cases through it. Each row gives a
 failing case that the review showed, its severity, the change made, and the run or test that covers it. Rows
-DR-1 to DR-12 come from the review of the first plan, and rows SR-1 to SR-5 from the review of the bucket
-handoff. ``make model`` runs the Murphi models, and each fix in them has a constant that reproduces its
+DR-1 to DR-12 come from the review of the first plan, rows SR-1 to SR-5 from the review of the bucket
+handoff, and row SR-7 from a later change to the slice. ``make model`` runs the Murphi models, and each fix in them has a constant that reproduces its
 counterexample when turned off. Tests named as planned are directed top-level tests that are not yet in the
 suite, mostly because the reconfiguration they exercise is not built yet.
 
@@ -142,3 +142,11 @@ suite, mostly because the reconfiguration they exercise is not built yet.
      - Later writes merge into the line's waiting write-through entry, a request blocked by its line holds no
        memory tracker, and a waiting walker slot collects freed write-back entries until it has enough.
      - not yet covered, planned ``sr5_busy_line_drain``
+   * - SR-7
+     - A slice is ready toward the response crossbar only while all eight of its port queues have room. Lines
+       for one port arriving from many slices at once fill that port's queues, and every slice with a full
+       queue holds its lines to all other ports for up to 16 cycles at a time.
+     - medium
+     - The crossbar tells each slice which of its port queues have room. The slice keeps its responses in
+       slots and sends any slot whose port has room, so a line waits only behind lines to its own port.
+     - top-level test ``rsp_port_isolation``, crossbar testbench with one port's ready held low

@@ -352,6 +352,14 @@ of cycles in which its port held ``rvalid`` or ``bvalid`` while the master held 
 slices finish tag initialization after a reset does not count. The same bound holds while buckets move and
 slices power down or up, with the time a request spends in a hold queue included.
 
+Responses of different ports do not wait for each other. Each slice offers a line to the response crossbar
+only for a port that has room for it there, so a port whose R channel is stalled, or that receives lines from
+many slices at once, delays other ports only through the request inputs and tag pipelines that they share.
+For verification the following bound holds. While one port holds ``rready`` low with up to 64 lines
+outstanding, and every other port has at most one line outstanding, a read hit of one line on another port
+completes within 36 cycles of its address handshake. This is the unloaded hit latency target of 20 cycles plus
+one cycle for each port's line ahead of it at the slice input and one for each at the slice output.
+
 Caching behaviour
 -----------------
 

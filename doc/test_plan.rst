@@ -28,7 +28,8 @@ watchdog.
      - ``idl_bucket_map``, ``idl_xbar_req``, ``idl_xbar_rsp``
      - every in-flight counter against its own count every cycle (12 increment and 16 decrement sources),
        reset mapping, routing to the slice the table names, order per port and slice pair, no head-of-line
-       blocking between slices, at 16 and 2 slices
+       blocking between slices, the room that each slice sees per port, a slice's responses to other ports
+       flowing while one port's ready stays low, at 16 and 2 slices
    * - ``unit-mem_port``
      - ``idl_mem_port``
      - 16 slices by 4 ports of reads and writes with same-line collisions, 150 to 300 cycles of memory
@@ -96,6 +97,9 @@ random state of every flop and RAM. A test listed in ``dv/known_failures.txt`` s
    * - ``ecc_lock_victim``, ``ecc_evict_log``
      - a locked line offered as the only victim of a fill (known failure, see the README), the error log of an
        evicted line
+   * - ``rsp_port_isolation``
+     - one port's R channel stalled while lines for it arrive from every slice, the other ports' read hits in
+       the same slices within the port isolation bound
    * - ``busy_line_writes``
      - eight ports writing one line under other traffic, with the completion bound on every transaction
    * - ``ecc_atomic``, ``ecc_reserve_move``

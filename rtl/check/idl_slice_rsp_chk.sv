@@ -1,18 +1,26 @@
 module idl_slice_rsp_chk
   import idl_pkg::*;
-(
-    input logic clk,
-    input logic rst_n,
-    input logic out_valid,
-    input logic out_ready,
-    input line_rsp_t out_rsp,
-    input logic da_valid,
-    input logic read_full,
-    input logic read_pop,
-    input logic ack_valid,
-    input logic ack_full,
-    input logic ack_pop
+#(
+    parameter int unsigned SLOTS = 20
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 out_valid,
+    input logic                 out_ready,
+    input line_rsp_t            out_rsp,
+    input logic [NUM_PORTS-1:0] out_room,
+    input logic                 da_valid,
+    input logic                 read_free_any,
+    input logic                 ack_valid,
+    input logic                 ack_free_any,
+    input logic [    SLOTS-1:0] occupied,
+    input logic [    SLOTS-1:0] eligible,
+    input logic [    SLOTS-1:0] grant,
+    input logic                 held,
+    input logic                 fire
 );
+
+  localparam int unsigned WaitW = $clog2(SLOTS + 1);
 
   out_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -20,24 +28,63 @@ module idl_slice_rsp_chk
       out_rsp
   ));
 
+  // a response is offered only to a port with room in the crossbar
+  out_to_room :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_room[out_rsp.port]);
+
+  // the output never idles while a slot can leave
+  out_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) (eligible != '0) |-> out_valid);
+
   read_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n) da_valid |-> (!read_full || read_pop));
+  assert property (@(posedge clk) disable iff (!rst_n) da_valid |-> read_free_any);
 
   ack_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n) ack_valid |-> (!ack_full || ack_pop));
+  assert property (@(posedge clk) disable iff (!rst_n) ack_valid |-> ack_free_any);
+
+  grant_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant));
+
+  grant_occupied :
+  assert property (@(posedge clk) disable iff (!rst_n) (grant & ~occupied) == '0);
+
+  grant_held :
+  assert property (@(posedge clk) disable iff (!rst_n) held |-> out_valid);
+
+  // a slot whose port keeps room leaves before any other slot leaves twice
+  for (genvar i = 0; i < SLOTS; i++) begin : g_slot
+    logic [WaitW-1:0] passed;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !eligible[i] || (fire && grant[i])) begin
+        passed <= '0;
+      end else if (fire) begin
+        passed <= passed + 1'b1;
+      end
+    end
+
+    slot_fair :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(passed) < int'(SLOTS));
+  end
 
 endmodule
 
-bind idl_slice_rsp idl_slice_rsp_chk u_slice_rsp_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .out_valid(out.valid),
-    .out_ready(out.ready),
-    .out_rsp  (out.rsp),
-    .da_valid (da_rsp.valid),
-    .read_full(read_full),
-    .read_pop (read_pop),
-    .ack_valid(ack_valid),
-    .ack_full (ack_full),
-    .ack_pop  (ack_pop)
+bind idl_slice_rsp idl_slice_rsp_chk #(
+    .SLOTS(Slots)
+) u_slice_rsp_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .out_valid    (out.valid),
+    .out_ready    (out.ready),
+    .out_rsp      (out.rsp),
+    .out_room     (out.room),
+    .da_valid     (da_rsp.valid),
+    .read_free_any(read_free_any),
+    .ack_valid    (ack_valid),
+    .ack_free_any (ack_free_any),
+    .occupied     (occupied),
+    .eligible     (eligible),
+    .grant        (grant),
+    .held         (held),
+    .fire         (fire)
 );

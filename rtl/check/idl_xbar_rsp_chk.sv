@@ -7,6 +7,7 @@ module idl_xbar_rsp_chk
     input logic                                       rst_n,
     input logic      [NUM_SLICES-1:0]                 in_valid,
     input logic      [NUM_SLICES-1:0]                 in_ready,
+    input logic      [NUM_SLICES-1:0][ NUM_PORTS-1:0] room,
     input line_rsp_t                                  in_rsp     [NUM_SLICES],
     input logic      [ NUM_PORTS-1:0]                 out_valid,
     input logic      [ NUM_PORTS-1:0]                 out_ready,
@@ -34,12 +35,27 @@ module idl_xbar_rsp_chk
 
     assign rsp = in_rsp[s];
 
-    // ready follows the queue counts, never the offered response
-    slice_ready_from_counts :
-    assert property (@(posedge clk) disable iff (!rst_n) in_ready[s] == !(|queue_full[s]))
+    // ready never depends on the offered response, and room follows the queue counts
+    slice_ready_always :
+    assert property (@(posedge clk) disable iff (!rst_n) in_ready[s])
     else begin
       failures++;
-      $error("slice ready from counts");
+      $error("slice ready always");
+    end
+
+    slice_room_from_counts :
+    assert property (@(posedge clk) disable iff (!rst_n) room[s] == ~queue_full[s])
+    else begin
+      failures++;
+      $error("slice room from counts");
+    end
+
+    // a slice offers a response only to a queue with room
+    slice_rsp_to_room :
+    assert property (@(posedge clk) disable iff (!rst_n) in_valid[s] |-> room[s][rsp.port])
+    else begin
+      failures++;
+      $error("slice rsp to room");
     end
 
     slice_rsp_stable :
@@ -122,6 +138,7 @@ bind idl_xbar_rsp idl_xbar_rsp_chk #(
     .rst_n      (rst_n),
     .in_valid   (in_valid),
     .in_ready   (in_ready),
+    .room       (room),
     .in_rsp     (in_rsp),
     .out_valid  (out_valid),
     .out_ready  (out_ready),

@@ -8,7 +8,7 @@ module idl_xbar_rsp
     input logic rst_n,
 
     // one line response per slice
-    idl_line_rsp_if.dst slice_rsp[NUM_SLICES],
+    idl_line_rsp_if.slice_dst slice_rsp[NUM_SLICES],
 
     // one line response per ingress port
     idl_line_rsp_if.src port_rsp[NUM_PORTS]
@@ -21,6 +21,7 @@ module idl_xbar_rsp
   // flat copies of the interface arrays
   logic [NUM_SLICES-1:0] in_valid;
   logic [NUM_SLICES-1:0] in_ready;
+  logic [NUM_SLICES-1:0][NUM_PORTS-1:0] room;
   line_rsp_t in_rsp[NUM_SLICES];
   logic [NUM_PORTS-1:0] out_valid;
   logic [NUM_PORTS-1:0] out_ready;
@@ -30,6 +31,7 @@ module idl_xbar_rsp
     assign in_valid[s] = slice_rsp[s].valid;
     assign in_rsp[s] = slice_rsp[s].rsp;
     assign slice_rsp[s].ready = in_ready[s];
+    assign slice_rsp[s].room = room[s];
   end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_if
@@ -45,15 +47,15 @@ module idl_xbar_rsp
   logic [NUM_SLICES-1:0][NUM_PORTS-1:0] queue_empty;
   logic [RspW-1:0] queue_head[NUM_SLICES][NUM_PORTS];
 
-  // A slice is ready only while every one of its port queues has room, so its ready comes from
-  // queue counts alone and no path runs from the slice's response back into its ready. A response
-  // to a full queue holds the slice's other responses back until that port serves the slice, which
-  // takes at most NUM_SLICES cycles because the ingress takes one line every cycle.
+  // Each slice sees the room of its own queue per port and offers a response only to a queue with room,
+  // so the crossbar takes every offered response and a full queue holds back that port's lines alone.
+  // The room comes from the queue counts, so no path runs from the offered response back into it.
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
     logic [NUM_PORTS-1:0] dest;
 
     assign dest = NUM_PORTS'(1) << in_rsp[s].port;
-    assign in_ready[s] = rst_n && !(|queue_full[s]);
+    assign in_ready[s] = rst_n;
+    assign room[s] = rst_n ? ~queue_full[s] : '0;
     assign queue_push[s] = (in_valid[s] && in_ready[s]) ? dest : '0;
 
     for (genvar p = 0; p < NUM_PORTS; p++) begin : g_queue

@@ -5,7 +5,12 @@ interface idl_line_rsp_if;
   logic ready;
   line_rsp_t rsp;
 
+  // room per port in the response crossbar, between a slice and the crossbar only
+  logic [NUM_PORTS-1:0] room;
+
   modport src(output valid, output rsp, input ready);
   modport dst(input valid, input rsp, output ready);
   modport mon(input valid, input rsp, input ready);
+  modport slice_src(output valid, output rsp, input ready, input room);
+  modport slice_dst(input valid, input rsp, output ready, output room);
 endinterface

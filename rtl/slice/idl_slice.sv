@@ -9,7 +9,7 @@ module idl_slice
     input logic powered,
 
     idl_line_req_if.dst      line_req,
-    idl_line_rsp_if.src      line_rsp,
+    idl_line_rsp_if.slice_src line_rsp,
     idl_retire_if.src        retire_report,
     idl_mem_req_if.src       mem_req      [NUM_MEM_PORTS],
     idl_mem_rsp_if.dst       mem_rsp,
@@ -239,7 +239,7 @@ module idl_slice
       .ack_valid         (ack_valid),
       .ack               (ack),
       .mshr_rsp          (mshr_rsp.dst),
-      .out               (rsp_out.src),
+      .out               (rsp_out.slice_src),
       .read_credit_return(read_credit_return),
       .ack_credit_return (ack_credit_return),
       .retire_valid      (rsp_retire_valid),
@@ -249,6 +249,7 @@ module idl_slice
   assign line_rsp.valid = alive && rsp_out.valid;
   assign line_rsp.rsp   = rsp_out.rsp;
   assign rsp_out.ready  = alive && line_rsp.ready;
+  assign rsp_out.room   = alive ? line_rsp.room : '0;
 
   // retirements
   logic [RetireSources-1:0] retire_valid;

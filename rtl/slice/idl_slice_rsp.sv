@@ -17,7 +17,7 @@ module idl_slice_rsp
     // MSHR answers
     idl_slice_rsp_if.dst mshr_rsp,
 
-    idl_line_rsp_if.src out,
+    idl_line_rsp_if.slice_src out,
 
     output logic read_credit_return,
     output logic ack_credit_return,
@@ -26,78 +26,111 @@ module idl_slice_rsp
     output bucket_t retire_bucket
 );
 
-  localparam int unsigned SOURCES = 3;
-  localparam int unsigned SrcRead = 0;
-  localparam int unsigned SrcAck = 1;
-  localparam int unsigned SrcMshr = 2;
-  localparam int unsigned SrcW = $clog2(SOURCES);
+  localparam int unsigned AckBase = READ_DEPTH;
+  localparam int unsigned MshrBase = READ_DEPTH + ACK_DEPTH;
+  localparam int unsigned Slots = MshrBase + NUM_PORTS;
+  localparam int unsigned SlotW = $clog2(Slots);
+  localparam int unsigned ReadIdxW = (READ_DEPTH > 1) ? $clog2(READ_DEPTH) : 1;
+  localparam int unsigned AckIdxW = (ACK_DEPTH > 1) ? $clog2(ACK_DEPTH) : 1;
 
-  slice_rsp_t read_head;
-  slice_rsp_t ack_head;
-  logic read_empty;
-  logic ack_empty;
-  logic read_pop;
-  logic ack_pop;
-  // the reservations keep both queues from filling, which the checker confirms
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic read_full;
-  logic ack_full;
-  logic [$clog2(READ_DEPTH+1)-1:0] read_count;
-  logic [$clog2(ACK_DEPTH+1)-1:0] ack_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Responses wait in slots, not in queues, and any slot whose port has room in the crossbar can leave,
+  // so a line for one port never waits behind a line for a port that is full. Reads and acks use the
+  // places that the tag pipe reserved by its credits. MSHR answers are not reserved and get one slot
+  // per port, so an answer waits only for an earlier answer to its own port.
+  logic [Slots-1:0] occupied;
+  slice_rsp_t slot_rsp[Slots];
+  logic [Slots-1:0] slot_set;
+  logic [Slots-1:0] slot_clear;
+
+  // free read and ack slots
+  logic [ReadIdxW-1:0] read_free_idx;
+  logic [AckIdxW-1:0] ack_free_idx;
+  logic read_free_any;
+  logic ack_free_any;
+
+  always_comb begin
+    read_free_idx = '0;
+    read_free_any = 1'b0;
+    for (int i = READ_DEPTH - 1; i >= 0; i--) begin
+      if (!occupied[i]) begin
+        read_free_idx = ReadIdxW'(i);
+        read_free_any = 1'b1;
+      end
+    end
+    ack_free_idx = '0;
+    ack_free_any = 1'b0;
+    for (int i = ACK_DEPTH - 1; i >= 0; i--) begin
+      if (!occupied[AckBase+i]) begin
+        ack_free_idx = AckIdxW'(i);
+        ack_free_any = 1'b1;
+      end
+    end
+  end
+
+  // slot writes
+  logic read_push;
+  logic ack_push;
+  logic mshr_push;
+  logic [SlotW-1:0] read_slot;
+  logic [SlotW-1:0] ack_slot;
+  logic [SlotW-1:0] mshr_slot;
 
   assign da_rsp.ready = 1'b1;
+  assign read_slot = SlotW'(read_free_idx);
+  assign ack_slot = SlotW'(AckBase) + SlotW'(ack_free_idx);
+  assign mshr_slot = SlotW'(MshrBase) + SlotW'(mshr_rsp.rsp.rsp.port);
+  assign read_push = da_rsp.valid && read_free_any;
+  assign ack_push = ack_valid && ack_free_any;
+  assign mshr_rsp.ready = !occupied[mshr_slot];
+  assign mshr_push = mshr_rsp.valid && mshr_rsp.ready;
 
-  idl_fifo #(
-      .WIDTH($bits(slice_rsp_t)),
-      .DEPTH(READ_DEPTH)
-  ) u_read_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (da_rsp.valid),
-      .push_data(da_rsp.rsp),
-      .full     (read_full),
-      .pop      (read_pop),
-      .pop_data (read_head),
-      .empty    (read_empty),
-      .count    (read_count)
-  );
+  always_comb begin
+    slot_set = '0;
+    if (read_push) begin
+      slot_set[read_slot] = 1'b1;
+    end
+    if (ack_push) begin
+      slot_set[ack_slot] = 1'b1;
+    end
+    if (mshr_push) begin
+      slot_set[mshr_slot] = 1'b1;
+    end
+  end
 
-  idl_fifo #(
-      .WIDTH($bits(slice_rsp_t)),
-      .DEPTH(ACK_DEPTH)
-  ) u_ack_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (ack_valid),
-      .push_data(ack),
-      .full     (ack_full),
-      .pop      (ack_pop),
-      .pop_data (ack_head),
-      .empty    (ack_empty),
-      .count    (ack_count)
-  );
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < Slots; i++) begin
+      if (read_push && (read_slot == SlotW'(i))) begin
+        slot_rsp[i] <= da_rsp.rsp;
+      end
+      if (ack_push && (ack_slot == SlotW'(i))) begin
+        slot_rsp[i] <= ack;
+      end
+      if (mshr_push && (mshr_slot == SlotW'(i))) begin
+        slot_rsp[i] <= mshr_rsp.rsp;
+      end
+    end
+  end
 
-  // round-robin over the three heads, held while the output stalls
-  logic [SOURCES-1:0] request;
-  logic [SOURCES-1:0] arb_request;
-  logic [SOURCES-1:0] grant;
-  logic [SrcW-1:0] grant_idx;
+  // round-robin over the slots whose port has room, held while the output stalls
+  logic [Slots-1:0] eligible;
+  logic [Slots-1:0] arb_request;
+  logic [Slots-1:0] grant;
+  logic [SlotW-1:0] grant_idx;
   logic grant_valid;
   logic held;
-  logic [SrcW-1:0] held_idx;
+  logic [SlotW-1:0] held_idx;
   logic fire;
   slice_rsp_t chosen;
 
   always_comb begin
-    request[SrcRead] = !read_empty;
-    request[SrcAck] = !ack_empty;
-    request[SrcMshr] = mshr_rsp.valid;
-    arb_request = held ? (SOURCES'(1) << held_idx) : request;
+    for (int i = 0; i < Slots; i++) begin
+      eligible[i] = occupied[i] && out.room[slot_rsp[i].rsp.port];
+    end
+    arb_request = held ? (Slots'(1) << held_idx) : eligible;
   end
 
   idl_rr_arb #(
-      .N(SOURCES)
+      .N(Slots)
   ) u_arb (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -109,23 +142,27 @@ module idl_slice_rsp
   );
 
   always_comb begin
-    unique case (grant_idx)
-      SrcW'(SrcRead): chosen = read_head;
-      SrcW'(SrcAck):  chosen = ack_head;
-      default:        chosen = mshr_rsp.rsp;
-    endcase
+    chosen = '0;
+    for (int i = 0; i < Slots; i++) begin
+      chosen |= {$bits(slice_rsp_t){grant[i]}} & slot_rsp[i];
+    end
   end
 
   assign out.valid = grant_valid;
   assign out.rsp = chosen.rsp;
   assign fire = out.valid && out.ready;
+  assign slot_clear = fire ? grant : '0;
 
-  assign read_pop = fire && grant[SrcRead];
-  assign ack_pop = fire && grant[SrcAck];
-  assign mshr_rsp.ready = fire && grant[SrcMshr];
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      occupied <= '0;
+    end else begin
+      occupied <= (occupied & ~slot_clear) | slot_set;
+    end
+  end
 
-  assign read_credit_return = read_pop;
-  assign ack_credit_return = ack_pop;
+  assign read_credit_return = fire && (grant_idx < SlotW'(AckBase));
+  assign ack_credit_return = fire && (grant_idx >= SlotW'(AckBase)) && (grant_idx < SlotW'(MshrBase));
   assign retire_valid = fire && chosen.retire;
   assign retire_bucket = chosen.bucket;
 

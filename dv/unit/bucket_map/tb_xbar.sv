@@ -53,6 +53,7 @@ module tb_xbar;
   logic [SLICES-1:0] source_valid;
   line_rsp_t source_data[SLICES];
   logic [SLICES-1:0] source_ready;
+  logic [SLICES-1:0][NUM_PORTS-1:0] source_room;
   logic [NUM_PORTS-1:0] rsp_valid;
   line_rsp_t rsp_data[NUM_PORTS];
   logic [NUM_PORTS-1:0] rsp_ready;
@@ -83,6 +84,7 @@ module tb_xbar;
     assign slice_rsp[s].valid = source_valid[s];
     assign slice_rsp[s].rsp = source_data[s];
     assign source_ready[s] = slice_rsp[s].ready;
+    assign source_room[s] = slice_rsp[s].room;
     assign slice_retire[s].valid = retire_valid[s];
     assign slice_retire[s].retire = retire_data[s];
   end
@@ -158,6 +160,13 @@ module tb_xbar;
   // slice of the last request each port handed over, which may still sit in the input stage
   int last_slice[NUM_PORTS];
   line_rsp_t rsp_pending[SLICES][$];
+  // entry of rsp_pending that the slice offers
+  int source_index[SLICES];
+  // response side: ports whose R channel is held, and cycles each slice has waited with a response for
+  // a port that is not held
+  logic [NUM_PORTS-1:0] rsp_stalled;
+  int rsp_wait[SLICES];
+  bit rsp_progress_on;
   int retire_pending[SLICES][$];
   int model[NUM_BUCKETS];
   int history[HISTORY][NUM_BUCKETS];
@@ -316,34 +325,8 @@ module tb_xbar;
       end
     end
 
-    // response crossbar inputs, ready follows the room of every queue of the slice exactly;
-    // a port output register holding a response of the slice no longer counts in its queue
-    for (int s = 0; s < SLICES; s++) begin
-      if (source_valid[s]) begin
-        bit room;
-        int queued;
-        room = 1'b1;
-        for (int p = 0; p < NUM_PORTS; p++) begin
-          queued = rsp_open[s][p];
-          if (rsp_valid[p] && int'(rsp_data[p].data[39:32]) == s) begin
-            queued--;
-          end
-          if (queued >= DEPTH) begin
-            room = 1'b0;
-          end
-        end
-        checks++;
-        if (source_ready[s] != room) begin
-          fail($sformatf("slice %0d response ready %0b with queue room %0b", s, source_ready[s], room
-               ));
-        end
-      end
-      if (source_valid[s] && source_ready[s]) begin
-        rsp_expect[s][source_data[s].port].push_back(int'(source_data[s].data[31:0]));
-        rsp_open[s][source_data[s].port]++;
-        void'(rsp_pending[s].pop_front());
-      end
-    end
+    rsp_check_room();
+    rsp_check_progress();
 
     // ports receive in order per slice
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -428,15 +411,7 @@ module tb_xbar;
     for (int s = 0; s < SLICES; s++) begin
       sink_ready[s] = !sink_blocked[s] && int'($urandom_range(99, 0)) < sink_percent;
 
-      if (!source_valid[s] || source_taken[s] || in_reset) begin
-        source_valid[s] = 1'b0;
-        if (!in_reset && rsp_pending[s].size() > 0 && int'($urandom_range(
-                99, 0
-            )) < source_percent) begin
-          source_valid[s] = 1'b1;
-          source_data[s]  = rsp_pending[s][0];
-        end
-      end
+      rsp_offer(s, in_reset);
 
       retire_valid[s] = 1'b0;
       retire_data[s]  = retire_t'($urandom);
@@ -459,12 +434,94 @@ module tb_xbar;
     end
 
     for (int p = 0; p < NUM_PORTS; p++) begin
-      rsp_ready[p] = int'($urandom_range(99, 0)) < rsp_ready_percent;
+      rsp_ready[p] = !rsp_stalled[p] && int'($urandom_range(99, 0)) < rsp_ready_percent;
     end
 
     table_write = table_writes_on && int'($urandom_range(99, 0)) < 20;
     table_write_bucket = bucket_t'($urandom);
     table_write_slice = slice_idx_t'($urandom_range(SLICES - 1, 0));
+  endtask
+
+  // response side: the slice model offers its oldest response whose port queue has room, as a slice does
+  task automatic rsp_offer(input int s, input bit in_reset);
+    if (!source_valid[s] || source_taken[s] || in_reset) begin
+      source_valid[s] = 1'b0;
+      if (!in_reset && int'($urandom_range(99, 0)) < source_percent) begin
+        for (int k = 0; k < rsp_pending[s].size() && !source_valid[s]; k++) begin
+          if (source_room[s][rsp_pending[s][k].port]) begin
+            source_valid[s] = 1'b1;
+            source_data[s] = rsp_pending[s][k];
+            source_index[s] = k;
+          end
+        end
+      end
+    end
+  endtask
+
+  // Ready never depends on the offered response, and the room of each queue follows its count exactly.
+  // A port output register holding a response of the slice no longer counts in its queue.
+  task automatic rsp_check_room();
+    for (int s = 0; s < SLICES; s++) begin
+      checks++;
+      if (!source_ready[s]) begin
+        fail($sformatf("slice %0d response ready low", s));
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        int queued;
+        queued = rsp_open[s][p];
+        if (rsp_valid[p] && int'(rsp_data[p].data[39:32]) == s) begin
+          queued--;
+        end
+        if (source_room[s][p] != (queued < DEPTH)) begin
+          fail($sformatf("slice %0d port %0d room %0b with %0d queued", s, p, source_room[s][p], queued));
+        end
+      end
+      if (source_valid[s] && source_ready[s]) begin
+        rsp_expect[s][source_data[s].port].push_back(int'(source_data[s].data[31:0]));
+        rsp_open[s][source_data[s].port]++;
+        rsp_pending[s].delete(source_index[s]);
+      end
+    end
+  endtask
+
+  // A slice with a response for a port that is not held delivers one within a round of that port's
+  // arbiter, whatever the held ports' queues hold.
+  task automatic rsp_check_progress();
+    for (int s = 0; s < SLICES; s++) begin
+      bit waiting;
+      waiting = 1'b0;
+      for (int k = 0; k < rsp_pending[s].size(); k++) begin
+        if (!rsp_stalled[rsp_pending[s][k].port]) begin
+          waiting = 1'b1;
+        end
+      end
+      if (!rsp_progress_on || source_taken[s] || !waiting) begin
+        rsp_wait[s] = 0;
+      end else begin
+        rsp_wait[s]++;
+        checks++;
+        if (rsp_wait[s] > SLICES + 2) begin
+          fail($sformatf("slice %0d held %0d cycles behind a held port", s, rsp_wait[s]));
+        end
+      end
+    end
+  endtask
+
+  // One port holds its ready low under full traffic while the others keep taking responses.
+  task automatic rsp_stalled_port(input int port);
+    port_percent = 100;
+    hold_percent = 20;
+    sink_percent = 100;
+    source_percent = 100;
+    rsp_ready_percent = 100;
+    retire_percent = 100;
+    rsp_stalled = NUM_PORTS'(1) << port;
+    run(DEPTH * SLICES + 20);
+    rsp_progress_on = 1'b1;
+    run(600);
+    rsp_progress_on = 1'b0;
+    rsp_stalled = '0;
+    drain(2000);
   endtask
 
   task automatic step(input bit in_reset);
@@ -599,6 +656,12 @@ module tb_xbar;
     port_taken = '0;
     hold_taken = '0;
     source_taken = '0;
+    rsp_stalled = '0;
+    rsp_progress_on = 1'b0;
+    for (int s = 0; s < SLICES; s++) begin
+      source_index[s] = 0;
+      rsp_wait[s] = 0;
+    end
     table_writes_on = 1'b0;
     check_latency = 1'b0;
     port_percent = 0;
@@ -654,6 +717,10 @@ module tb_xbar;
     hold_percent = 50;
     run(2000);
     drain(2000);
+
+    // one held port, then another, with the other ports' responses flowing
+    rsp_stalled_port(0);
+    rsp_stalled_port(NUM_PORTS - 1);
 
     // table changes under traffic
     port_percent = 60;

@@ -24,6 +24,9 @@ module tb_slice;
   logic tags_ready;
   logic usage_access;
 
+  // the bench applies backpressure through ready and leaves every port with room
+  assign line_rsp.room = '1;
+
   idl_slice #(
       .SETS(SETS)
   ) dut (
@@ -31,7 +34,7 @@ module tb_slice;
       .rst_n        (rst_n),
       .powered      (powered),
       .line_req     (line_req.dst),
-      .line_rsp     (line_rsp.src),
+      .line_rsp     (line_rsp.slice_src),
       .retire_report(retire.src),
       .mem_req      (mem_req),
       .mem_rsp      (mem_rsp.dst),

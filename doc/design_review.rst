@@ -3,10 +3,11 @@ Design review
 
 The architecture was reviewed against the requirements by working concrete cases through it. Each row gives a
 failing case that the review showed, its severity, the change made, and the run or test that covers it. Rows
-DR-1 to DR-12 come from the review of the first plan, rows SR-1 to SR-5 from the review of the bucket
-handoff, and row SR-7 from a later change to the slice. ``make model`` runs the Murphi models, and each fix in them has a constant that reproduces its
-counterexample when turned off. Tests named as planned are directed top-level tests that are not yet in the
-suite, mostly because the reconfiguration they exercise is not built yet.
+DR-1 to DR-12 come from the review of the first plan, rows SR-1 to SR-5 from the review of the bucket handoff,
+and rows SR-6 and SR-7 from later changes to the slice. ``make model`` runs the Murphi models, and each fix in
+them has a constant that reproduces its counterexample when turned off. Tests named as planned are directed
+top-level tests that are not yet in the suite, mostly because the reconfiguration they exercise is not built
+yet.
 
 .. list-table::
    :header-rows: 1
@@ -142,6 +143,15 @@ suite, mostly because the reconfiguration they exercise is not built yet.
      - Later writes merge into the line's waiting write-through entry, a request blocked by its line holds no
        memory tracker, and a waiting walker slot collects freed write-back entries until it has enough.
      - not yet covered, planned ``sr5_busy_line_drain``
+   * - SR-6
+     - A fill whose only allowed way holds a line locked by a partial write replays until the lock ends. The
+       write's ECC result is uncorrectable, so the lock ends only when the write runs again as a miss, which
+       needs a free miss entry. Fills replaying on the locked way hold every miss entry, and the slice hangs.
+     - high
+     - A fill waits on the lock only while the lock waits for its ECC result. Once the write waits to run
+       again, the fill completes from its fill buffer without install, as a fill to a draining bucket does.
+     - ``make model`` (``slice_pipe``, ``FIX_LOCK_GIVE_UP``), top-level tests ``ecc_lock_victim_address``,
+       ``ecc_lock_victim_fill_early``, ``ecc_lock_victim_fill_late`` and ``ecc_lock_victim_write``
    * - SR-7
      - A slice is ready toward the response crossbar only while all eight of its port queues have room. Lines
        for one port arriving from many slices at once fill that port's queues, and every slice with a full

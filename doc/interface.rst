@@ -400,7 +400,8 @@ flight). The slice counts it in ``EVENT[s][ACCESS]`` and in one of ``DIRECT_HIT`
 ``MISS``. ``EVICT`` counts valid normal victims displaced by an install, whether they move to reserve
 storage or leave the cache. Indirect-hit swaps are not counted. ``WRITEBACK`` counts dirty lines that leave the
 cache by eviction or by a walk. Write-throughs are not counted. On traffic where each transaction starts
-after the previous one completed, these counts are exact and follow the replacement rules above.
+after the previous one completed, these counts are exact and follow the replacement rules above, provided no
+fill meets the ECC lock of the line in its only allowed way (see `Decisions`_).
 
 Reserve storage
 ~~~~~~~~~~~~~~~
@@ -899,10 +900,18 @@ These points were left open by the design description and were fixed while the m
 * The ECC lock of a partial write covers the cycles between its stage 4 pass and its ECC result.
 * A walker slot replays while a line of its set is locked. Invalidating a line whose miss entry still replays
   targets would leave those targets without their line.
-* A locked line is never chosen as a victim, and an install whose only allowed victim is locked replays. The
-  pseudo-LRU never picks the most recently used way, but a partition mask with one allowed way can, and an
-  evicted line under an ECC lock would be written back with its uncorrectable word over memory's good copy.
-  The models cannot reach this case at two ways, so the directed test ``ecc_lock_victim`` covers it.
+* A locked line is never chosen as a victim. The pseudo-LRU never picks the most recently used way, but a
+  partition mask with one allowed way can, and an evicted line under an ECC lock would be written back with
+  its uncorrectable word over memory's good copy. A fill whose allowed ways are all locked waits while any of
+  those locks waits for its ECC result, which arrives without help. Once every one of them has an
+  uncorrectable result and waits for its write to run again as a miss, the fill completes from its fill buffer
+  without install, as a fill to a DRAINING bucket does. Waiting longer could deadlock, because that run needs a
+  free miss entry and fills waiting on the locked way can hold every miss entry of the slice. The data stays
+  correct by the rule for fills that do not install. The fill's requests were counted as MISS when they passed
+  the ordering point, the fill counts no EVICT, and the line is not cached afterwards, so its next access
+  misses. The pipeline model reaches the case with a one-way partition mask, and the directed tests
+  ``ecc_lock_victim_address``, ``ecc_lock_victim_fill_early``, ``ecc_lock_victim_fill_late`` and
+  ``ecc_lock_victim_write`` sweep it at the ports.
 * The return after a Q-channel deny is the power-up return without tag initialization. The slice stays out
   of service until its home buckets are back, so firmware cannot move other buckets to it meanwhile.
 * Home buckets return in increasing bucket number.
@@ -936,21 +945,24 @@ and each fix has a constant that can be turned off to reproduce its counterexamp
      - 86 s
    * - ``model/slice_pipe.m``
      - 1 set of 2 ways, 3 lines of 2 words, 2 miss entries of 2 targets, 2 write-back buffer entries, a
-       two-cycle data array, 2 requests from 96 start states
+       two-cycle data array, 2 requests from 96 start states with both ways allowed and 12 with way 0 only
      - read returns the latest accepted write, final image holds every accepted write, no install behind the
        walker, every request completes (liveness)
-     - 1,863,301
-     - 59 s
+     - 1,862,833
+     - 92 s (one thread)
 
 The handoff model leaves out atomics, partial writes and ECC, miss merging (a same-line request replays
 instead), the counter update pipeline (counters change at once), crossbar queue depth and a full hold queue,
 more than one fellow group per slice, reserve disable, the usage policy (a bucket moves to the other slice),
 delay of the mask broadcast, and the Q_DENIED to Q_CONTINUE handshake. The third line is only read, to keep the
 state count down, and lets a fill push a line out of the reserve row. The pipeline model leaves out reserve
-storage, atomics, poison in dirty lines, downstream errors, partition masks, more than one set and bank,
-stages 1 to 3 (arbitration enters stage 4 directly and stage 4 sees every older tag write), the steal rate,
-the memory port tracker (a memory access is atomic in same-line order) and the merge of later writes into a
-waiting write-through.
+storage, atomics, poison in dirty lines, downstream errors, partition masks other than one that allows way 0
+only, more than one set and bank, stages 1 to 3 (arbitration enters stage 4 directly and stage 4 sees every
+older tag write), the steal rate, the memory port tracker (a memory access is atomic in same-line order) and
+the merge of later writes into a waiting write-through. With the one-way mask the drain is left out, and a miss
+entry that serves a line outside the model is a line of the same set, which needs way 0 and reads its victim at
+once. An uncorrectable ECC result empties its way at once, and the way stays locked until the write has run
+again.
 
 Counterexamples
 ~~~~~~~~~~~~~~~
@@ -1041,6 +1053,14 @@ rest in ``model/slice_pipe.m``. Each one becomes a directed top-level test under
      - W2 replays until W1's ECC result, W1 replays as a miss, and X ends with W2's data
      - W2 is merged into the line that W1's ECC result then invalidates, W1 is redone on memory's copy, and
        W2 is lost
+   * - ``ecc_lock_victim_fill_late``
+     - a fill gives up on a victim locked for a re-run (``FIX_LOCK_GIVE_UP``)
+     - A partition allows way 0 only, where clean X has an uncorrectable word. The other miss entry serves a
+       line of the same set. Partial write W to X, then a read miss of Y in the set. W's ECC result arrives
+       before Y's fill.
+     - Y's fill completes without install and frees its entry, W runs again as a miss, and every request
+       completes
+     - both fills wait for way 0, W's run as a miss finds no free miss entry, and the slice hangs
    * - ``drain_fill_mask_race``
      - fill checks the mask at install (``FIX_FILL_MASK``)
      - Two reads of uncached X join one miss entry. A drain starts and the walker passes the set before the

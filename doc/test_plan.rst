@@ -94,9 +94,12 @@ random state of every flop and RAM. A test listed in ``dv/known_failures.txt`` s
    * - ``ecc_clean_partial_write``, ``ecc_dirty_partial_write``, ``ecc_dirty_covering_write``,
        ``ecc_evict_poison``
      - writes meeting uncorrectable words in clean and dirty lines, poison on write-back
-   * - ``ecc_lock_victim``, ``ecc_evict_log``
-     - a locked line offered as the only victim of a fill (known failure, see the README), the error log of an
-       evicted line
+   * - ``ecc_lock_victim_address``, ``ecc_lock_victim_fill_early``, ``ecc_lock_victim_fill_late``,
+       ``ecc_lock_victim_write``
+     - a locked line offered as the only victim of a fill, swept in single cycles in four parts that run side
+       by side: the fill waits for the ECC result, then gives up and completes without install
+   * - ``ecc_evict_log``
+     - the error log of an evicted line
    * - ``rsp_port_isolation``
      - one port's R channel stalled while lines for it arrive from every slice, the other ports' read hits in
        the same slices within the port isolation bound

@@ -18,6 +18,7 @@ const
   FIX_DR4: true;
   FIX_ECC_LOCK: true;
   FIX_FILL_MASK: true;
+  FIX_LOCK_GIVE_UP: true;
 
 type
   Line: 0..LINES-1;
@@ -129,6 +130,11 @@ var
   memory: array [Line] of Words;
   latest: array [Line] of Words;
   issued: ReqCount;
+  -- a partition mask that allows way 0 only
+  one_way: boolean;
+  -- a way emptied by an ecc result stays locked until its write runs again
+  rerun: array [Way] of boolean;
+  rerun_line: array [Way] of Line;
 
 -- lookups
 
@@ -380,20 +386,68 @@ begin
   endif;
 end;
 
--- victim choice: lowest invalid way, else the lru way
+-- victim choice among the allowed ways that no lock holds: lowest invalid
+-- way, else the lru way, else the other one
+function allowed(w: Way): boolean;
+begin
+  return !one_way | w = 0;
+end;
+
+function way_locked(w: Way): boolean;
+begin
+  return rerun[w] | (tag[w].valid & ecc_locked(tag[w].line));
+end;
+
+function victim_exists(): boolean;
+begin
+  return exists w: Way do allowed(w) & !way_locked(w) endexists;
+end;
+
+-- every allowed way is locked, and one of the locks still waits for its
+-- ecc result, which ends it without help
+function victim_waits(): boolean;
+begin
+  return !victim_exists()
+    & (!FIX_LOCK_GIVE_UP
+       | exists w: Way do allowed(w) & !rerun[w] & way_locked(w) endexists);
+end;
+
 function victim_way(): Way;
 begin
   for w: Way do
-    if !tag[w].valid then
+    if allowed(w) & !way_locked(w) & !tag[w].valid then
       return w;
     endif;
   endfor;
-  return lru;
+  if allowed(lru) & !way_locked(lru) then
+    return lru;
+  endif;
+  for w: Way do
+    if allowed(w) & !way_locked(w) then
+      return w;
+    endif;
+  endfor;
+  error "victim_way without an unlocked allowed way";
+end;
+
+procedure rerun_done(l: Line);
+begin
+  for w: Way do
+    if rerun[w] then
+      if rerun_line[w] = l then
+        rerun[w] := false;
+        undefine rerun_line[w];
+      endif;
+    endif;
+  endfor;
 end;
 
 function victim_needs_wbb(): boolean;
 var v: Way;
 begin
+  if !victim_exists() then
+    return false;
+  endif;
   v := victim_way();
   return tag[v].valid & tag[v].dirty;
 end;
@@ -512,6 +566,10 @@ begin
       unused := wbb_reserve(l, true, true, true, d, false);
       return true;
     endif;
+    if !victim_exists() then
+      cover "full write waits for a locked victim" true;
+      return false;
+    endif;
     if victim_needs_wbb() & wbb_free() = 0 then
       return false;
     endif;
@@ -547,17 +605,32 @@ begin
   error "no free miss entry after the check";
 end;
 
+function fill_installs(m: MshrId): boolean;
+begin
+  return (FIX_FILL_MASK & !mask) | (!FIX_FILL_MASK & mshr[m].install_at_alloc);
+end;
+
 -- fill at stage 4; returns false when it must replay
 function do_fill(m: MshrId): boolean;
 var l: Line;
 var q: Request;
 var buffer: Words;
 var wrote: boolean;
+var installs: boolean;
 var unused: WbbId;
 begin
   l := mshr[m].line;
   buffer := mshr[m].fill;
-  if (FIX_FILL_MASK & !mask) | (!FIX_FILL_MASK & mshr[m].install_at_alloc) then
+  installs := fill_installs(m);
+  if installs & !victim_exists() then
+    if victim_waits() then
+      return false;
+    endif;
+    -- the lock waits for a write that needs a miss entry, so give up
+    cover "fill gives up on a locked victim" true;
+    installs := false;
+  endif;
+  if installs then
     if victim_needs_wbb() & wbb_free() = 0 then
       return false;
     endif;
@@ -644,7 +717,8 @@ var unused: WbbId;
 var d: Words;
 begin
   if exists w: Way do
-       tag[w].valid & (mshr_locked(tag[w].line) | ecc_locked(tag[w].line))
+       rerun[w]
+       | (tag[w].valid & (mshr_locked(tag[w].line) | ecc_locked(tag[w].line)))
      endexists then
     return false;
   endif;
@@ -715,6 +789,8 @@ begin
         if tag[w].line = q.line then
           undefine tag[w];
           tag[w].valid := false;
+          rerun[w] := true;
+          rerun_line[w] := q.line;
         endif;
       endif;
       cover "ecc replay with a younger request waiting" replay_count() > 0;
@@ -765,11 +841,16 @@ begin
       k := replay_find(q.id);
       if do_request(q, true) then
         replay_remove(k);
+        if q.accepted then
+          rerun_done(q.line);
+        endif;
       else
         replay[k].in_pipe := false;
       endif;
     elsif !do_request(q, true) then
       replay_insert(q);
+    elsif q.accepted then
+      rerun_done(q.line);
     endif;
   elsif stage.kind = S_FILL then
     m := stage.mshr;
@@ -832,10 +913,18 @@ begin
 end;
 
 -- the miss file has the highest arbitration priority
+-- a fill whose install waits for a lock stays in its entry until the lock
+-- changes
+function fill_presented(m: MshrId): boolean;
+begin
+  return mshr[m].state = M_FILL_READY
+    & !(fill_installs(m) & victim_waits());
+end;
+
 function mshr_source(): boolean;
 begin
   return exists m: MshrId do
-    mshr[m].state = M_FILL_READY
+    fill_presented(m)
     | (mshr[m].state = M_REPLAYING & mshr[m].count > 0 & mshr[m].pending = 0)
   endexists;
 end;
@@ -862,15 +951,20 @@ begin
     | exists d: DaStage do da[d].kind != DA_NONE endexists
     | exists m: MshrId do mshr[m].state != M_FREE endexists
     | wbb_free() < WBB_ENTRIES | replay_count() > 0 | overflow.valid
-    | walk = WALK_PENDING | walk = WALK_PIPE | walk = WALK_FENCE;
+    | walk = WALK_PENDING | walk = WALK_PIPE | walk = WALK_FENCE
+    | exists w: Way do rerun[w] endexists;
 end;
 
 -- start states: way 0 may hold line 0 and way 1 line 1, clean, dirty or
 -- clean with an uncorrectable word 1; line 2 may wait in the write-back
--- buffer; up to two miss entries may serve lines outside the model
+-- buffer; up to two miss entries may serve lines outside the model; every
+-- install may be limited to way 0
 
-ruleset s0: StartWay; s1: StartWay; held: boolean; background: 0..MSHRS do
+ruleset s0: StartWay; s1: StartWay; held: boolean; background: 0..MSHRS;
+        narrow: boolean do
   startstate
+  var s1_used: StartWay;
+  var held_used: boolean;
   begin
     for l: Line do
       for w: Word do
@@ -886,12 +980,21 @@ ruleset s0: StartWay; s1: StartWay; held: boolean; background: 0..MSHRS do
         data[w][x] := 0;
       endfor;
     endfor;
+    -- the one-way mask starts with way 1 empty and nothing written back,
+    -- which keeps the state count down
+    if narrow then
+      s1_used := EMPTY;
+      held_used := false;
+    else
+      s1_used := s1;
+      held_used := held;
+    endif;
     for w: Way do
-      if (w = 0 & s0 != EMPTY) | (w = 1 & s1 != EMPTY) then
+      if (w = 0 & s0 != EMPTY) | (w = 1 & s1_used != EMPTY) then
         tag[w].valid := true;
         tag[w].line := w;
-        tag[w].dirty := (w = 0 & s0 = DIRTY) | (w = 1 & s1 = DIRTY);
-        ue[w] := (w = 0 & s0 = CLEAN_UE) | (w = 1 & s1 = CLEAN_UE);
+        tag[w].dirty := (w = 0 & s0 = DIRTY) | (w = 1 & s1_used = DIRTY);
+        ue[w] := (w = 0 & s0 = CLEAN_UE) | (w = 1 & s1_used = CLEAN_UE);
         if tag[w].dirty then
           for x: Word do
             data[w][x] := REQUESTS + 1;
@@ -901,6 +1004,11 @@ ruleset s0: StartWay; s1: StartWay; held: boolean; background: 0..MSHRS do
       endif;
     endfor;
     lru := 0;
+    one_way := narrow;
+    for w: Way do
+      rerun[w] := false;
+      undefine rerun_line[w];
+    endfor;
     for m: MshrId do
       undefine mshr[m];
       if m < background then
@@ -913,7 +1021,7 @@ ruleset s0: StartWay; s1: StartWay; held: boolean; background: 0..MSHRS do
       undefine wbb[i];
       wbb[i].valid := false;
     endfor;
-    if held then
+    if held_used then
       wbb[0].valid := true;
       wbb[0].line := 2;
       wbb[0].ready := true;
@@ -955,7 +1063,7 @@ begin
   found := false;
   undefine next;
   for n: MshrId do
-    if !found & mshr[n].state = M_FILL_READY then
+    if !found & fill_presented(n) then
       found := true;
       next.kind := S_FILL;
       next.mshr := n;
@@ -1039,6 +1147,48 @@ end;
 
 -- memory port, background misses and the drain
 
+-- With the one-way mask a background miss is a line of this set outside the
+-- model, which needs way 0 like any fill. It reads its victim at once, so it
+-- waits for an idle data array, and the way then counts as empty.
+function background_may_fill(): boolean;
+var v: Way;
+begin
+  if !one_way | mask then
+    return true;
+  endif;
+  if victim_waits() then
+    return false;
+  endif;
+  if !victim_exists() then
+    return true;
+  endif;
+  v := victim_way();
+  if !tag[v].valid then
+    return true;
+  endif;
+  if mshr_locked(tag[v].line) then
+    return false;
+  endif;
+  if exists d: DaStage do da[d].kind != DA_NONE endexists then
+    return false;
+  endif;
+  return !tag[v].dirty | wbb_free() > 0;
+end;
+
+procedure background_install();
+var v: Way;
+var unused: WbbId;
+begin
+  v := victim_way();
+  if tag[v].valid & tag[v].dirty then
+    unused := wbb_reserve(tag[v].line, true, true, true, data[v], false);
+  endif;
+  undefine tag[v];
+  tag[v].valid := false;
+  ue[v] := false;
+  touch(v);
+end;
+
 ruleset k: WbbId do
   rule "memory port takes write"
     wbb[k].valid & wbb[k].ready
@@ -1077,9 +1227,12 @@ ruleset m: MshrId do
   end;
 
   rule "background miss completes"
-    mshr[m].state = M_BACKGROUND
+    mshr[m].state = M_BACKGROUND & background_may_fill()
   ==>
   begin
+    if one_way & !mask & victim_exists() then
+      background_install();
+    endif;
     free_entry(m);
   end;
 end;
@@ -1102,8 +1255,10 @@ begin
   walk := WALK_DONE;
 end;
 
+-- the one-way start states leave the drain out, because a drain frees every
+-- fill from its victim and would hide a hang of the lock
 rule "drain starts"
-  !mask
+  !mask & !one_way
 ==>
 begin
   mask := true;

@@ -101,39 +101,43 @@ void variant(const std::string& name, Body body) {
 
 }  // namespace
 
+namespace {
+
+struct LockRun {
+  bool against_fill;  // offset counts from Y's memory response, else from Y's read address
+  int offset;
+  bool y_writes;  // Y is an 8-byte write miss instead of a read miss
+};
+
 // A partial write to a clean line X with an uncorrectable word locks X until its ECC result, and a fill of Y
-// into the same set through a partition whose mask allows only way 0 wants X's way. The install must not evict
-// the locked X (it replays), X's write is redone on memory's good copy, no poisoned write of X reaches memory,
-// and Y reads its memory data. The write's arrival is swept in single cycles across Y's fill and, separately,
-// issued shortly before, with and after Y's read.
-IDL_TEST(ecc_lock_victim, 301, false) {
+// into the same set through a partition whose mask allows only way 0 wants X's way. The install never evicts
+// the locked X. While the lock waits for the ECC result the fill waits for it. Once the result has sent the
+// write back to run as a miss, the fill completes from its buffer without install. X's write is redone on
+// memory's good copy, no poisoned write of X reaches memory, and Y reads (or holds, when Y writes) its data.
+// Which of the two happens depends on the cycle of the write against Y's fill, so the EVICT count of the two
+// installs is checked against what the cache holds afterwards, which a partition that never allocates reads
+// without changing it.
+void lock_victim_sweep(Sim& sim, const std::vector<LockRun>& runs, const char* test) {
   begin(sim);
   constexpr int kOneWay = 5;  // partition that may allocate way 0 only
+  constexpr int kNoAlloc = 6;  // partition that allocates nothing, to look without disturbing
   constexpr int kLatency = 200;
   sim.apb_write(reg_part_mask(kOneWay), 0x001);
+  sim.apb_write(reg_part_mask(kNoAlloc), 0x000);
   for (auto& m : sim.mems) {
     m.min_latency = m.max_latency = kLatency;
     m.ready_percent = 100;
   }
 
-  struct Run {
-    bool against_fill;  // offset counts from Y's memory response, else from Y's read address
-    int offset;
-    bool y_writes;  // Y is an 8-byte write miss instead of a read miss
-  };
-  std::vector<Run> runs;
-  for (int k : {-16, -4, -1, 0, 1, 4, 16}) runs.push_back({false, k, false});
-  for (int d = -24; d <= 12; d++) runs.push_back({true, d, false});
-  for (int d = -6; d <= 4; d++) runs.push_back({true, d, true});
-
   // Evictions counted per run: two when Y's install evicts X before the write meets it, one when X is already
-  // invalid or locked at Y's install. Printed as a map, to show that the sweep crosses from one to the other.
+  // invalid at Y's install or when X's re-fetch installs first, zero when Y's fill gives up on the locked way.
+  // Printed as a map, to show that the sweep crosses from one to the other.
   std::vector<int> evictions;
-  std::vector<std::string> eviction_errors;
+  std::vector<std::string> errors;
   std::vector<uint64_t> lines_x;
   std::vector<std::string> runs_named;
   int index = 0;
-  for (const Run& run : runs) {
+  for (const LockRun& run : runs) {
     const int slice = index % sim.opt.num_slices;
     const int set = 1 + index / sim.opt.num_slices;
     index++;
@@ -181,21 +185,33 @@ IDL_TEST(ecc_lock_victim, 301, false) {
       settle(sim);
       const uint32_t evicted = event(sim, slice, kEvEvict) - evict0;
       evictions.push_back(static_cast<int>(evicted));
-      // Both fills install into the one allowed way, whichever order they take: Y evicts X and X's re-fetch
-      // evicts Y, or Y fills the way that X's ECC result emptied and X's re-fetch evicts Y. Zero means that a
-      // fill completed without installing, which the partition and the draining mask do not allow here.
-      if (evicted < 1 || evicted > 2) {
-        char line[160];
-        snprintf(line, sizeof line, "%s: %u normal victims counted in EVICT for the two installs, expected 1 or 2",
-                 name, evicted);
-        eviction_errors.push_back(line);
-      }
 
-      // X: memory's good copy with the write's bytes, OKAY; Y: memory's data
-      run_txn(sim, sim.read(3, 5, x * kLineBytes, 1, 5, kIncr, kOneWay));
-      run_txn(sim, sim.read(4, 5, y * kLineBytes, 1, 5, kIncr, kOneWay));
+      // which of X and Y the one allowed way holds, read by the partition that never allocates
+      const uint32_t miss0 = event(sim, slice, kEvMiss);
+      run_txn(sim, sim.read(3, 5, x * kLineBytes, 1, 5, kIncr, kNoAlloc));
+      const bool x_cached = event(sim, slice, kEvMiss) == miss0;
+      run_txn(sim, sim.read(4, 5, y * kLineBytes, 1, 5, kIncr, kNoAlloc));
+      const bool y_cached = event(sim, slice, kEvMiss) == miss0 + (x_cached ? 0u : 1u);
       settle(sim, 50);
 
+      // Two evictions (Y evicts X, X's re-fetch evicts Y) and none (Y gives up, X's re-fetch fills the way
+      // that the ECC result emptied) both leave X cached. One eviction leaves whichever installed last.
+      const char* problem = nullptr;
+      if (evicted > 2) {
+        problem = "more than two normal victims for two installs";
+      } else if (x_cached && y_cached) {
+        problem = "X and Y both cached in a set with one allowed way";
+      } else if (!x_cached && !y_cached) {
+        problem = "neither X nor Y cached after both completed";
+      } else if (evicted != 1 && !x_cached) {
+        problem = "Y cached although X's re-fetch installed last";
+      }
+      if (problem) {
+        char line[200];
+        snprintf(line, sizeof line, "%s: %s (EVICT %u, X %s, Y %s)", name, problem, evicted,
+                 x_cached ? "cached" : "not cached", y_cached ? "cached" : "not cached");
+        errors.push_back(line);
+      }
       lines_x.push_back(x);
     });
     printf("  run %d done at cycle %llu\n", index, (unsigned long long)sim.now);
@@ -224,16 +240,47 @@ IDL_TEST(ecc_lock_victim, 301, false) {
   }
 
   printf("evictions per run (offset:count):");
+  int gave_up = 0;
   for (size_t i = 0; i < runs.size(); i++) {
     printf("%s %s%+d:%d", i % 12 ? "" : "\n ", runs[i].y_writes ? "w" : runs[i].against_fill ? "f" : "a", runs[i].offset,
            evictions[i]);
+    if (evictions[i] == 0) gave_up++;
   }
-  printf("\necc_lock_victim: %zu runs, %llu cycles\n", runs.size(), (unsigned long long)sim.now);
-  if (!eviction_errors.empty()) {
-    for (const std::string& e : eviction_errors) printf("  %s\n", e.c_str());
-    fail("%zu of %zu runs: a fill completed without installing (first: %s)", eviction_errors.size(), runs.size(),
-         eviction_errors.front().c_str());
+  printf("\n%s: %zu runs, %d fills gave up on the locked way, %llu cycles\n", test, runs.size(), gave_up,
+         (unsigned long long)sim.now);
+  if (!errors.empty()) {
+    for (const std::string& e : errors) printf("  %s\n", e.c_str());
+    fail("%zu of %zu runs left the set in a state that no order of the two installs gives (first: %s)", errors.size(),
+         runs.size(), errors.front().c_str());
   }
+}
+
+}  // namespace
+
+// The sweep runs in four parts, so that they can run side by side: the write offered around Y's read
+// address, across the early and the late half of Y's fill, and with Y a partial write.
+IDL_TEST(ecc_lock_victim_address, 301, false) {
+  std::vector<LockRun> runs;
+  for (int k : {-16, -4, -1, 0, 1, 4, 16}) runs.push_back({false, k, false});
+  lock_victim_sweep(sim, runs, "ecc_lock_victim_address");
+}
+
+IDL_TEST(ecc_lock_victim_fill_early, 301, false) {
+  std::vector<LockRun> runs;
+  for (int d = -24; d <= -7; d++) runs.push_back({true, d, false});
+  lock_victim_sweep(sim, runs, "ecc_lock_victim_fill_early");
+}
+
+IDL_TEST(ecc_lock_victim_fill_late, 301, false) {
+  std::vector<LockRun> runs;
+  for (int d = -6; d <= 12; d++) runs.push_back({true, d, false});
+  lock_victim_sweep(sim, runs, "ecc_lock_victim_fill_late");
+}
+
+IDL_TEST(ecc_lock_victim_write, 301, false) {
+  std::vector<LockRun> runs;
+  for (int d = -6; d <= 4; d++) runs.push_back({true, d, true});
+  lock_victim_sweep(sim, runs, "ecc_lock_victim_write");
 }
 
 // An uncorrectable word in a dirty line X that other lines of its set push out of the cache: the read of the

@@ -52,11 +52,11 @@ uint64_t probe_reads(Sim& sim, const std::vector<std::vector<uint64_t>>& lines, 
 
 }  // namespace
 
-// Port 0 holds rready low while lines for it arrive from every slice at two per cycle: misses whose fills
-// return together with later hits, 64 lines in all. Ports 1 to 7 meanwhile read hits in the same slices, one
-// at a time. Their reads must complete within the specification's bound for a hit on a port that is not
-// stalled, which holds only if no slice holds their lines behind port 0's. The same probes run first with
-// port 0 idle, for comparison.
+// Port 0 holds rready low while lines for it arrive from every slice at once: four reads of one uncached line
+// per slice join one miss entry, so each fill answers four targets together, 64 lines in all. Ports 1 to 7
+// meanwhile read hits in the same slices, one at a time. Their reads must complete within the specification's
+// port isolation bound, which holds only if no slice holds their lines behind port 0's. The same probes run
+// first with port 0 idle, for comparison.
 IDL_TEST(rsp_port_isolation, 401, false) {
   sim.reset(8);
   sim.wait_tags_ready();
@@ -68,18 +68,13 @@ IDL_TEST(rsp_port_isolation, 401, false) {
   }
   const int slices = sim.opt.num_slices;
 
-  // two hot and two cold lines per slice for port 0, one hot line per slice for each other port
-  std::vector<uint64_t> hot, cold;
+  // one uncached line per slice for port 0, one cached line per slice for each other port
+  std::vector<uint64_t> cold;
   std::vector<std::vector<uint64_t>> probe(kPorts);
-  for (int i = 0; i < 32; i++) {
-    const int slice = i % slices;
-    hot.push_back(line_in(sim, slice, 1 + i / slices, 0, kCongestLines));
-    cold.push_back(line_in(sim, slice, 3 + i / slices, 0, kCongestLines));
-  }
+  for (int s = 0; s < slices; s++) cold.push_back(line_in(sim, s, 3, 0, kCongestLines));
   for (int p = 1; p < kPorts; p++) {
     for (int s = 0; s < slices; s++) probe[p].push_back(line_in(sim, s, 8 + p, 0, kProbeLines));
   }
-  for (uint64_t line : hot) sim.submit(sim.read(0, 0, line * kLineBytes, 1, 5));
   for (int p = 1; p < kPorts; p++) {
     for (uint64_t line : probe[p]) sim.submit(sim.read(p, 0, line * kLineBytes, 1, 5));
   }
@@ -96,7 +91,7 @@ IDL_TEST(rsp_port_isolation, 401, false) {
   std::vector<TxnP> congest;
   for (int round = 0; round < 4; round++) {
     for (int s = 0; s < slices; s++) {
-      congest.push_back(sim.read(0, round * 16 + s, cold[s] * kLineBytes, 1, 5));
+      congest.push_back(sim.read(0, (round * slices + s) % 64, cold[s] * kLineBytes, 1, 5));
       sim.submit(congest.back());
     }
   }

@@ -31,7 +31,8 @@ watchdog.
        blocking between slices, at 16 and 2 slices. Random drains, holds and flips under traffic with the
        hold queues in place: table, mask and hold-bound counts against the model, order per port and
        bucket, no request at a new slice while one of its bucket is left in another, a full hold queue
-       stalling only ports whose next request is for it, and the cases ``dr6_hold_departure_count``,
+       stalling only ports whose next request is for it, the room that each slice sees per port, a slice's
+       responses to other ports flowing while one port's ready stays low, and the cases ``dr6_hold_departure_count``,
        ``sr2_mask_until_flip`` and ``sr3_hold_bound_in_crossbar`` at unit level
    * - ``unit-mem_port``
      - ``idl_mem_port``
@@ -136,9 +137,15 @@ again and travels with a move. The unit testbench of the data array uses the sam
    * - ``ecc_clean_partial_write``, ``ecc_dirty_partial_write``, ``ecc_dirty_covering_write``,
        ``ecc_evict_poison``
      - writes meeting uncorrectable words in clean and dirty lines, poison on write-back
-   * - ``ecc_lock_victim``, ``ecc_evict_log``
-     - a locked line offered as the only victim of a fill (known failure, see the README), the error log of an
-       evicted line
+   * - ``ecc_lock_victim_address``, ``ecc_lock_victim_fill_early``, ``ecc_lock_victim_fill_late``,
+       ``ecc_lock_victim_write``
+     - a locked line offered as the only victim of a fill, swept in single cycles in four parts that run side
+       by side: the fill waits for the ECC result, then gives up and completes without install
+   * - ``ecc_evict_log``
+     - the error log of an evicted line
+   * - ``rsp_port_isolation``
+     - one port's R channel stalled while lines for it arrive from every slice, the other ports' read hits in
+       the same slices within the port isolation bound
    * - ``busy_line_writes``
      - eight ports writing one line under other traffic, with the completion bound on every transaction
    * - ``ecc_atomic``, ``ecc_reserve_move``

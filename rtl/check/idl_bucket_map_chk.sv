@@ -183,32 +183,37 @@ module idl_bucket_map_chk
     $error("flags match");
   end
 
-  // Raw counts take every event at once, so at a flip they show what is really in flight.
-  int raw[NUM_BUCKETS];
-  int raw_next[NUM_BUCKETS];
-
-  always_comb begin
-    raw_next = raw;
+  // In-flight count of the flipping bucket as of now, from its shadow count and the two cycles of
+  // events that the shadow has not taken yet. Only the one bucket is summed, because a count per
+  // bucket over every event source made the simulation model too large to compile.
+  function automatic int events_of(input bucket_t bucket, input logic [NUM_INC-1:0] valid,
+                                   input bucket_t [NUM_INC-1:0] buckets,
+                                   input logic [NUM_SLICES-1:0] retire_valid,
+                                   input retire_t [NUM_SLICES-1:0] retires);
+    int sum;
+    sum = 0;
     for (int i = 0; i < NUM_INC; i++) begin
-      if (inc_valid[i]) begin
-        raw_next[inc_bucket[i]] = raw_next[inc_bucket[i]] + 1;
+      if (valid[i] && buckets[i] == bucket) begin
+        sum++;
       end
     end
     for (int s = 0; s < NUM_SLICES; s++) begin
-      if (dec_valid[s]) begin
-        raw_next[dec_retire[s].bucket] = raw_next[dec_retire[s].bucket] - int'(dec_retire[s].count);
+      if (retire_valid[s] && retires[s].bucket == bucket) begin
+        sum -= int'(retires[s].count);
       end
     end
-  end
+    return sum;
+  endfunction
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int b = 0; b < NUM_BUCKETS; b++) begin
-        raw[b] <= 0;
-      end
-    end else begin
-      raw <= raw_next;
-    end
+  int flip_raw;
+  int flip_raw_next;
+
+  always_comb begin
+    flip_raw = shadow[flip_bucket] +
+        events_of(flip_bucket, inc_valid_d2, inc_bucket_d2, dec_valid_d2, dec_retire_d2) +
+        events_of(flip_bucket, inc_valid_d1, inc_bucket_d1, dec_valid_d1, dec_retire_d1);
+    flip_raw_next = flip_raw +
+        events_of(flip_bucket, inc_valid, inc_bucket, dec_valid, dec_retire);
   end
 
   // the mask follows the state, and a HELD bucket owns exactly one queue
@@ -299,8 +304,7 @@ module idl_bucket_map_chk
       end
     end
     if (flip_valid) begin
-      if (table_state[flip_bucket] != BKT_HELD || raw[flip_bucket] != 0 ||
-          raw_next[flip_bucket] != 0) begin
+      if (table_state[flip_bucket] != BKT_HELD || flip_raw != 0 || flip_raw_next != 0) begin
         flip_bad = 1'b1;
       end
       for (int h = 0; h < MAX_HOLD_QUEUES; h++) begin

@@ -276,6 +276,8 @@ module idl_slice
   logic rsp_retire_valid;
   bucket_t rsp_retire_bucket;
 
+  logic rsp_empty;
+
   idl_slice_rsp u_rsp (
       .clk               (gated_clk),
       .rst_n             (slice_rst_n),
@@ -287,7 +289,8 @@ module idl_slice
       .read_credit_return(read_credit_return),
       .ack_credit_return (ack_credit_return),
       .retire_valid      (rsp_retire_valid),
-      .retire_bucket     (rsp_retire_bucket)
+      .retire_bucket     (rsp_retire_bucket),
+      .empty             (rsp_empty)
   );
 
   assign line_rsp.valid = alive && rsp_out.valid;
@@ -356,7 +359,7 @@ module idl_slice
   end
 
   // idle for the power sequencer
-  assign ctl.idle = alive && input_empty && !pipe_busy && mshr_empty &&
+  assign ctl.idle = alive && input_empty && !pipe_busy && mshr_empty && rsp_empty &&
       (wbb_alloc.free_count == (WBB_IDX_W + 1)'(WBB_ENTRIES)) && !walk_ctl.busy && retire_idle;
 
   // events

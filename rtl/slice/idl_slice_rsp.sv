@@ -23,7 +23,8 @@ module idl_slice_rsp
     output logic ack_credit_return,
 
     output logic    retire_valid,
-    output bucket_t retire_bucket
+    output bucket_t retire_bucket,
+    output logic    empty
 );
 
   localparam int unsigned AckBase = READ_DEPTH;
@@ -39,6 +40,8 @@ module idl_slice_rsp
   // per port, so an answer waits only for an earlier answer to its own port.
   logic [Slots-1:0] occupied;
   slice_rsp_t slot_rsp[Slots];
+
+  assign empty = (occupied == '0);
   logic [Slots-1:0] slot_set;
   logic [Slots-1:0] slot_clear;
 

@@ -3,8 +3,9 @@ Design review
 
 The architecture was reviewed against the requirements by working concrete cases through it. Each row gives a
 failing case that the review showed, its severity, the change made, and the run or test that covers it. Rows
-DR-1 to DR-12 come from the review of the first plan, and rows SR-1 to SR-5 from the review of the bucket
-handoff. ``make model`` runs the Murphi models, and each fix in them has a constant that reproduces its
+DR-1 to DR-12 come from the review of the first plan, rows SR-1 to SR-5 from the review of the bucket
+handoff, and rows DR-13 to DR-25 from the review of the register map, usage policy, sequencer, walks, hold
+queues and atomics. ``make model`` runs the Murphi models, and each fix in them has a constant that reproduces its
 counterexample when turned off. Tests named as planned are directed top-level tests that are not yet in the
 suite, mostly because the reconfiguration they exercise is not built yet.
 
@@ -147,3 +148,135 @@ suite, mostly because the reconfiguration they exercise is not built yet.
        memory tracker, and a waiting walker slot collects freed write-back entries until it has enough.
      - ``unit-slice`` (busy line and walker admission phases), ``unit-tag_pipe`` (busy line phase), planned
        ``sr5_busy_line_drain``
+   * - DR-13
+     - A fully dirty slice powers down under eight ports of 50% writes. The memory port takes its write-backs
+       at under one line per cycle, so every normal-set slot waits for 12 entries, and the next slot starts
+       collecting in the cycle after the previous one passes. Every freed entry goes to the walker, so each
+       write-through and each non-installing fill with a write replays until the walk ends, about 19,000
+       cycles later. The miss entries fill with such fills, and each port's 64 write slots fill with writes to
+       that slice, so requests wait far over 2,000 cycles and writes stop on every port.
+     - high
+     - Specification changed. While requests also replay for want of an entry, freed entries go to the waiting
+       slot and to the oldest such request in turn. The slice's own write-throughs need about 0.125 of the
+       0.85 lines per cycle that the memory port takes from it, so the drain stays near 22,500 cycles.
+     - ``reconfig_under_traffic`` and ``perf_drain_under_traffic`` (completion bound on every transaction),
+       ``unit-tag_pipe`` walker phase with draining writes waiting for entries
+   * - DR-14
+     - A power-up returns bucket b first, and after the flip eight ports keep writing one line of b. Every
+       lookup sees HELD and joins the hold queue, which drains into the new slice at most one request per
+       cycle, and slower while same-line writes replay there. The queue never empties and the hold-bound
+       count never reaches zero, so b never returns to NORMAL, the next return never starts and the slice
+       stays out of service while the traffic lasts. Four such buckets keep every hold queue, and all later
+       handoffs stay DRAINING.
+     - high
+     - Specification changed. After the flip a request to the bucket waits at its lookup until the bucket is
+       NORMAL, so only the requests that saw HELD before the flip drain through the queue. The wait is at
+       most the drain of those requests, 16 in the queue and the few in the crossbar.
+     - planned ``hold_busy_bucket_return`` (power-up with eight ports writing one line of the first returning
+       bucket, every return finished while the traffic runs), ``unit-bucket_map`` (a flipped bucket under
+       lookups every cycle)
+   * - DR-15
+     - Global reset in step 5 of a power-down, with ``qreqn`` low and no answer yet, or while a slice is in
+       Q_STOPPED. ``qreqn`` was free during reset and every slice was declared powered after it. A ``qreqn``
+       that rises before the answer breaks the Q-channel handshake, one that resets low asks every powered
+       slice to stop, and a stopped slice gets its home buckets back while it is off, so their requests hang.
+     - high
+     - Specification changed. ``qreqn`` is high during reset, and the power controllers must be reset with
+       ``rst_n`` and leave reset in Q_RUN with every slice powered.
+     - ``reset_mid_power_down`` with reset in step 5 before the answer and with a slice stopped, the power
+       controller model reset by ``rst_n`` and checking ``qreqn`` through reset
+   * - DR-16
+     - An AtomicStore hits clean line X, whose word 5 is uncorrectable, with its bytes in word 0, and takes
+       the line's ECC lock. The walker slot of the set arrives before the ECC result and passes, because the
+       walker rule named only a partial write's lock. If the atomic left X dirty, the slot writes X back
+       with its uncorrectable word over memory's good copy. If it left X clean, the slot invalidates X, and
+       an atomic whose result is correctable then writes a way that no longer holds X, so its update is lost
+       after an OKAY response.
+     - high
+     - Specification changed. A walker slot also replays while an atomic waiting for its ECC result locks a
+       line of its set.
+     - planned ``atomic_ecc_lock_walk`` (atomics to clean lines with and without an uncorrectable word while a
+       clean-and-invalidate walk passes their set, memory image and responses checked), ``unit-tag_pipe``
+       walker phase with atomic locks
+   * - DR-17
+     - Firmware starts a clean walk of slice 5 at a STEAL of 15, then writes ``CMD`` to power slice 5 down,
+       or the policy picks it. The power-down is not refused, because a firmware walk is not a sequence, but
+       its step 2 needs the same walker. The specification did not say whether the sequence waits, cuts the
+       firmware walk short (WALK_DONE never set) or runs both. A move or return whose host runs a firmware
+       walk meets the same case.
+     - medium
+     - Specification changed. A firmware walk is never cut short, and the walk of a power-down, return or
+       move starts on that slice only when the firmware walk has finished.
+     - planned ``fw_walk_races_power_down`` (a firmware walk started before a power-down, a move and a return,
+       with WALK_DONE, RECONFIG_DONE and the memory image checked), ``unit-reconfig`` for the step order
+   * - DR-18
+     - A remap period ends in cycle P, and an APB write to ``CMD`` that moves bucket b to slice 4 completes
+       in cycle P + 1, whose state the policy uses to power slice 4 down. Neither rule sees a running
+       sequence, so both start, and the move targets a slice leaving service, the failure of DR-8. A
+       ``WALK_CTRL`` write for slice 4 in that cycle meets the same race.
+     - medium
+     - Specification changed. A ``CMD`` or ``WALK_CTRL`` write in the cycle in which the policy starts a
+       sequence is taken after it, and is refused or rejected as if that sequence were already running.
+     - ``unit-reconfig``, with command writes placed on the decision cycle
+   * - DR-19
+     - An AtomicStore ADD whose bytes lie in an uncorrectable word of a dirty line must get SLVERR and change
+       nothing. Only the atomics that return R were tied to the array read, and a write's B leaves at the
+       ordering point, so the AtomicStore's B could leave OKAY before the error is known.
+     - medium
+     - Specification changed. The B of an AtomicStore also waits for the slice's read of the line.
+     - ``ecc_atomic`` (known failure until atomics reach the atomic unit) with an AtomicStore into a dirty
+       line whose own word is uncorrectable, ``unit-data_array``
+   * - DR-20
+     - ``REMAP_PERIOD`` is 0x80000000 and uniform traffic runs at 3.4 lines per cycle. Each slice counts about
+       4.6 x 10^8 accesses, which fits, but the total of 7.3 x 10^9 wraps in the 32-bit ``USAGE_TOTAL`` to
+       3.0 x 10^9. With HIGH_PCT at 12, 100 c > 12 T then finds every slice hot, and the policy powers up a
+       slice that is not needed. A slice takes at most one request per cycle, so the unclamped total needs
+       36 bits and its product with HIGH_PCT 44.
+     - medium
+     - Specification changed. Values of ``REMAP_PERIOD`` above 0x0FFFFFFF act as 0x0FFFFFFF, so the total
+       fits in 32 bits, 100 c in 35 and the products with the percentages in 40.
+     - a bound assertion in the controller's checker that the total never wraps, run in ``unit-reconfig``
+       (a period of 2^28 cycles is too long to simulate, so the limit itself needs the formal run, not yet
+       written)
+   * - DR-21
+     - At cycle 50,000 of a 100,000-cycle period firmware writes 10,000 to ``REMAP_PERIOD``. When a write took
+       effect was not stated. A period counter compared for equality passes 10,000 without a match and ends
+       the period only when it wraps, about eight seconds later, while a model that ends the period at once
+       gives different counts.
+     - low
+     - Specification changed. A write takes effect from the next period.
+     - ``unit-reconfig``, with ``REMAP_PERIOD`` written below the cycles already elapsed
+   * - DR-22
+     - Firmware powers a slice down 90,000 cycles into a 100,000-cycle period, and the period ends during the
+       walk. The bucket table fixed the flip target when the bucket entered DRAINING, while step 4 and the
+       decisions chose it at the hold. ``USAGE_LAST`` changes in between, so the two rules name different
+       targets.
+     - low
+     - Specification changed. A power-down chooses each bucket's target from ``USAGE_LAST`` in the cycle of
+       its hold. Returns and moves fix their target when the bucket enters DRAINING.
+     - ``power_down_up`` with a period end during the walk, ``unit-reconfig`` (flip targets)
+   * - DR-23
+     - With the policy enabled and the reset fields of ``POLICY_CTRL``, slice 7 is cold for four periods and
+       its power controller denies every request. The power-down, deny and return end well within the next
+       100,000-cycle period, so slice 7 is in service at its end with its cold streak intact and is powered
+       down again. Every period the block writes back and moves the whole slice twice for as long as the
+       controller denies.
+     - low
+     - Specification changed. A power-down that ends in a deny clears the slice's cold streak.
+     - ``deny_then_return`` with the policy enabled and a power controller that always denies
+   * - DR-24
+     - A power-down of slice s ends in a deny and sets RECONFIG_DONE, and firmware then writes ``CMD`` to
+       power down slice u, which hosts home buckets of s still waiting to return. Whether the return was
+       still a sequence was not stated. If it is not, u leaves service and its whole-slice walk meets the
+       next return's bucket-mask walk of u.
+     - low
+     - Specification changed. A power-down that ends in a deny finishes, and sets RECONFIG_DONE, when its
+       returned buckets are all NORMAL in s, and runs as a sequence until then.
+     - ``deny_then_return``, with a power command written during the return
+   * - DR-25
+     - ``WALK_BASE`` is 0x2000 and ``WALK_LIMIT`` 0x1000 with the range filter. Whether the range is empty,
+       wraps through the top of the address space or is refused was not stated, so the lines to be written
+       back could not be predicted.
+     - low
+     - Specification changed. A range whose base is above its limit covers no line.
+     - ``walk_clean_range``

@@ -266,7 +266,8 @@ AtomicLoad, AtomicSwap and AtomicCompare return the original data as one R beat 
 ``rlast`` set, as well as a B response. As for a read, ``rdata`` carries the aligned 32-byte half of the line
 that holds the address, as the line stood before the atomic. The returned value is in the byte lanes of its
 address, and the other lanes hold the rest of that half. The R beat and B carry the same response, and both
-leave only after the slice has read the line, because the line's ECC result decides the response.
+leave only after the slice has read the line, because the line's ECC result decides the response. The B of
+an AtomicStore also waits for that read.
 
 An atomic must meet every rule below. The block answers one that breaks any of them with SLVERR and changes
 nothing. Where ``awatop`` encodes AtomicLoad, AtomicSwap or AtomicCompare, it also sends one SLVERR R beat of
@@ -463,7 +464,8 @@ A walk visits every set of one slice, and every reserve row, in the tag pipeline
 cycles (a STEAL of 0 acts as 1). A clean writes every dirty line that its filter covers back to memory and keeps
 it valid and clean. A clean and invalidate also invalidates every covered line. Neither discards dirty data.
 The filter covers the whole slice, the lines from ``WALK_BASE`` to ``WALK_LIMIT`` inclusive (by line address),
-or the lines whose bucket is set in ``WALK_BUCKETS``. A reserve disable walk cleans and invalidates every
+or the lines whose bucket is set in ``WALK_BUCKETS``. A range whose base is above its limit covers no line.
+A reserve disable walk cleans and invalidates every
 reserve row of the slice and touches no normal way. Requests keep flowing during a walk, and a line written after
 its set was visited can be dirty again when the walk ends. A walk ends when its last slot has passed and the
 write-back buffer entries present then have been taken by the memory port, so at its end memory holds, for every
@@ -575,7 +577,8 @@ and registers of the slices it leaves out read zero.
      - REMAP_PERIOD
      - RW
      - 0x000186A0
-     - [31:0] cycles per remap period; values below 1,024 act as 1,024
+     - [31:0] cycles per remap period; values below 1,024 act as 1,024 and values above 0x0FFFFFFF act as
+       0x0FFFFFFF, so that ``USAGE_TOTAL`` fits in 32 bits; a write takes effect from the next period
    * - 0x038
      - SEQ_CTRL
      - RW
@@ -665,7 +668,8 @@ and registers of the slices it leaves out read zero.
 
 Each cause in ``IRQ_STATUS`` is set by its event whatever ``IRQ_ENABLE`` holds, and ``irq`` is high while any
 bit is set in both. WALK_DONE is set when a firmware walk finishes, RECONFIG_DONE when a power-down, power-up or
-firmware move finishes (a power-down that ends in a Q-channel deny included), MOVE_REJECTED when a firmware move
+firmware move finishes (a power-down that ends in a Q-channel deny finishes when its returned buckets are
+all NORMAL in the slice, and runs as a sequence until then), MOVE_REJECTED when a firmware move
 is rejected and CMD_REFUSED when a power command or a walk start is refused. The sequencer's own walks set
 neither WALK_DONE nor WALK_STATUS.
 
@@ -683,7 +687,8 @@ the least used of them first, ties to the lowest slice number, when more than MI
 and no sequence runs. When some in-service slice has been hot for HYSTERESIS consecutive periods and a slice is
 off, the lowest-numbered slice that is off is powered up, when no sequence runs. A decision starts at most one
 sequence per period. Clearing ENABLE stops new decisions and leaves running sequences to finish.
-A slice out of service at the end of a period has both streaks cleared. When a power-up and a power-down are
+A slice out of service at the end of a period has both streaks cleared, and a power-down that ends in a
+Q-channel deny clears the slice's cold streak. When a power-up and a power-down are
 both due, the power-up is started. The decision uses the service state and sequence state of the cycle after
 the period end.
 
@@ -695,20 +700,24 @@ a sequence runs, when the slice is not in service, or when it is the only slice 
 refused when a sequence runs or the slice is powered. A refused power command changes nothing and sets
 CMD_REFUSED, and so does a ``CMD`` write with an OP of 3. A move follows `Firmware moves`_ and sets
 MOVE_REJECTED when it is rejected. A move also counts as a sequence, so it is refused with MOVE_REJECTED while
-another sequence runs.
+another sequence runs. A ``CMD`` or ``WALK_CTRL`` write that completes in the cycle in which the policy starts a
+sequence is taken after it, and is refused or rejected as if that sequence had already been running.
 
 A write to ``WALK_CTRL`` starts a firmware walk on one slice with the range in ``WALK_BASE`` and ``WALK_LIMIT``
 or the mask in ``WALK_BUCKETS``. It is refused, with its REFUSED bit and CMD_REFUSED, when a walk runs on the
 slice, when a sequence involves the slice, or when the slice is not in service. An OP of 0 or a FILTER of 3 is
 refused the same way. Its DONE bit and WALK_DONE are set when the walk has finished, write-back fence included.
+A firmware walk is never cut short. A power-down, return or move whose walk needs a slice on which a firmware
+walk runs starts its own walk there only when that walk has finished.
 
 Global reset and slice power cycle
 ----------------------------------
 
-While ``rst_n`` is low every port holds its ready and valid outputs low. After reset all state and all cached
-data are gone, every slice is powered and in service, bucket b maps to slice b mod 16 and every partition may
-allocate every way. A transfer offered in the first cycle after reset is accepted and served once the tags are
-initialized.
+While ``rst_n`` is low every port holds its ready and valid outputs low, and ``qreqn`` is high. The power
+controllers must be reset with ``rst_n`` and leave reset in Q_RUN with every slice powered, because the block loses
+the state of a Q-channel handshake in progress. After reset all state and all cached data are gone, every slice is
+powered and in service, bucket b maps to slice b mod 16 and every partition may allocate every way. A transfer
+offered in the first cycle after reset is accepted and served once the tags are initialized.
 
 A slice is powered down only after it holds no bucket and no line, so its power cycle loses no data. While it is
 off it is held in reset, its outputs are idle and its RAM contents are lost. Coming back, it initializes its tags
@@ -740,12 +749,13 @@ b mod 16) with both counts at zero and the mask bit clear.
    * - NORMAL
      - DRAINING
      - step 1 of a power-down of the bucket's slice, the return of a home bucket, or an accepted firmware move
-     - target slice fixed, mask bit set
+     - mask bit set, target slice fixed for a return or a move
    * - DRAINING
      - HELD
      - a walk that covers the bucket has finished in the bucket's slice, including its write-back fence, and a
        hold queue is free
-     - hold queue allocated to the bucket, mask bit stays set
+     - hold queue allocated to the bucket, target of a power-down chosen from ``USAGE_LAST`` of that cycle,
+       mask bit stays set
    * - HELD, not flipped
      - HELD, flipped
      - the in-flight counter is zero
@@ -756,17 +766,20 @@ b mod 16) with both counts at zero and the mask bit clear.
      - hold queue freed
 
 No other transition exists. A bucket never returns from DRAINING to NORMAL without a flip, and a second move
-of a bucket can only start once it is NORMAL again. A lookup that sees HELD, flipped or not, sends the request
-to the hold queue, so a lookup in the flip cycle sees HELD. Up to four buckets are HELD at once. A bucket that
+of a bucket can only start once it is NORMAL again. A lookup that sees HELD before the flip sends the request
+to the hold queue, and a lookup in the flip cycle sees HELD before the flip. After the flip a request to the
+bucket waits at its lookup until the bucket is NORMAL, so steady traffic to the bucket cannot keep its hold
+queue from emptying. Up to four buckets are HELD at once. A bucket that
 finds no free hold queue stays DRAINING, which is safe because a DRAINING bucket never allocates.
 
 Routing
 ~~~~~~~
 
-A request to a NORMAL or DRAINING bucket is sent to the bucket's slice. A request to a HELD bucket is sent to
-the bucket's hold queue, which is a crossbar destination of its own. After the flip the hold queue sends its
-requests in order to the new slice. A slice serves a request according to the mask bit that it reads when the
-request reaches the ordering point, not the state seen at routing.
+A request to a NORMAL or DRAINING bucket is sent to the bucket's slice. A request to a HELD bucket that has not
+flipped is sent to the bucket's hold queue, which is a crossbar destination of its own. After the flip the hold
+queue sends its requests in order to the new slice, and new requests to the bucket wait at their lookup. A
+slice serves a request according to the mask bit that it reads when the request reaches the ordering point,
+not the state seen at routing.
 
 Draining mask
 ~~~~~~~~~~~~~
@@ -842,14 +855,15 @@ an indirect hit, of any bucket, and the move of a normal victim into reserve sto
 unit, no line of a covered bucket is in the group, and none can come back because the mask bit stops every
 install.
 
-A walker slot passes stage 4 only when the write-back buffer can take every dirty line that it writes back,
-and a slot that cannot reserve them replays. A waiting slot collects the entries that free up, and requests
-arriving meanwhile cannot take them, so that a stream of write-throughs to one busy line cannot starve the
-walk. A later write to a line whose write-through still waits in the write-back buffer merges into that entry
-instead of taking another, and a memory request that waits for an older request to its line holds no memory
-tracker while it waits. A slot also replays while a line of its set is locked, by a miss
-entry whose targets are still replaying, by a miss entry waiting for its write-through, or by a partial write
-waiting for its ECC result. A slot writes back every dirty covered line and invalidates every covered line.
+A walker slot passes stage 4 only when the write-back buffer can take every dirty line that it writes back, and a
+slot that cannot reserve them replays. A waiting slot collects the entries that free up. While requests also replay
+for want of an entry, freed entries go to the slot and to the oldest such request in turn, so that neither a stream
+of write-throughs to one busy line nor the walk can starve the other. A later write to a line whose write-through
+still waits in the write-back buffer merges into that entry instead of taking another, and a memory request that
+waits for an older request to its line holds no memory tracker while it waits. A slot also replays while a line of
+its set is locked, by a miss entry whose targets are still replaying, by a miss entry waiting for its
+write-through, or by a partial write or atomic waiting for its ECC result. A slot writes back every dirty covered
+line and invalidates every covered line.
 
 The walk finishes when every write-back buffer entry present at the stage 4 pass of its last slot, whatever
 its cause, has been taken by the memory port. Only then do its buckets count as walked. From that point the

@@ -4,7 +4,7 @@ Design review
 The architecture was reviewed against the requirements by working concrete cases through it. Each row gives a
 failing case that the review showed, its severity, the change made, and the run or test that covers it. Rows
 DR-1 to DR-12 come from the review of the first plan, rows SR-1 to SR-5 from the review of the bucket
-handoff, and rows DR-13 to DR-25 from the review of the register map, usage policy, sequencer, walks, hold
+handoff, and rows DR-13 to DR-27 from the review of the register map, usage policy, sequencer, walks, hold
 queues and atomics. ``make model`` runs the Murphi models, and each fix in them has a constant that reproduces its
 counterexample when turned off. Tests named as planned are directed top-level tests that are not yet in the
 suite, mostly because the reconfiguration they exercise is not built yet.
@@ -280,3 +280,21 @@ suite, mostly because the reconfiguration they exercise is not built yet.
      - low
      - Specification changed. A range whose base is above its limit covers no line.
      - ``walk_clean_range``
+   * - DR-26
+     - A bucket-mask walk of slice 2 runs, and firmware sets ``WALK_BUCKETS`` for a walk of slice 3, as it
+       must because walks of two slices can run at once and share the filter registers. Whether the running
+       walk reads the registers live was not stated. If it does, the sets of slice 2 visited after the write
+       use the new mask, and lines of the first walk's buckets stay dirty.
+     - medium
+     - Specification changed. A walk takes its filter from the registers as they stand when ``WALK_CTRL`` is
+       written.
+     - ``walk_bucket_mask`` and ``walk_clean_range`` with the filter registers rewritten for a second slice
+       during the first walk
+   * - DR-27
+     - A firmware move of a bucket from slice 2 to slice 4 runs, and firmware writes ``CMD`` to power slice 4
+       down. The command rules refuse a power-down while a sequence runs, but the decisions said it waits for
+       moves in progress, so a test cannot tell whether CMD_REFUSED is set or the power-down follows the move.
+     - low
+     - Specification changed. The decision now agrees with the command rules: the power command is refused,
+       and the policy decides again at a later period end.
+     - ``move_rejected``, with a power command written during a move

@@ -703,12 +703,14 @@ MOVE_REJECTED when it is rejected. A move also counts as a sequence, so it is re
 another sequence runs. A ``CMD`` or ``WALK_CTRL`` write that completes in the cycle in which the policy starts a
 sequence is taken after it, and is refused or rejected as if that sequence had already been running.
 
-A write to ``WALK_CTRL`` starts a firmware walk on one slice with the range in ``WALK_BASE`` and ``WALK_LIMIT``
-or the mask in ``WALK_BUCKETS``. It is refused, with its REFUSED bit and CMD_REFUSED, when a walk runs on the
-slice, when a sequence involves the slice, or when the slice is not in service. An OP of 0 or a FILTER of 3 is
-refused the same way. Its DONE bit and WALK_DONE are set when the walk has finished, write-back fence included.
-A firmware walk is never cut short. A power-down, return or move whose walk needs a slice on which a firmware
-walk runs starts its own walk there only when that walk has finished.
+A write to ``WALK_CTRL`` starts a firmware walk on one slice with the range in ``WALK_BASE`` and ``WALK_LIMIT`` or
+the mask in ``WALK_BUCKETS``. It is refused, with its REFUSED bit and CMD_REFUSED, when a walk runs on the slice,
+when a sequence involves the slice, or when the slice is not in service. An OP of 0 or a FILTER of 3 is refused the
+same way. Its DONE bit and WALK_DONE are set when the walk has finished, write-back fence included. A walk takes
+its filter from ``WALK_BASE``, ``WALK_LIMIT`` and ``WALK_BUCKETS`` as they stand when ``WALK_CTRL`` is written, so
+they can be set for a walk of another slice while one runs. A firmware walk is never cut short. A power-down,
+return or move whose walk needs a slice on which a firmware walk runs starts its own walk there only when that walk
+has finished.
 
 Global reset and slice power cycle
 ----------------------------------
@@ -955,8 +957,9 @@ These points were left open by the design description and were fixed while the m
 * The return after a Q-channel deny is the power-up return without tag initialization. The slice stays out
   of service until its home buckets are back, so firmware cannot move other buckets to it meanwhile.
 * Home buckets return in increasing bucket number.
-* The power-down of a slice waits for bucket moves already in progress that involve the slice. Moves started
-  afterwards are rejected because the slice is out of service.
+* A power-down does not start while a bucket move runs, because a move counts as a sequence. A power command
+  is then refused, and the policy decides again at a later period end. Moves started after the power-down
+  are rejected because the slice is out of service.
 * The target of a held bucket must be in service at the flip. With one sequence at a time this holds when the
   target is chosen at the hold.
 * Step 3 of the power-down adds nothing to the counters' guarantee. It is kept as stated, and the flip rule

@@ -4,7 +4,7 @@ Design review
 The architecture was reviewed against the requirements by working concrete cases through it. Each row gives a
 failing case that the review showed, its severity, the change made, and the run or test that covers it. Rows
 DR-1 to DR-12 come from the review of the first plan, rows SR-1 to SR-5 from the review of the bucket
-handoff, and rows DR-13 to DR-27 from the review of the register map, usage policy, sequencer, walks, hold
+handoff, and rows DR-13 to DR-28 from the review of the register map, usage policy, sequencer, walks, hold
 queues and atomics. ``make model`` runs the Murphi models, and each fix in them has a constant that reproduces its
 counterexample when turned off. Tests named as planned are directed top-level tests that are not yet in the
 suite, mostly because the reconfiguration they exercise is not built yet.
@@ -298,3 +298,15 @@ suite, mostly because the reconfiguration they exercise is not built yet.
      - Specification changed. The decision now agrees with the command rules: the power command is refused,
        and the policy decides again at a later period end.
      - ``move_rejected``, with a power command written during a move
+   * - DR-28
+     - Eight ports each keep eight single-line reads of line X outstanding (L = 8, a bound of 2,064 cycles)
+       while the bucket of X is DRAINING for a power-down walk of about 20,000 cycles. A non-installing miss
+       entry serves four targets per memory round trip of up to 300 cycles, the other reads replay on its
+       lock, and the next entry fetches only after it, so the 64th read completes after 16 round trips, up
+       to 4,800 cycles. Atomics to X alternate a write-through and a fetch, up to 600 cycles per four.
+     - medium
+     - Specification changed. A fill that does not install also completes, as further targets, the requests
+       to its line that wait in the replay table when it arrives, so a hot line costs one round trip per
+       batch of waiting requests.
+     - planned ``drain_hot_line_reads`` (eight ports reading and atomically updating one line of a draining
+       bucket, completion bound on every transaction), ``unit-mshr``

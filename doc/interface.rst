@@ -925,9 +925,10 @@ drains and errors.
   line is invalidated and the request replays as a miss, ahead of the requests that waited on the lock. It was
   already accepted, so its B response is not repeated.
 * A miss that fetches (read, partial write, atomic) waits while its line is in the write-back buffer.
-* A fill that does not install completes every target from its fill buffer in arrival order. Reads take the
-  buffer's data, writes and atomics are applied to it, and if any write was applied the whole line goes to the
-  write-back buffer as a write-through. The entry keeps its line locked until the memory port has taken it. A
+* A fill that does not install completes every target from its fill buffer in arrival order, and after them,
+  as further targets, the requests to its line that wait in the replay table when the fill arrives. Reads take
+  the buffer's data, writes and atomics are applied to it, and if any write was applied the whole line goes to
+  the write-back buffer as a write-through. The entry keeps its line locked until the memory port has taken it. A
   fill that cannot reserve its write-back buffer entry replays.
 * An install reads its victim for the write-back in the same bank command as it writes the new line, after
   every older command to that way, and the victim's write-back buffer entry is reserved at stage 4.

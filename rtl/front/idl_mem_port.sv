@@ -4,7 +4,8 @@ module idl_mem_port
     parameter int unsigned NUM_SLICES = 16,
     parameter int unsigned QUEUE_DEPTH = 2,
     localparam int unsigned AxiCacheW = 4,
-    localparam int unsigned AxiProtW = 3
+    localparam int unsigned AxiProtW = 3,
+    localparam int unsigned ShareW = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -89,9 +90,24 @@ module idl_mem_port
   line_addr_t read_error_line[NUM_MEM_PORTS];
   slice_idx_t read_error_slice[NUM_MEM_PORTS];
 
+  // drain configuration
+  // It is registered here, so the channels' arbitration starts from flops and not from the
+  // register block or the reconfiguration controller.
+  logic reserve_active;
+  logic [ShareW-1:0] share_limit;
   logic [NUM_SLICES-1:0] slice_draining;
 
-  assign slice_draining = cfg.slice_draining[NUM_SLICES-1:0];
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reserve_active <= 1'b0;
+      share_limit    <= '0;
+      slice_draining <= '0;
+    end else begin
+      reserve_active <= cfg.drain_share_enable && (|cfg.slice_draining[NUM_SLICES-1:0]);
+      share_limit    <= (cfg.drain_share == '0) ? '0 : cfg.drain_share - 1'b1;
+      slice_draining <= cfg.slice_draining[NUM_SLICES-1:0];
+    end
+  end
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
     for (genvar p = 0; p < NUM_MEM_PORTS; p++) begin : g_port
@@ -114,8 +130,8 @@ module idl_mem_port
         .req_valid         (req_valid[p]),
         .req_data          (req_data[p]),
         .req_ready         (req_ready[p]),
-        .drain_share_enable(cfg.drain_share_enable),
-        .drain_share       (cfg.drain_share),
+        .reserve_active    (reserve_active),
+        .share_limit       (share_limit),
         .slice_draining    (slice_draining),
         .m_axi_awvalid     (m_axi_awvalid[p]),
         .m_axi_awready     (m_axi_awready[p]),

@@ -18,8 +18,8 @@ module idl_mem_port_chan
     output logic     [NUM_SLICES-1:0] req_ready,
 
     // drain share
-    input logic                  drain_share_enable,
-    input logic [    ShareW-1:0] drain_share,
+    input logic                  reserve_active,
+    input logic [    ShareW-1:0] share_limit,
     input logic [NUM_SLICES-1:0] slice_draining,
 
     // write address
@@ -153,14 +153,12 @@ module idl_mem_port_chan
   logic [NUM_SLICES-1:0] arb_grant;
   logic [SliceW-1:0] arb_idx;
   logic arb_valid;
-  logic reserve_active;
   logic [CountW-1:0] reserve_level;
   logic [PipeCountW-1:0] pipe_count;
   logic normal_room;
   logic drain_room;
   logic priority_mode;
   logic [ShareW-1:0] share_count;
-  logic [ShareW-1:0] share_limit;
   logic pick_drain;
 
   // check stage
@@ -303,7 +301,6 @@ module idl_mem_port_chan
   // eligible heads
   // A head that waits for an older entry of its line, or that is already in
   // the check pipeline, stays out, so it never holds back the other slices.
-  assign reserve_active = drain_share_enable && (|slice_draining);
   assign reserve_level = reserve_active ? CountW'(MEM_RSV_TRACKERS) : '0;
   assign pipe_count = PipeCountW'(s1_valid) + PipeCountW'(s2_valid);
   assign normal_room = free_count > reserve_level + CountW'(pipe_count);
@@ -332,7 +329,6 @@ module idl_mem_port_chan
   // drain share
   // After share_limit grants to other requests in a row, only draining
   // write-backs may be picked while one is eligible.
-  assign share_limit   = (drain_share == '0) ? '0 : drain_share - 1'b1;
   assign priority_mode = (|drain_request) && (share_count >= share_limit);
   assign arb_request   = priority_mode ? drain_request : any_request;
 

@@ -4,7 +4,9 @@ module idl_xbar_req_chk
     parameter int unsigned NUM_SLICES = MAX_SLICES,
     parameter int unsigned NUM_HOLD = MAX_HOLD_QUEUES,
     parameter int unsigned NUM_SOURCES = NUM_PORTS + NUM_HOLD,
-    parameter int unsigned HOLD_IDX_W = 2
+    parameter int unsigned HOLD_IDX_W = 2,
+    parameter int unsigned WRITE_DEPTH = 8,
+    parameter int unsigned WRITE_IDX_W = 3
 ) (
     input logic                                         clk,
     input logic                                         rst_n,
@@ -37,7 +39,16 @@ module idl_xbar_req_chk
     input slice_idx_t                                   stage_slice  [ NUM_PORTS],
     input logic       [ NUM_PORTS-1:0]                  stage_move,
     input logic       [NUM_SLICES-1:0]                  load,
-    input logic       [NUM_SLICES-1:0][NUM_SOURCES-1:0] grant
+    input logic       [NUM_SLICES-1:0][NUM_SOURCES-1:0] grant,
+    input logic       [ NUM_PORTS-1:0][ NUM_SLICES-1:0] queue_push,
+    input logic       [ NUM_PORTS-1:0][ NUM_SLICES-1:0] queue_pop,
+    input logic       [ NUM_PORTS-1:0][ NUM_SLICES-1:0] head_carries,
+    input logic       [ NUM_PORTS-1:0][WRITE_DEPTH-1:0] write_free,
+    input logic       [ NUM_PORTS-1:0]                  write_take,
+    input logic       [ NUM_PORTS-1:0][WRITE_IDX_W-1:0] write_alloc,
+    input logic       [ NUM_PORTS-1:0][ NUM_SLICES-1:0] offer,
+    input logic       [ NUM_PORTS-1:0]                  offer_valid,
+    input logic       [ NUM_PORTS-1:0][WRITE_IDX_W-1:0] offer_idx
 );
 
   localparam int unsigned SliceW = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1;
@@ -85,12 +96,14 @@ module idl_xbar_req_chk
     end
 
     // A port is refused only behind a staged request whose own slice queue is full, or whose
-    // hold queue is full or taken by another port this cycle.
+    // hold queue is full or taken by another port this cycle, or behind a staged write while
+    // the port's write storage is full.
     port_refused_behind_full :
     assert property (@(posedge clk) disable iff (!rst_n)
         in_valid[p] && !in_ready[p] |-> stage_valid[p] &&
         (stage_held[p] ? (!hold_in_ready[stage_queue[p]] || !hold_grant[stage_queue[p]][p]) :
-                         queue_full[p][staged_slice[SliceW-1:0]]))
+                         (queue_full[p][staged_slice[SliceW-1:0]] ||
+                          (staged_req.op != LREQ_READ && write_free[p] == '0))))
     else begin
       failures++;
       $error("port refused behind full");
@@ -159,6 +172,60 @@ module idl_xbar_req_chk
     end
   end
 
+  // write storage: one entry per queued write, and one offered head per port
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_write
+    localparam int unsigned HeldW = $clog2(WRITE_DEPTH + 1);
+    logic [HeldW-1:0] queued_writes;
+    logic push_write;
+    logic pop_write;
+
+    assign push_write = (queue_push[p] != '0) && stage_req[p].op != LREQ_READ;
+    assign pop_write  = (queue_pop[p] & head_carries[p]) != '0;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        queued_writes <= '0;
+      end else begin
+        queued_writes <= queued_writes + HeldW'(push_write) - HeldW'(pop_write);
+      end
+    end
+
+    write_entries_match_queue :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        int'(WRITE_DEPTH) - $countones(write_free[p]) == int'(queued_writes))
+    else begin
+      failures++;
+      $error("write entries match queue");
+    end
+
+    write_alloc_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        write_take[p] |-> write_free[p][write_alloc[p]])
+    else begin
+      failures++;
+      $error("write alloc free");
+    end
+
+    offer_one_write_head :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $onehot0(offer[p]) && (offer[p] & ~head_carries[p]) == '0 &&
+        offer_valid[p] == (offer[p] != '0) && (!offer_valid[p] || !write_free[p][offer_idx[p]]))
+    else begin
+      failures++;
+      $error("offer one write head");
+    end
+
+    for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
+      write_granted_when_offered :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          grant[s][p] && head_carries[p][s] |-> offer[p][s])
+      else begin
+        failures++;
+        $error("write granted when offered");
+      end
+    end
+  end
+
   for (genvar h = 0; h < NUM_HOLD; h++) begin : g_hold
     line_req_t req;
 
@@ -208,8 +275,9 @@ module idl_xbar_req_chk
 
     assign req = out_req[s];
 
+    // a head with data requests only while its port offers it
     for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_request
-      assign request[p] = !queue_empty[p][s];
+      assign request[p] = !queue_empty[p][s] && (!head_carries[p][s] || offer[p][s]);
     end
 
     for (genvar h = 0; h < NUM_HOLD; h++) begin : g_hold_request
@@ -268,7 +336,9 @@ endmodule
 bind idl_xbar_req idl_xbar_req_chk #(
     .NUM_SLICES(NUM_SLICES),
     .NUM_HOLD  (NUM_HOLD),
-    .HOLD_IDX_W(HoldIdxW)
+    .HOLD_IDX_W(HoldIdxW),
+    .WRITE_DEPTH(WRITE_DEPTH),
+    .WRITE_IDX_W(WriteIdxW)
 ) u_xbar_req_chk (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -301,5 +371,14 @@ bind idl_xbar_req idl_xbar_req_chk #(
     .stage_slice  (stage_slice),
     .stage_move   (stage_move),
     .load         (load),
-    .grant        (grant)
+    .grant        (grant),
+    .queue_push   (queue_push),
+    .queue_pop    (queue_pop),
+    .head_carries (head_carries),
+    .write_free   (write_free),
+    .write_take   (write_take),
+    .write_alloc  (write_alloc),
+    .offer        (offer),
+    .offer_valid  (offer_valid),
+    .offer_idx    (offer_idx)
 );

@@ -4,6 +4,7 @@ module idl_xbar_req
     parameter int unsigned NUM_SLICES = MAX_SLICES,
     parameter int unsigned QUEUE_DEPTH = 2,
     parameter int unsigned NUM_HOLD = MAX_HOLD_QUEUES,
+    parameter int unsigned WRITE_DEPTH = 8,
     localparam int unsigned NumSources = NUM_PORTS + NUM_HOLD,
     localparam int unsigned HoldIdxW = (NUM_HOLD > 1) ? $clog2(NUM_HOLD) : 1
 ) (
@@ -45,6 +46,66 @@ module idl_xbar_req
   localparam int unsigned CountW = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned GrantIdxW = (NumSources > 1) ? $clog2(NumSources) : 1;
   localparam int unsigned PortIdxW = $clog2(NUM_PORTS);
+  localparam int unsigned SliceIdxW = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1;
+  localparam int unsigned WriteIdxW = (WRITE_DEPTH > 1) ? $clog2(WRITE_DEPTH) : 1;
+
+  // A queued request keeps its header and, when it carries data, the index of its data in
+  // the port's write storage. Reads carry none, so the queues hold no data bits.
+  typedef struct packed {
+    lreq_op_e op;
+    line_addr_t line;
+    port_idx_t port;
+    rdb_slot_t slot;
+    wr_txn_t txn;
+    part_t part;
+    bucket_t bucket;
+    atomic_desc_t atomic;
+  } req_head_t;
+
+  typedef struct packed {
+    line_mask_t mask;
+    line_data_t data;
+  } req_payload_t;
+
+  typedef struct packed {
+    req_head_t head;
+    logic [WriteIdxW-1:0] write_idx;
+  } queue_entry_t;
+
+  localparam int unsigned HeadW = $bits(req_head_t);
+  localparam int unsigned PayloadW = $bits(req_payload_t);
+  localparam int unsigned EntryW = $bits(queue_entry_t);
+
+  if (HeadW + PayloadW != ReqW) begin : g_field_check
+    $error("req_head_t and req_payload_t must cover every field of line_req_t");
+  end
+
+  // the data and strobes stay behind
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic req_head_t head_of(input line_req_t req);
+    head_of.op = req.op;
+    head_of.line = req.line;
+    head_of.port = req.port;
+    head_of.slot = req.slot;
+    head_of.txn = req.txn;
+    head_of.part = req.part;
+    head_of.bucket = req.bucket;
+    head_of.atomic = req.atomic;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic line_req_t join_request(input req_head_t head, input req_payload_t payload);
+    join_request.op = head.op;
+    join_request.line = head.line;
+    join_request.port = head.port;
+    join_request.slot = head.slot;
+    join_request.txn = head.txn;
+    join_request.part = head.part;
+    join_request.bucket = head.bucket;
+    join_request.atomic = head.atomic;
+    join_request.mask = payload.mask;
+    join_request.data = payload.data;
+  endfunction
 
   // flat copies of the interface arrays
   logic [NUM_PORTS-1:0] in_valid;
@@ -94,21 +155,44 @@ module idl_xbar_req
   logic [NUM_PORTS-1:0][HoldIdxW-1:0] stage_queue;
   logic [NUM_PORTS-1:0] stage_move;
   logic [NUM_PORTS-1:0] stage_to_hold;
+  logic [NUM_PORTS-1:0] stage_carries;
 
   // queue per (port, slice)
   logic [NUM_PORTS-1:0][NUM_SLICES-1:0] queue_push;
   logic [NUM_PORTS-1:0][NUM_SLICES-1:0] queue_pop;
   logic [NUM_PORTS-1:0][NUM_SLICES-1:0] queue_full;
   logic [NUM_PORTS-1:0][NUM_SLICES-1:0] queue_empty;
-  logic [ReqW-1:0] queue_head[NUM_PORTS][NUM_SLICES];
+  queue_entry_t queue_head[NUM_PORTS][NUM_SLICES];
+  logic [NUM_PORTS-1:0][NUM_SLICES-1:0] head_carries;
+
+  // write storage per port
+  // A queued write or atomic keeps its data and strobes here until its slice takes it. Each
+  // port offers at most one such head per cycle, round-robin over the slices whose output
+  // was not stalled in the last cycle, so one read port per storage serves every slice.
+  logic [NUM_PORTS-1:0][WRITE_DEPTH-1:0] write_free;
+  logic [NUM_PORTS-1:0] write_room;
+  logic [NUM_PORTS-1:0][WriteIdxW-1:0] write_alloc;
+  logic [NUM_PORTS-1:0] write_take;
+  logic [NUM_PORTS-1:0][NUM_SLICES-1:0] offer;
+  logic [NUM_PORTS-1:0] offer_valid;
+  logic [NUM_PORTS-1:0] offer_done;
+  logic [NUM_PORTS-1:0][WriteIdxW-1:0] offer_idx;
+  req_payload_t offer_payload[NUM_PORTS];
+  logic [NUM_SLICES-1:0] slice_stalled;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     logic [NUM_SLICES-1:0] dest;
+    logic [NUM_SLICES-1:0] offer_request;
+    logic [SliceIdxW-1:0] offer_grant_idx;
+    req_payload_t write_store[WRITE_DEPTH];
+    queue_entry_t stage_entry;
 
     assign lookup_bucket[p] = in_req[p].bucket;
     assign dest = stage_held[p] ? '0 : NUM_SLICES'(1) << stage_slice[p];
+    assign stage_carries[p] = (stage_req[p].op != LREQ_READ);
     assign stage_move[p] = stage_valid[p] &&
-        (stage_held[p] ? stage_to_hold[p] : !(|(dest & queue_full[p])));
+        (stage_held[p] ? stage_to_hold[p] :
+                         !(|(dest & queue_full[p])) && (!stage_carries[p] || write_room[p]));
     assign in_ready[p] = rst_n && (!stage_valid[p] || stage_move[p]);
     assign queue_push[p] = stage_move[p] ? dest : '0;
     assign inc_valid[p] = in_valid[p] && in_ready[p] && !lookup_held[p];
@@ -133,23 +217,92 @@ module idl_xbar_req
       end
     end
 
+    // lowest free entry
+    always_comb begin
+      write_alloc[p] = '0;
+      for (int e = WRITE_DEPTH - 1; e >= 0; e--) begin
+        if (write_free[p][e]) begin
+          write_alloc[p] = WriteIdxW'(e);
+        end
+      end
+    end
+
+    assign stage_entry = '{head: head_of(stage_req[p]), write_idx: write_alloc[p]};
+    assign write_room[p] = |write_free[p];
+    assign write_take[p] = stage_move[p] && !stage_held[p] && stage_carries[p];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        write_free[p] <= '1;
+      end else begin
+        if (write_take[p]) begin
+          write_free[p][write_alloc[p]] <= 1'b0;
+        end
+        if (offer_done[p]) begin
+          write_free[p][offer_idx[p]] <= 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (write_take[p]) begin
+        write_store[write_alloc[p]] <= '{mask: stage_req[p].mask, data: stage_req[p].data};
+      end
+    end
+
+    // one data-carrying head offered per cycle
+    for (genvar s = 0; s < NUM_SLICES; s++) begin : g_offer_request
+      assign offer_request[s] = head_carries[p][s] && !slice_stalled[s];
+    end
+
+    idl_rr_arb #(
+        .N(NUM_SLICES)
+    ) u_offer_arb (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .request    (offer_request),
+        .advance    (offer_done[p]),
+        .grant      (offer[p]),
+        .grant_idx  (offer_grant_idx),
+        .grant_valid(offer_valid[p])
+    );
+
+    assign offer_done[p] = |(offer[p] & queue_pop[p]);
+
+    always_comb begin
+      offer_idx[p] = '0;
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        offer_idx[p] |= {WriteIdxW{offer[p][s]}} & queue_head[p][s].write_idx;
+      end
+    end
+
+    assign offer_payload[p] = write_store[offer_idx[p]];
+
+    // the one-hot offer drives the index mux
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_offer_idx;
+    assign unused_offer_idx = ^offer_grant_idx;
+    /* verilator lint_on UNUSEDSIGNAL */
+
     for (genvar s = 0; s < NUM_SLICES; s++) begin : g_queue
       logic [CountW-1:0] count;
 
       idl_fifo #(
-          .WIDTH(ReqW),
+          .WIDTH(EntryW),
           .DEPTH(QUEUE_DEPTH)
       ) u_queue (
           .clk      (clk),
           .rst_n    (rst_n),
           .push     (queue_push[p][s]),
-          .push_data(stage_req[p]),
+          .push_data(stage_entry),
           .full     (queue_full[p][s]),
           .pop      (queue_pop[p][s]),
           .pop_data (queue_head[p][s]),
           .empty    (queue_empty[p][s]),
           .count    (count)
       );
+
+      assign head_carries[p][s] = !queue_empty[p][s] && (queue_head[p][s].head.op != LREQ_READ);
 
       // occupancy is visible through full and empty
       /* verilator lint_off UNUSEDSIGNAL */
@@ -217,10 +370,12 @@ module idl_xbar_req
     logic [NumSources-1:0] request;
     logic [GrantIdxW-1:0] grant_idx;
     logic grant_valid;
-    logic [ReqW-1:0] selected;
+    logic [HeadW-1:0] selected_head;
+    logic [PayloadW-1:0] selected_payload;
 
+    // a head with data waits for its port's offer
     for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_request
-      assign request[p] = !queue_empty[p][s];
+      assign request[p] = !queue_empty[p][s] && (!head_carries[p][s] || offer[p][s]);
       assign queue_pop[p][s] = load[s] && grant[s][p];
     end
 
@@ -242,13 +397,18 @@ module idl_xbar_req
         .grant_valid(grant_valid)
     );
 
+    // reads leave with zero data and strobes
     always_comb begin
-      selected = '0;
+      selected_head = '0;
+      selected_payload = '0;
       for (int p = 0; p < NUM_PORTS; p++) begin
-        selected |= {ReqW{grant[s][p]}} & queue_head[p][s];
+        selected_head |= {HeadW{grant[s][p]}} & queue_head[p][s].head;
+        selected_payload |= {PayloadW{grant[s][p] && head_carries[p][s]}} & offer_payload[p];
       end
       for (int h = 0; h < NUM_HOLD; h++) begin
-        selected |= {ReqW{grant[s][NUM_PORTS+h]}} & ReqW'(hold_data[h]);
+        selected_head |= {HeadW{grant[s][NUM_PORTS+h]}} & head_of(hold_data[h]);
+        selected_payload |= {PayloadW{grant[s][NUM_PORTS+h] && hold_data[h].op != LREQ_READ}} &
+            PayloadW'({hold_data[h].mask, hold_data[h].data});
       end
     end
 
@@ -256,15 +416,19 @@ module idl_xbar_req
       if (!rst_n) begin
         out_valid[s] <= 1'b0;
         out_hold[s]  <= '0;
-      end else if (load[s]) begin
-        out_valid[s] <= grant_valid;
-        out_hold[s]  <= grant[s][NUM_PORTS+:NUM_HOLD];
+        slice_stalled[s] <= 1'b0;
+      end else begin
+        if (load[s]) begin
+          out_valid[s] <= grant_valid;
+          out_hold[s]  <= grant[s][NUM_PORTS+:NUM_HOLD];
+        end
+        slice_stalled[s] <= out_valid[s] && !out_ready[s];
       end
     end
 
     always_ff @(posedge clk) begin
       if (load[s] && grant_valid) begin
-        out_req[s] <= line_req_t'(selected);
+        out_req[s] <= join_request(selected_head, selected_payload);
       end
     end
 

@@ -12,6 +12,7 @@ module tb_xbar;
   localparam int unsigned HISTORY = LATENCY + 1;
   // unloaded cycles from acceptance to the far side
   localparam int unsigned REQ_LATENCY = 3;
+  localparam int unsigned WRITE_DEPTH = 8;
   localparam int unsigned RSP_LATENCY = 2;
   localparam int unsigned MAX_RETIRE = 7;
   localparam int unsigned HOT_BUCKETS = 6;
@@ -136,7 +137,8 @@ module tb_xbar;
   idl_xbar_req #(
       .NUM_SLICES (SLICES),
       .QUEUE_DEPTH(DEPTH),
-      .NUM_HOLD   (HOLDS)
+      .NUM_HOLD   (HOLDS),
+      .WRITE_DEPTH(WRITE_DEPTH)
   ) u_xbar_req (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -180,6 +182,8 @@ module tb_xbar;
     int accepted;
     bit held;
     bit pushed;
+    bit carries;
+    line_req_t req;
   } sent_t;
 
   sent_t sent[int];
@@ -188,6 +192,8 @@ module tb_xbar;
   int bucket_expect[NUM_PORTS][NUM_BUCKETS][$];
   int rsp_expect[SLICES][NUM_PORTS][$];
   int req_open[NUM_PORTS][SLICES];
+  // direct writes and atomics per port, accepted and not yet at their slice
+  int writes_open[NUM_PORTS];
   int rsp_open[SLICES][NUM_PORTS];
   // the last request each port handed over, which may still sit in the input stage
   int last_id[NUM_PORTS];
@@ -222,6 +228,7 @@ module tb_xbar;
   int flips;
   int returns;
   int full_stalls;
+  int write_stalls;
   int mask_arrivals;
   int flip_cycle_lookups;
 
@@ -232,6 +239,7 @@ module tb_xbar;
   int rsp_ready_percent;
   int retire_percent;
   int hot_percent;
+  int write_percent;
   int cmd_percent;
   int force_bucket;
   logic [SLICES-1:0] sink_blocked;
@@ -291,6 +299,7 @@ module tb_xbar;
         req_open[p][s] = 0;
         rsp_open[s][p] = 0;
         last_id[p] = -1;
+        writes_open[p] = 0;
       end
       rsp_pending[s].delete();
       retire_pending[s].delete();
@@ -300,8 +309,13 @@ module tb_xbar;
   function automatic line_req_t new_request(input int port);
     line_req_t req;
     req = line_req_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
-    req.data[31:0] = 32'(next_id);
+    req.line[31:0] = 32'(next_id);
     req.port = port_idx_t'(port);
+    if (int'($urandom_range(99, 0)) >= write_percent) begin
+      req.op = LREQ_READ;
+    end else begin
+      req.op = ($urandom_range(3, 0) == 0) ? LREQ_ATOMIC : LREQ_WRITE;
+    end
     if (force_bucket >= 0) begin
       req.bucket = bucket_t'(force_bucket);
     end else if (int'($urandom_range(99, 0)) < hot_percent) begin
@@ -315,7 +329,9 @@ module tb_xbar;
         bucket: int'(req.bucket),
         accepted: -1,
         held: 1'b0,
-        pushed: 1'b0
+        pushed: 1'b0,
+        carries: req.op != LREQ_READ,
+        req: req
     };
     next_id++;
     return req;
@@ -407,6 +423,7 @@ module tb_xbar;
     int held_accepts[NUM_BUCKETS];
     int pushed_bucket[HOLDS];
     bit legal;
+    line_req_t expected_req;
 
     fill_now  = queue_fill;
     bound_now = bound;
@@ -418,11 +435,15 @@ module tb_xbar;
     for (int h = 0; h < HOLDS; h++) begin
       pushed_bucket[h] = -1;
       if (push_valid[h] && push_ready[h]) begin
-        id = int'(push_data[h].data[31:0]);
+        id = int'(push_data[h].line[31:0]);
         checks++;
         if (!sent.exists(id) || !sent[id].held || sent[id].pushed) begin
           fail($sformatf("hold queue %0d took request %0d, not held or pushed twice", h, id));
           continue;
+        end
+        checks++;
+        if (push_data[h] != sent[id].req) begin
+          fail($sformatf("hold queue %0d took request %0d altered", h, id));
         end
         bucket = sent[id].bucket;
         pushed_bucket[h] = bucket;
@@ -450,6 +471,10 @@ module tb_xbar;
         legal = 1'b0;
         if (last_id[p] >= 0 && !sent[last_id[p]].held) begin
           legal = req_open[p][sent[last_id[p]].slice] > DEPTH;
+          if (!legal && sent[last_id[p]].carries && writes_open[p] > WRITE_DEPTH) begin
+            legal = 1'b1;
+            write_stalls++;
+          end
         end else if (last_id[p] >= 0 && !sent[last_id[p]].pushed) begin
           bucket = sent[last_id[p]].bucket;
           for (int h = 0; h < HOLDS; h++) begin
@@ -476,7 +501,7 @@ module tb_xbar;
         end
       end
       if (port_valid[p] && port_ready[p]) begin
-        id = int'(port_data[p].data[31:0]);
+        id = int'(port_data[p].line[31:0]);
         bucket = int'(port_data[p].bucket);
         sent[id].accepted = cycle;
         bucket_expect[p][bucket].push_back(id);
@@ -494,6 +519,9 @@ module tb_xbar;
           sent[id].slice = slice;
           req_expect[p][slice].push_back(id);
           req_open[p][slice]++;
+          if (sent[id].carries) begin
+            writes_open[p]++;
+          end
           pending[bucket][slice]++;
           model[bucket]++;
         end
@@ -503,7 +531,7 @@ module tb_xbar;
     // departures from the hold queues, counted like routed requests
     for (int h = 0; h < HOLDS; h++) begin
       if (pop_valid[h] && pop_ready[h]) begin
-        id = int'(pop_data[h].data[31:0]);
+        id = int'(pop_data[h].line[31:0]);
         checks++;
         if (!sent.exists(id) || !sent[id].pushed) begin
           fail($sformatf("hold queue %0d sent unknown request %0d", h, id));
@@ -515,6 +543,10 @@ module tb_xbar;
                "bucket %0d left its hold queue for slice %0d before its flip", bucket, hold_slice[h]
                ));
         end
+        checks++;
+        if (pop_data[h] != sent[id].req) begin
+          fail($sformatf("hold queue %0d sent request %0d altered", h, id));
+        end
         queue_fill[h]--;
         pending[bucket][sent[id].slice]++;
         model[bucket]++;
@@ -524,13 +556,22 @@ module tb_xbar;
     // slices receive in order per port and bucket, and a bucket only where nothing of it is left
     for (int s = 0; s < SLICES; s++) begin
       if (sink_valid[s] && sink_ready[s]) begin
-        id = int'(sink_data[s].data[31:0]);
+        id = int'(sink_data[s].line[31:0]);
         checks++;
         if (!sent.exists(id) || sent[id].accepted < 0) begin
           fail($sformatf("slice %0d got unknown request %0d", s, id));
           continue;
         end
         bucket = sent[id].bucket;
+        expected_req = sent[id].req;
+        if (!sent[id].carries) begin
+          expected_req.mask = '0;
+          expected_req.data = '0;
+        end
+        checks++;
+        if (sink_data[s] != expected_req) begin
+          fail($sformatf("slice %0d got request %0d altered", s, id));
+        end
         if (sent[id].slice != s) begin
           fail($sformatf("request %0d for slice %0d arrived at slice %0d", id, sent[id].slice, s));
           continue;
@@ -582,6 +623,9 @@ module tb_xbar;
             void'(req_expect[sent[id].port][s].pop_front());
           end
           req_open[sent[id].port][s]--;
+          if (sent[id].carries) begin
+            writes_open[sent[id].port]--;
+          end
           if (check_latency && cycle - sent[id].accepted != REQ_LATENCY) begin
             fail($sformatf("request %0d took %0d cycles", id, cycle - sent[id].accepted));
           end
@@ -1193,6 +1237,7 @@ module tb_xbar;
     flips = 0;
     returns = 0;
     full_stalls = 0;
+    write_stalls = 0;
     mask_arrivals = 0;
     flip_cycle_lookups = 0;
     rst_n = 1'b0;
@@ -1215,6 +1260,7 @@ module tb_xbar;
     rsp_ready_percent = 0;
     retire_percent = 0;
     hot_percent = 0;
+    write_percent = 50;
     cmd_percent = 0;
     force_bucket = -1;
     order_valid = 1'b0;
@@ -1310,6 +1356,7 @@ module tb_xbar;
     $display(
         "%0d flips, %0d returns, %0d lookups in a flip cycle, %0d masked arrivals, %0d stalls behind a full hold queue",
         flips, returns, flip_cycle_lookups, mask_arrivals, full_stalls);
+    $display("%0d stalls behind a full write storage", write_stalls);
     checks++;
     if (req_delivered < 1000 * SLICES || rsp_delivered < 1000 * SLICES || held_delivered < 500) begin
       fail("too little traffic delivered");

@@ -159,6 +159,7 @@ module idl_mem_port_chan
   logic drain_room;
   logic priority_mode;
   logic [ShareW-1:0] share_count;
+  logic [ShareW-1:0] share_seen;
   logic pick_drain;
 
   // check stage
@@ -328,8 +329,20 @@ module idl_mem_port_chan
 
   // drain share
   // After share_limit grants to other requests in a row, only draining
-  // write-backs may be picked while one is eligible.
-  assign priority_mode = (|drain_request) && (share_count >= share_limit);
+  // write-backs may be picked while one is eligible. The count takes each grant
+  // from the check stage a cycle later, so the arbiter's outcome ends at flops.
+  always_comb begin
+    share_seen = share_count;
+    if (s1_valid) begin
+      if (s1_drain) begin
+        share_seen = '0;
+      end else if (share_count != '1) begin
+        share_seen = share_count + 1'b1;
+      end
+    end
+  end
+
+  assign priority_mode = (|drain_request) && (share_seen >= share_limit);
   assign arb_request   = priority_mode ? drain_request : any_request;
 
   idl_rr_arb #(
@@ -349,12 +362,8 @@ module idl_mem_port_chan
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       share_count <= '0;
-    end else if (arb_valid) begin
-      if (pick_drain) begin
-        share_count <= '0;
-      end else if (share_count != '1) begin
-        share_count <= share_count + 1'b1;
-      end
+    end else begin
+      share_count <= share_seen;
     end
   end
 

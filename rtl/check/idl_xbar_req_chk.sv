@@ -191,8 +191,9 @@ module idl_xbar_req_chk
     end
 
     write_entries_match_queue :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        int'(WRITE_DEPTH) - $countones(write_free[p]) == int'(queued_writes))
+    assert property (@(posedge clk) disable iff (!rst_n) int'(WRITE_DEPTH) - $countones(
+        write_free[p]
+    ) == int'(queued_writes))
     else begin
       failures++;
       $error("write entries match queue");
@@ -207,9 +208,10 @@ module idl_xbar_req_chk
     end
 
     offer_one_write_head :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        $onehot0(offer[p]) && (offer[p] & ~head_carries[p]) == '0 &&
-        offer_valid[p] == (offer[p] != '0) && (!offer_valid[p] || !write_free[p][offer_idx[p]]))
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+        offer[p]
+    ) && (offer[p] & ~head_carries[p]) == '0 && offer_valid[p] == (offer[p] != '0) &&
+        (!offer_valid[p] || !write_free[p][offer_idx[p]]))
     else begin
       failures++;
       $error("offer one write head");
@@ -335,7 +337,7 @@ endmodule
 
 bind idl_xbar_req idl_xbar_req_chk #(
     .NUM_SLICES(NUM_SLICES),
-    .NUM_HOLD  (NUM_HOLD),
+    .NUM_HOLD(NUM_HOLD),
     .HOLD_IDX_W(HoldIdxW),
     .WRITE_DEPTH(WRITE_DEPTH),
     .WRITE_IDX_W(WriteIdxW)

@@ -227,7 +227,7 @@ module idl_xbar_req
       end
     end
 
-    assign stage_entry = '{head: head_of(stage_req[p]), write_idx: write_alloc[p]};
+    assign stage_entry   = '{head: head_of(stage_req[p]), write_idx: write_alloc[p]};
     assign write_room[p] = |write_free[p];
     assign write_take[p] = stage_move[p] && !stage_held[p] && stage_carries[p];
 
@@ -415,7 +415,7 @@ module idl_xbar_req
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         out_valid[s] <= 1'b0;
-        out_hold[s]  <= '0;
+        out_hold[s] <= '0;
         slice_stalled[s] <= 1'b0;
       end else begin
         if (load[s]) begin

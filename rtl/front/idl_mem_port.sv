@@ -4,7 +4,8 @@ module idl_mem_port
     parameter int unsigned NUM_SLICES = 16,
     parameter int unsigned QUEUE_DEPTH = 2,
     localparam int unsigned AxiCacheW = 4,
-    localparam int unsigned AxiProtW = 3
+    localparam int unsigned AxiProtW = 3,
+    localparam int unsigned ShareW = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -89,9 +90,24 @@ module idl_mem_port
   line_addr_t read_error_line[NUM_MEM_PORTS];
   slice_idx_t read_error_slice[NUM_MEM_PORTS];
 
+  // drain configuration
+  // It is registered here, so the channels' arbitration starts from flops and not from the
+  // register block or the reconfiguration controller.
+  logic reserve_active;
+  logic [ShareW-1:0] share_limit;
   logic [NUM_SLICES-1:0] slice_draining;
 
-  assign slice_draining = cfg.slice_draining[NUM_SLICES-1:0];
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reserve_active <= 1'b0;
+      share_limit    <= '0;
+      slice_draining <= '0;
+    end else begin
+      reserve_active <= cfg.drain_share_enable && (|cfg.slice_draining[NUM_SLICES-1:0]);
+      share_limit    <= (cfg.drain_share == '0) ? '0 : cfg.drain_share - 1'b1;
+      slice_draining <= cfg.slice_draining[NUM_SLICES-1:0];
+    end
+  end
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
     for (genvar p = 0; p < NUM_MEM_PORTS; p++) begin : g_port
@@ -109,58 +125,58 @@ module idl_mem_port
         .NUM_SLICES (NUM_SLICES),
         .QUEUE_DEPTH(QUEUE_DEPTH)
     ) u_chan (
-        .clk               (clk),
-        .rst_n             (rst_n),
-        .req_valid         (req_valid[p]),
-        .req_data          (req_data[p]),
-        .req_ready         (req_ready[p]),
-        .drain_share_enable(cfg.drain_share_enable),
-        .drain_share       (cfg.drain_share),
-        .slice_draining    (slice_draining),
-        .m_axi_awvalid     (m_axi_awvalid[p]),
-        .m_axi_awready     (m_axi_awready[p]),
-        .m_axi_awid        (m_axi_awid[p]),
-        .m_axi_awaddr      (m_axi_awaddr[p]),
-        .m_axi_awlen       (m_axi_awlen[p]),
-        .m_axi_awsize      (m_axi_awsize[p]),
-        .m_axi_awburst     (m_axi_awburst[p]),
-        .m_axi_awcache     (m_axi_awcache[p]),
-        .m_axi_awprot      (m_axi_awprot[p]),
-        .m_axi_awuser      (m_axi_awuser[p]),
-        .m_axi_wvalid      (m_axi_wvalid[p]),
-        .m_axi_wready      (m_axi_wready[p]),
-        .m_axi_wdata       (m_axi_wdata[p]),
-        .m_axi_wstrb       (m_axi_wstrb[p]),
-        .m_axi_wlast       (m_axi_wlast[p]),
-        .m_axi_bvalid      (m_axi_bvalid[p]),
-        .m_axi_bready      (m_axi_bready[p]),
-        .m_axi_bid         (m_axi_bid[p]),
-        .m_axi_bresp       (m_axi_bresp[p]),
-        .m_axi_arvalid     (m_axi_arvalid[p]),
-        .m_axi_arready     (m_axi_arready[p]),
-        .m_axi_arid        (m_axi_arid[p]),
-        .m_axi_araddr      (m_axi_araddr[p]),
-        .m_axi_arlen       (m_axi_arlen[p]),
-        .m_axi_arsize      (m_axi_arsize[p]),
-        .m_axi_arburst     (m_axi_arburst[p]),
-        .m_axi_arcache     (m_axi_arcache[p]),
-        .m_axi_arprot      (m_axi_arprot[p]),
-        .m_axi_rvalid      (m_axi_rvalid[p]),
-        .m_axi_rready      (m_axi_rready[p]),
-        .m_axi_rid         (m_axi_rid[p]),
-        .m_axi_rdata       (m_axi_rdata[p]),
-        .m_axi_rresp       (m_axi_rresp[p]),
-        .m_axi_rlast       (m_axi_rlast[p]),
-        .fill_valid        (fill_valid[p]),
-        .fill_slice        (fill_slice[p]),
-        .fill_rsp          (fill_rsp[p]),
-        .fill_take         (fill_take[p]),
-        .write_error       (write_error[p]),
-        .write_error_line  (write_error_line[p]),
-        .write_error_slice (write_error_slice[p]),
-        .read_error        (read_error[p]),
-        .read_error_line   (read_error_line[p]),
-        .read_error_slice  (read_error_slice[p])
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .req_valid        (req_valid[p]),
+        .req_data         (req_data[p]),
+        .req_ready        (req_ready[p]),
+        .reserve_active   (reserve_active),
+        .share_limit      (share_limit),
+        .slice_draining   (slice_draining),
+        .m_axi_awvalid    (m_axi_awvalid[p]),
+        .m_axi_awready    (m_axi_awready[p]),
+        .m_axi_awid       (m_axi_awid[p]),
+        .m_axi_awaddr     (m_axi_awaddr[p]),
+        .m_axi_awlen      (m_axi_awlen[p]),
+        .m_axi_awsize     (m_axi_awsize[p]),
+        .m_axi_awburst    (m_axi_awburst[p]),
+        .m_axi_awcache    (m_axi_awcache[p]),
+        .m_axi_awprot     (m_axi_awprot[p]),
+        .m_axi_awuser     (m_axi_awuser[p]),
+        .m_axi_wvalid     (m_axi_wvalid[p]),
+        .m_axi_wready     (m_axi_wready[p]),
+        .m_axi_wdata      (m_axi_wdata[p]),
+        .m_axi_wstrb      (m_axi_wstrb[p]),
+        .m_axi_wlast      (m_axi_wlast[p]),
+        .m_axi_bvalid     (m_axi_bvalid[p]),
+        .m_axi_bready     (m_axi_bready[p]),
+        .m_axi_bid        (m_axi_bid[p]),
+        .m_axi_bresp      (m_axi_bresp[p]),
+        .m_axi_arvalid    (m_axi_arvalid[p]),
+        .m_axi_arready    (m_axi_arready[p]),
+        .m_axi_arid       (m_axi_arid[p]),
+        .m_axi_araddr     (m_axi_araddr[p]),
+        .m_axi_arlen      (m_axi_arlen[p]),
+        .m_axi_arsize     (m_axi_arsize[p]),
+        .m_axi_arburst    (m_axi_arburst[p]),
+        .m_axi_arcache    (m_axi_arcache[p]),
+        .m_axi_arprot     (m_axi_arprot[p]),
+        .m_axi_rvalid     (m_axi_rvalid[p]),
+        .m_axi_rready     (m_axi_rready[p]),
+        .m_axi_rid        (m_axi_rid[p]),
+        .m_axi_rdata      (m_axi_rdata[p]),
+        .m_axi_rresp      (m_axi_rresp[p]),
+        .m_axi_rlast      (m_axi_rlast[p]),
+        .fill_valid       (fill_valid[p]),
+        .fill_slice       (fill_slice[p]),
+        .fill_rsp         (fill_rsp[p]),
+        .fill_take        (fill_take[p]),
+        .write_error      (write_error[p]),
+        .write_error_line (write_error_line[p]),
+        .write_error_slice(write_error_slice[p]),
+        .read_error       (read_error[p]),
+        .read_error_line  (read_error_line[p]),
+        .read_error_slice (read_error_slice[p])
     );
   end
 

@@ -44,7 +44,7 @@ module idl_ingress_chk
 
   rsp_kind_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rsp_valid |-> (rsp_kind == LRSP_READ) || (rsp_kind == LRSP_WRITE));
+    rsp_valid |-> (rsp_kind == LRSP_READ) || (rsp_kind == LRSP_WRITE) || (rsp_kind == LRSP_ATOMIC));
 
   rsp_port_match :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -83,13 +83,29 @@ module idl_ingress_chk
 
   req_op_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-    req_valid |-> (req.op == LREQ_READ) || (req.op == LREQ_WRITE));
+    req_valid |-> (req.op == LREQ_READ) || (req.op == LREQ_WRITE) || (req.op == LREQ_ATOMIC));
 
   // fields that the operation does not use are driven to zero
   req_unused_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-    req_valid |-> req.atomic == '0 && (req.op == LREQ_READ ? (req.txn == '0 && req.mask == '0 &&
-      req.data == '0) : req.slot == '0));
+    req_valid |-> (req.op == LREQ_ATOMIC || req.atomic == '0) && (req.op == LREQ_READ ?
+      (req.txn == '0 && req.mask == '0 && req.data == '0) : req.slot == '0));
+
+  function automatic line_mask_t container_mask(logic [AXI_SIZE_W-1:0] size,
+                                                logic [OFFSET_W-1:0] offset);
+    line_mask_t mask;
+    for (int byte_idx = 0; byte_idx < LINE_BYTES; byte_idx++) begin
+      mask[byte_idx] = ((OFFSET_W'(byte_idx) ^ offset) >> size) == '0;
+    end
+    return mask;
+  endfunction
+
+  // a forwarded atomic is legal and carries exactly its container's bytes
+  req_atomic_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid && req.op == LREQ_ATOMIC |-> req.atomic.atop != '0 && req.mask != '0 &&
+      req.mask == container_mask(req.atomic.size, req.atomic.offset) && (req.atomic.atop == ATOP_COMPARE ?
+      (req.atomic.size >= 3'd1 && req.atomic.size <= 3'd5) : req.atomic.size <= 3'd3));
 
 endmodule
 

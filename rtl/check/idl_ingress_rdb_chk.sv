@@ -17,6 +17,8 @@ module idl_ingress_rdb_chk
     input logic [RD_TXN_W-1:0] grant_idx,
     input logic atomic_push,
     input logic atomic_full,
+    input logic atomic_in_valid,
+    input logic atomic_queue_full,
     input logic [RD_TXNS-1:0] cur_valid,
     input logic [RD_TXNS-1:0] next_valid,
     input rdb_slot_t cur_slot[RD_TXNS],
@@ -82,6 +84,10 @@ module idl_ingress_rdb_chk
   atomic_room :
   assert property (@(posedge clk) disable iff (!rst_n) atomic_push |-> !atomic_full);
 
+  // every atomic beat had its place reserved at its data beat
+  atomic_reserved_room :
+  assert property (@(posedge clk) disable iff (!rst_n) atomic_in_valid |-> !atomic_queue_full);
+
 endmodule
 
 bind idl_ingress_rdb idl_ingress_rdb_chk u_rdb_chk (
@@ -101,6 +107,8 @@ bind idl_ingress_rdb idl_ingress_rdb_chk u_rdb_chk (
     .grant_idx    (grant_idx),
     .atomic_push  (atomic_push),
     .atomic_full  (atomic_full),
+    .atomic_in_valid(atomic_in_valid),
+    .atomic_queue_full(atomic_queue_full),
     .cur_valid    (cur_valid),
     .next_valid   (next_valid),
     .cur_slot     (cur_slot),

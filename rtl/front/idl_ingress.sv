@@ -116,12 +116,18 @@ module idl_ingress
   logic data_done;
   wr_txn_t data_done_txn;
   logic data_done_error;
+  logic atomic_reserve;
   logic atomic_push;
   axi_id_t atomic_id;
   logic atomic_full;
+  logic atomic_done;
+  logic [WR_TXNS-1:0] atomic_reply;
+  logic [WR_TXNS-1:0] atomic_half;
 
   logic wr_req_valid;
   logic wr_req_grant;
+  logic wr_req_atomic;
+  atomic_desc_t wr_req_desc;
   line_addr_t wr_req_line;
   part_t wr_req_part;
   wr_txn_t wr_req_txn;
@@ -149,7 +155,20 @@ module idl_ingress
   // request and response channels are idle in reset
   assign line_rsp.ready = rst_n;
   assign fill_valid = line_rsp.valid && rst_n && (line_rsp.rsp.kind == LRSP_READ);
-  assign ack_valid = line_rsp.valid && rst_n && (line_rsp.rsp.kind == LRSP_WRITE);
+  assign ack_valid = line_rsp.valid && rst_n &&
+      ((line_rsp.rsp.kind == LRSP_WRITE) || (line_rsp.rsp.kind == LRSP_ATOMIC));
+
+  // an atomic answer also carries the read beat of a load, swap or compare
+  assign atomic_done = line_rsp.valid && rst_n && (line_rsp.rsp.kind == LRSP_ATOMIC) &&
+      atomic_reply[line_rsp.rsp.txn];
+
+  always_ff @(posedge clk) begin
+    if (wr_alloc) begin
+      atomic_reply[wr_alloc_idx] <= (s_axi_awatop[AXI_ATOP_W-1-:$bits(ATOP_LOAD)] == ATOP_LOAD) ||
+          (s_axi_awatop == ATOP_SWAP) || (s_axi_awatop == ATOP_COMPARE);
+      atomic_half[wr_alloc_idx] <= s_axi_awaddr[OFFSET_W-1];
+    end
+  end
 
   // read side
   idl_ingress_order #(
@@ -223,9 +242,15 @@ module idl_ingress
       .fill_slot      (line_rsp.rsp.slot),
       .fill_error     (line_rsp.rsp.error),
       .fill_data      (line_rsp.rsp.data),
+      .atomic_reserve (atomic_reserve),
       .atomic_push    (atomic_push),
       .atomic_id      (atomic_id),
       .atomic_full    (atomic_full),
+      .atomic_done      (atomic_done),
+      .atomic_done_id   (wr_id[line_rsp.rsp.txn]),
+      .atomic_done_error(line_rsp.rsp.error),
+      .atomic_done_data (atomic_half[line_rsp.rsp.txn] ? line_rsp.rsp.data[LINE_W-1:UP_DATA_W]
+                                                       : line_rsp.rsp.data[UP_DATA_W-1:0]),
       .rvalid         (s_axi_rvalid),
       .rready         (s_axi_rready),
       .rid            (s_axi_rid),
@@ -276,11 +301,14 @@ module idl_ingress
       .data_done      (data_done),
       .data_done_txn  (data_done_txn),
       .data_done_error(data_done_error),
+      .atomic_reserve (atomic_reserve),
       .atomic_push    (atomic_push),
       .atomic_id      (atomic_id),
       .atomic_full    (atomic_full),
       .req_valid      (wr_req_valid),
       .req_grant      (wr_req_grant),
+      .req_atomic     (wr_req_atomic),
+      .req_desc       (wr_req_desc),
       .req_line       (wr_req_line),
       .req_part       (wr_req_part),
       .req_txn        (wr_req_txn),
@@ -321,8 +349,9 @@ module idl_ingress
     next_req = '0;
     next_req.port = port_idx_t'(PORT_INDEX);
     if (pick_write) begin
-      next_req.op   = LREQ_WRITE;
-      next_req.line = wr_req_line;
+      next_req.op     = wr_req_atomic ? LREQ_ATOMIC : LREQ_WRITE;
+      next_req.atomic = wr_req_desc;
+      next_req.line   = wr_req_line;
       next_req.txn  = wr_req_txn;
       next_req.part = wr_req_part;
       next_req.mask = wr_req_mask;

@@ -1,7 +1,7 @@
 module idl_ingress_rdb
   import idl_pkg::*;
 #(
-    parameter int unsigned ATOMIC_QUEUE_DEPTH = 4,
+    parameter int unsigned ATOMIC_QUEUE_DEPTH = 8,
     localparam int unsigned WrapOffsW = 9
 ) (
     input logic clk,
@@ -36,10 +36,16 @@ module idl_ingress_rdb
     input logic       fill_error,
     input line_data_t fill_data,
 
-    // single-beat replies of atomics
+    // single-beat replies of atomics: refused ones from the write gather, performed ones from
+    // their slice answers, each with a place reserved at its data beat
+    input  logic    atomic_reserve,
     input  logic    atomic_push,
     input  axi_id_t atomic_id,
     output logic    atomic_full,
+    input  logic                         atomic_done,
+    input  axi_id_t                      atomic_done_id,
+    input  logic                         atomic_done_error,
+    input  logic           [UP_DATA_W-1:0] atomic_done_data,
 
     // read data channel
     output logic                     rvalid,
@@ -53,12 +59,19 @@ module idl_ingress_rdb
   typedef enum logic [1:0] {
     SRC_ZERO,
     SRC_RAM,
-    SRC_BYPASS
+    SRC_BYPASS,
+    SRC_ATOMIC
   } beat_src_e;
 
   localparam int unsigned HalfW = LINE_W / 2;
   localparam int unsigned LineBitsW = WrapOffsW - OFFSET_W;
   localparam int unsigned AtomicCountW = $clog2(ATOMIC_QUEUE_DEPTH + 1);
+
+  typedef struct packed {
+    axi_id_t id;
+    logic error;
+    logic [UP_DATA_W-1:0] data;
+  } atomic_beat_t;
 
   // per transaction beat state
   logic [WrapOffsW-1:0] beat_offset[RD_TXNS];
@@ -116,15 +129,19 @@ module idl_ingress_rdb
   logic bypass_any;
   logic stored_error;
   rdb_slot_t stored_slot;
-  // queue occupancy is visible through full and empty
+  // the reservations bound the queue
   /* verilator lint_off UNUSEDSIGNAL */
   logic [AtomicCountW-1:0] atomic_count;
+  logic atomic_queue_full;
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic out_take;
   logic atomic_empty;
   logic atomic_pop;
-  axi_id_t atomic_head;
+  atomic_beat_t atomic_head;
+  atomic_beat_t atomic_in;
+  logic atomic_in_valid;
+  logic [AtomicCountW-1:0] atomic_reserved;
   logic beat_fire;
   logic [RD_TXNS-1:0] beat_at;
 
@@ -161,6 +178,7 @@ module idl_ingress_rdb
   logic r_valid_q;
   axi_id_t r_id_q;
   logic [AXI_RESP_W-1:0] r_resp_q;
+  logic [UP_DATA_W-1:0] r_atomic_q;
   logic r_last_q;
   logic r_half_q;
   beat_src_e r_src_q;
@@ -478,15 +496,39 @@ module idl_ingress_rdb
   );
 
   // atomic replies
+  // A slice answer cannot wait, so a refused atomic's beat is held off in the cycle of one.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      atomic_reserved <= '0;
+    end else begin
+      atomic_reserved <= atomic_reserved + AtomicCountW'(atomic_reserve) - AtomicCountW'(atomic_pop);
+    end
+  end
+
+  assign atomic_full = (atomic_reserved == AtomicCountW'(ATOMIC_QUEUE_DEPTH)) || atomic_done;
+  assign atomic_in_valid = atomic_push || atomic_done;
+
+  always_comb begin
+    if (atomic_done) begin
+      atomic_in.id = atomic_done_id;
+      atomic_in.error = atomic_done_error;
+      atomic_in.data = atomic_done_error ? '0 : atomic_done_data;
+    end else begin
+      atomic_in.id = atomic_id;
+      atomic_in.error = 1'b1;
+      atomic_in.data = '0;
+    end
+  end
+
   idl_fifo #(
-      .WIDTH($bits(axi_id_t)),
+      .WIDTH($bits(atomic_beat_t)),
       .DEPTH(ATOMIC_QUEUE_DEPTH)
   ) u_atomic_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (atomic_push),
-      .push_data(atomic_id),
-      .full     (atomic_full),
+      .push     (atomic_in_valid),
+      .push_data(atomic_in),
+      .full     (atomic_queue_full),
       .pop      (atomic_pop),
       .pop_data (atomic_head),
       .empty    (atomic_empty),
@@ -504,11 +546,11 @@ module idl_ingress_rdb
 
   always_ff @(posedge clk) begin
     if (atomic_pop) begin
-      r_id_q   <= atomic_head;
-      r_resp_q <= RESP_SLVERR;
+      r_id_q   <= atomic_head.id;
+      r_resp_q <= atomic_head.error ? RESP_SLVERR : RESP_OKAY;
       r_last_q <= 1'b1;
       r_half_q <= 1'b0;
-      r_src_q  <= SRC_ZERO;
+      r_src_q  <= SRC_ATOMIC;
     end else if (beat_fire) begin
       r_id_q   <= txn_id[grant_idx];
       r_resp_q <= (g_error || g_beat_error) ? RESP_SLVERR : RESP_OKAY;
@@ -530,6 +572,9 @@ module idl_ingress_rdb
     if (fill_valid && out_take) begin
       r_bypass_q <= fill_data;
     end
+    if (atomic_pop) begin
+      r_atomic_q <= atomic_head.data;
+    end
   end
 
   assign rvalid = r_valid_q;
@@ -541,6 +586,7 @@ module idl_ingress_rdb
     unique case (r_src_q)
       SRC_RAM:    rdata = r_half_q ? ram_rdata[LINE_W-1:HalfW] : ram_rdata[HalfW-1:0];
       SRC_BYPASS: rdata = r_half_q ? r_bypass_q[LINE_W-1:HalfW] : r_bypass_q[HalfW-1:0];
+      SRC_ATOMIC: rdata = r_atomic_q;
       default:    rdata = '0;
     endcase
   end

@@ -43,15 +43,19 @@ module idl_ingress_wr_gather
     output wr_txn_t data_done_txn,
     output logic    data_done_error,
 
-    // atomics that owe a read beat
+    // atomics that owe a read beat: a place is reserved at the data beat, and a refused one
+    // gets its error beat at once
+    output logic    atomic_reserve,
     output logic    atomic_push,
     output axi_id_t atomic_id,
     input  logic    atomic_full,
 
     // gathered write lines
-    output logic       req_valid,
-    input  logic       req_grant,
-    output line_addr_t req_line,
+    output logic         req_valid,
+    input  logic         req_grant,
+    output logic         req_atomic,
+    output atomic_desc_t req_desc,
+    output line_addr_t   req_line,
     output part_t      req_part,
     output wr_txn_t    req_txn,
     output line_mask_t req_mask,
@@ -68,11 +72,15 @@ module idl_ingress_wr_gather
     logic [WrapOffsW-1:0] wrap_mask;
     logic error;
     logic keep_first;
+    logic atomic;
     logic atomic_read;
+    logic [AXI_ATOP_W-1:0] atop;
     part_t part;
   } aw_entry_t;
 
   typedef struct packed {
+    logic atomic;
+    atomic_desc_t desc;
     line_addr_t line;
     part_t part;
     wr_txn_t txn;
@@ -96,6 +104,14 @@ module idl_ingress_wr_gather
   /* verilator lint_on UNUSEDSIGNAL */
   logic is_atomic;
   logic atomic_read_reply;
+  logic atomic_kind_ok;
+  logic atomic_size_ok;
+  logic atomic_align_ok;
+  logic atomic_burst_ok;
+  logic atomic_legal;
+  logic [AXI_SIZE_W-1:0] atomic_data_size;
+  logic strobe_ok;
+  logic beat_refused;
 
   aw_entry_t aw_push;
   aw_entry_t aw_head;
@@ -157,11 +173,21 @@ module idl_ingress_wr_gather
       .wrap_lines(dec_wrap_lines)
   );
 
-  // atomics are answered here until the atomic unit takes them
+  // atomic legality
   assign is_atomic = (awatop != '0);
   assign atomic_read_reply = (awatop[AXI_ATOP_W-1-:$bits(
       ATOP_LOAD
   )] == ATOP_LOAD) || (awatop == ATOP_SWAP) || (awatop == ATOP_COMPARE);
+  assign atomic_kind_ok = (awatop[AXI_ATOP_W-1-:$bits(ATOP_STORE)] == ATOP_STORE) ||
+      atomic_read_reply;
+  assign atomic_size_ok = (awatop == ATOP_COMPARE) ?
+      ((awsize >= AXI_SIZE_W'(1)) && (awsize <= AXI_SIZE_W'(5))) : (awsize <= AXI_SIZE_W'(3));
+  assign atomic_data_size = (awatop == ATOP_COMPARE) ? awsize - AXI_SIZE_W'(1) : awsize;
+  assign atomic_align_ok = (awaddr[OFFSET_W-1:0] &
+                            OFFSET_W'((OFFSET_W'(1) << atomic_data_size) - 1'b1)) == '0;
+  assign atomic_burst_ok = (awburst == BURST_INCR) || (awburst == BURST_WRAP);
+  assign atomic_legal = atomic_kind_ok && atomic_size_ok && atomic_align_ok && atomic_burst_ok &&
+      (awlen == '0);
 
   // address acceptance
   assign awready = rst_n && txn_free_any && !aw_full;
@@ -177,9 +203,11 @@ module idl_ingress_wr_gather
     aw_push.size = awsize;
     aw_push.wrap = dec_wrap;
     aw_push.wrap_mask = dec_wrap_mask;
-    aw_push.error = dec_error || is_atomic;
-    aw_push.keep_first = dec_keep_first;
+    aw_push.error = is_atomic ? !atomic_legal : dec_error;
+    aw_push.keep_first = dec_keep_first && !is_atomic;
+    aw_push.atomic = is_atomic;
     aw_push.atomic_read = is_atomic && atomic_read_reply;
+    aw_push.atop = awatop;
     aw_push.part = awuser;
   end
 
@@ -201,7 +229,7 @@ module idl_ingress_wr_gather
   assign aw_head = aw_entry_t'(aw_head_bits);
 
   // beat address and byte lanes
-  assign wready = rst_n && !aw_empty && !line_full && !atomic_full;
+  assign wready = rst_n && !aw_empty && !line_full && !(aw_head.atomic_read && atomic_full);
   assign beat = wvalid && wready;
 
   assign beat_addr = started ? cur_addr : aw_head.addr;
@@ -221,7 +249,8 @@ module idl_ingress_wr_gather
   assign line_change = aw_head.wrap ? (next_low[WrapOffsW-1:OFFSET_W] != beat_addr[WrapOffsW-1:OFFSET_W])
                                     : line_sum[OFFSET_W];
 
-  assign lane_low = beat_addr[LaneW-1:0];
+  // an atomic takes its whole container, the swap half of a compare included
+  assign lane_low = aw_head.atomic ? aligned[LaneW-1:0] : beat_addr[LaneW-1:0];
   assign lane_high = aligned[LaneW-1:0] + LaneW'(step - 1'b1);
 
   always_comb begin
@@ -247,9 +276,24 @@ module idl_ingress_wr_gather
                  && (beat_addr[WrapOffsW-1:OFFSET_W] == aw_head.addr[WrapOffsW-1:OFFSET_W]);
   assign unpark = aw_head.keep_first && line_change
                && (next_addr[WrapOffsW-1:OFFSET_W] == aw_head.addr[WrapOffsW-1:OFFSET_W]);
-  assign line_done = beat && !aw_head.error && (last_beat || line_change) && !park_now;
+  // an atomic must strobe every byte of its container
+  always_comb begin
+    strobe_ok = 1'b1;
+    for (int lane = 0; lane < UP_STRB_W; lane++) begin
+      if ((LaneW'(lane) >= lane_low) && (LaneW'(lane) <= lane_high) && !wstrb[lane]) begin
+        strobe_ok = 1'b0;
+      end
+    end
+  end
+
+  assign beat_refused = aw_head.error || (aw_head.atomic && !strobe_ok);
+  assign line_done = beat && !beat_refused && (last_beat || line_change) && !park_now;
 
   always_comb begin
+    line_push.atomic = aw_head.atomic;
+    line_push.desc.atop = aw_head.atomic ? aw_head.atop : '0;
+    line_push.desc.size = aw_head.atomic ? aw_head.size : '0;
+    line_push.desc.offset = aw_head.atomic ? aw_head.addr[OFFSET_W-1:0] : '0;
     line_push.line = beat_addr[ADDR_W-1:OFFSET_W];
     line_push.part = aw_head.part;
     line_push.txn  = aw_head.txn;
@@ -309,6 +353,8 @@ module idl_ingress_wr_gather
 
   assign line_head = line_entry_t'(line_head_bits);
   assign req_valid = !line_empty;
+  assign req_atomic = line_head.atomic;
+  assign req_desc = line_head.desc;
   assign req_line = line_head.line;
   assign req_part = line_head.part;
   assign req_txn = line_head.txn;
@@ -320,8 +366,9 @@ module idl_ingress_wr_gather
   assign line_issued_txn = aw_head.txn;
   assign data_done = beat && last_beat;
   assign data_done_txn = aw_head.txn;
-  assign data_done_error = aw_head.error;
-  assign atomic_push = beat && last_beat && aw_head.atomic_read;
+  assign data_done_error = beat_refused;
+  assign atomic_reserve = beat && last_beat && aw_head.atomic_read;
+  assign atomic_push = atomic_reserve && beat_refused;
   assign atomic_id = aw_head.id;
 
 endmodule

@@ -1,5 +1,6 @@
 module tb_ingress;
   import idl_pkg::*;
+  import atomic_model_pkg::*;
 
   typedef longint unsigned u64;
 
@@ -39,6 +40,7 @@ module tb_ingress;
     bit any_err;
     bit b_done;
     bit r_done;
+    logic [UP_DATA_W-1:0] atomic_old;
     longint accept_cycle;
   endclass
 
@@ -50,6 +52,8 @@ module tb_ingress;
     rdb_slot_t slot;
     wr_txn_t dut_txn;
     u64 line;
+    bit atomic;
+    logic [LINE_W-1:0] old_line;
   endclass
 
   logic clk;
@@ -267,9 +271,37 @@ module tb_ingress;
     return r;
   endfunction
 
+  // the specification's legality table for atomics
+  function automatic bit atomic_refused(txn_c t);
+    int value_size;
+    u64 base;
+    bit compare;
+    compare = (t.atop == 6'h31);
+    if (!((t.atop >> 4) == 1 || (t.atop >> 4) == 2 || t.atop == 6'h30 || compare)) begin
+      return 1;
+    end
+    if (t.len != 0 || !(t.burst == 1 || t.burst == 2)) begin
+      return 1;
+    end
+    if (compare ? (t.size < 1 || t.size > 5) : (t.size > 3)) begin
+      return 1;
+    end
+    value_size = compare ? t.size - 1 : t.size;
+    if (t.addr % (u64'(1) << value_size) != 0) begin
+      return 1;
+    end
+    base = t.addr & ~((u64'(1) << t.size) - 1);
+    for (u64 b = base; b < base + (u64'(1) << t.size); b++) begin
+      if (!t.wstrb[0][b%BUS_BYTES]) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   function automatic bit predict_error(txn_c t);
     if (t.write && t.atop != 0) begin
-      return 1;
+      return atomic_refused(t);
     end
     if (t.size > 5) begin
       return 1;
@@ -306,7 +338,18 @@ module tb_ingress;
     for (int i = 0; i <= t.len; i++) begin
       t.beats.push_back(beat_address(t.addr, t.len, t.size, t.burst, i));
     end
-    if (!t.write) begin
+    if (t.atomic) begin
+      // one line with the whole container
+      u64 base;
+      base = t.addr & ~((u64'(1) << t.size) - 1);
+      t.lines.push_back(t.addr >> 6);
+      t.lmask.push_back('0);
+      t.ldata.push_back('0);
+      for (u64 b = base; b < base + (u64'(1) << t.size); b++) begin
+        t.lmask[0][b%64] = 1'b1;
+        t.ldata[0][(b%64)*8+:8] = t.wdata[0][(b%BUS_BYTES)*8+:8];
+      end
+    end else if (!t.write) begin
       foreach (t.beats[i]) begin
         l = t.beats[i] >> 6;
         found = 0;
@@ -441,7 +484,7 @@ module tb_ingress;
       t.addr = REGION_BASE + u64'($urandom_range(0, 63)) * 4096;
       t.len  = 255;
     end else begin
-      kind   = $urandom_range(0, 99);
+      kind   = (gen_mode == 3) ? 99 : $urandom_range(0, 99);
       t.size = ($urandom_range(0, 1) != 0) ? 5 : $urandom_range(0, 5);
       if (kind < 72) begin
         t.burst = 1;
@@ -499,6 +542,11 @@ module tb_ingress;
         endcase
         t.len  = ($urandom_range(0, 3) == 0) ? 1 : 0;
         t.size = $urandom_range(0, 5);
+        t.burst = $urandom_range(0, 3);
+        if ($urandom_range(0, 3) != 0) begin
+          t.burst = 1;
+          t.addr  = t.addr & ~((u64'(1) << (t.atop == 6'h31 && t.size > 0 ? t.size - 1 : t.size)) - 1);
+        end
       end else begin
         t.burst = 1;
         t.len   = $urandom_range(0, 3);
@@ -524,8 +572,23 @@ module tb_ingress;
     if (t.atomic) begin
       atomic_id_busy[t.id-ATOMIC_ID_BASE] = 1;
     end
+    // an atomic acts on the reference image now, and its old half is the expected R beat
+    if (t.atomic && !t.err) begin
+      line_t old_line;
+      result_t result;
+      for (int b = 0; b < 64; b++) begin
+        old_line[b*8+:8] = ref_get(t.lines[0] * 64 + u64'(b));
+      end
+      result = apply(old_line, 6'(t.atop), t.size, int'(t.addr % 64), t.ldata[0]);
+      for (int b = 0; b < 64; b++) begin
+        if (result.written[b]) begin
+          ref_mem[t.lines[0]*64+u64'(b)] = result.new_line[b*8+:8];
+        end
+      end
+      t.atomic_old = old_line[(t.addr%64>=32)*UP_DATA_W+:UP_DATA_W];
+    end
     // writes land in the reference image now; no other access to their lines is in flight
-    if (t.write && !t.err) begin
+    if (t.write && !t.err && !t.atomic) begin
       foreach (t.lines[j]) begin
         for (int b = 0; b < 64; b++) begin
           if (t.lmask[j][b]) begin
@@ -574,6 +637,7 @@ module tb_ingress;
     nbytes = u64'(1) << t.size;
     if (t.atomic) begin
       count(t.atomic_read ? "atomic with R beat" : "atomic without R beat");
+      count(t.err ? "atomic refused" : "atomic performed");
       return;
     end
     if (t.err) begin
@@ -644,8 +708,21 @@ module tb_ingress;
     if (lat_armed && lat_r_cycle < 0) begin
       lat_r_cycle = cycle;
     end
-    if (t.write) begin
+    if (t.write && (t.err || t.any_err)) begin
       check(rresp == RESP_SLVERR && rdata == '0 && rlast, $sformatf("atomic %0d R beat", t.serial));
+      void'(rq[rid].pop_front());
+      t.r_done = 1;
+      if (t.b_done) begin
+        finish_txn(t);
+      end
+      return;
+    end
+    if (t.write) begin
+      check(t.acks == 1, $sformatf("atomic %0d R beat before its answer", t.serial));
+      check(rresp == RESP_OKAY && rlast, $sformatf("atomic %0d R beat response", t.serial));
+      check(rdata == t.atomic_old, $sformatf(
+            "atomic %0d R data %h expected %h", t.serial, rdata, t.atomic_old));
+      count("atomic performed with R beat");
       void'(rq[rid].pop_front());
       t.r_done = 1;
       if (t.b_done) begin
@@ -765,6 +842,42 @@ module tb_ingress;
       p.read = 0;
       p.dut_txn = req.txn;
       t.issued++;
+    end else if (req.op == LREQ_ATOMIC) begin
+      line_t old_line;
+      result_t result;
+      if (wr_exp_t.size() == 0) begin
+        fail($sformatf("unexpected atomic line %h", req.line));
+        return;
+      end
+      t  = wr_exp_t.pop_front();
+      li = wr_exp_i.pop_front();
+      check(t.atomic && !t.err, $sformatf("atomic line %h for a refused or plain write", req.line));
+      check(u64'(req.line) == t.lines[li], $sformatf(
+            "atomic %0d line is %h, expected %h", t.serial, req.line, t.lines[li]));
+      check(req.part == part_t'(t.user), "atomic line partition");
+      check(req.mask == t.lmask[li], $sformatf(
+            "atomic %0d mask %h, expected %h", t.serial, req.mask, t.lmask[li]));
+      check(req.atomic.atop == AXI_ATOP_W'(t.atop) && req.atomic.size == AXI_SIZE_W'(t.size) &&
+            req.atomic.offset == OFFSET_W'(t.addr % 64), $sformatf("atomic %0d descriptor", t.serial));
+      for (int b = 0; b < 64; b++) begin
+        if (req.mask[b]) begin
+          check(req.data[b*8+:8] == t.ldata[li][b*8+:8], $sformatf(
+                "atomic %0d operand byte %0d", t.serial, b));
+        end
+        old_line[b*8+:8] = mem_get(u64'(req.line) * 64 + u64'(b));
+      end
+      result = apply(old_line, req.atomic.atop, int'(req.atomic.size), int'(req.atomic.offset),
+                     req.data);
+      for (int b = 0; b < 64; b++) begin
+        if (result.written[b]) begin
+          line_mem[u64'(req.line)*64+u64'(b)] = result.new_line[b*8+:8];
+        end
+      end
+      p.read = 0;
+      p.atomic = 1;
+      p.old_line = old_line;
+      p.dut_txn = req.txn;
+      t.issued++;
     end else begin
       fail("line request opcode");
       return;
@@ -808,8 +921,9 @@ module tb_ingress;
       end
       slot_busy[p.slot] = 0;
     end else begin
-      rsp.kind = LRSP_WRITE;
+      rsp.kind = p.atomic ? LRSP_ATOMIC : LRSP_WRITE;
       rsp.txn  = p.dut_txn;
+      rsp.data = p.atomic ? p.old_line : '0;
       if (rsp.error) begin
         p.txn.any_err = 1;
       end
@@ -1092,6 +1206,9 @@ module tb_ingress;
       "write line with empty mask",
       "atomic with R beat",
       "atomic without R beat",
+      "atomic performed with R beat",
+      "atomic performed",
+      "atomic refused",
       "reset in traffic"
   };
 
@@ -1182,6 +1299,16 @@ module tb_ingress;
     set_knobs(100, 30, 40, 50, 1, 80, 20);
     drain(200000);
     compare_memory();
+
+    // atomics alone, back to back on many IDs
+    gen_mode   = 3;
+    write_pct  = 100;
+    gen_budget = 400;
+    set_knobs(100, 60, 60, 80, 1, 30, 10);
+    drain(100000);
+    compare_memory();
+    gen_mode = 0;
+    write_pct = 50;
 
     // reset in mid-traffic, twice, then traffic again
     for (int k = 0; k < 2; k++) begin

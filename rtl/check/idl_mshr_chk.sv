@@ -85,8 +85,10 @@ module idl_mshr_chk
   free_count_exact :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(free_count) == $countones(free_vec));
 
-  no_atomic :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> cmd.req.op != LREQ_ATOMIC);
+  // an atomic opens its own entry and never joins one
+  atomic_allocates :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && cmd.req.op == LREQ_ATOMIC |-> cmd.alloc);
 
   // merge rule
   merge_entry_open :

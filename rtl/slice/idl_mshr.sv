@@ -46,7 +46,8 @@ module idl_mshr
     ENT_READY   = 3'd3,
     ENT_PRESENT = 3'd4,
     ENT_PIPE    = 3'd5,
-    ENT_ANSWER  = 3'd6
+    ENT_ANSWER  = 3'd6,
+    ENT_COMPUTE = 3'd7
   } entry_state_e;
 
   typedef enum logic [1:0] {
@@ -57,6 +58,7 @@ module idl_mshr
 
   typedef struct packed {
     logic      is_write;
+    logic      is_atomic;
     port_idx_t port;
     rdb_slot_t slot;
     wr_txn_t   txn;
@@ -66,6 +68,20 @@ module idl_mshr
     line_mask_t mask;
     line_data_t data;
   } overlay_t;
+
+  localparam int unsigned HalfW = LINE_W / 2;
+  localparam int unsigned HalfBytes = LINE_BYTES / 2;
+
+  // an atomic's container always lies in one half of the line
+  typedef struct packed {
+    atomic_desc_t desc;
+    logic [HalfW-1:0] data;
+  } operand_t;
+
+  typedef struct packed {
+    logic [HalfBytes-1:0] mask;
+    logic [HalfW-1:0] data;
+  } result_t;
 
   // entry state
   entry_state_e [ENTRIES-1:0] state;
@@ -85,6 +101,10 @@ module idl_mshr
   logic [SettleW-1:0] settle[ENTRIES];
   logic [ENTRIES-1:0] entry_dirty;
   logic [ENTRIES-1:0] marked;
+  logic [ENTRIES-1:0] has_atomic;
+  logic [ENTRIES-1:0] atomic_high;
+  logic [ENTRIES-1:0] compute_busy;
+  logic [ENTRIES-1:0] applied;
 
   logic [ENTRIES-1:0] free_vec;
   logic [ENTRIES-1:0] alloc_sel;
@@ -98,14 +118,18 @@ module idl_mshr
   logic [ENTRIES-1:0] done_sel;
   logic [ENTRIES-1:0] retry_sel;
   logic [ENTRIES-1:0] release_sel;
+  logic [ENTRIES-1:0] compute_pick;
+  logic [ENTRIES-1:0] result_sel;
 
   // command decode
   logic cmd_is_write;
+  logic cmd_is_atomic;
   mshr_idx_t cmd_idx;
   mshr_idx_t alloc_idx;
   logic [MSHR_IDX_W:0] free_count;
 
   assign cmd_is_write = (cmd_if.cmd.req.op == LREQ_WRITE);
+  assign cmd_is_atomic = (cmd_if.cmd.req.op == LREQ_ATOMIC);
   assign cmd_idx = cmd_if.cmd.alloc ? alloc_idx : cmd_if.cmd.idx;
 
   always_comb begin
@@ -187,16 +211,30 @@ module idl_mshr
   logic final_slot;
   logic answer_read;
   logic present_read;
+  logic compute_read;
   logic final_read;
   mshr_idx_t final_idx;
   mshr_idx_t answer_head;
   mshr_idx_t present_idx;
+  mshr_idx_t compute_idx;
   line_data_t memory_rdata;
   line_data_t line_rdata;
+  line_data_t new_rdata;
+  logic applied_q;
+  logic high_q;
+  result_t result_rdata;
 
   assign final_slot = !rmw_read;
-  assign final_read = answer_read || present_read;
-  assign final_idx  = answer_read ? answer_head : present_idx;
+  assign final_read = answer_read || present_read || compute_read;
+  always_comb begin
+    if (answer_read) begin
+      final_idx = answer_head;
+    end else if (present_read) begin
+      final_idx = present_idx;
+    end else begin
+      final_idx = compute_idx;
+    end
+  end
 
   idl_ram_1r1w #(
       .WIDTH(OverlayW),
@@ -229,6 +267,130 @@ module idl_mshr
   always_comb begin
     for (int b = 0; b < LINE_BYTES; b++) begin
       line_rdata[b*8+:8] = overlay_rdata.mask[b] ? overlay_rdata.data[b*8+:8] : memory_rdata[b*8+:8];
+    end
+  end
+
+  // atomics in the fill buffer
+  // The atomic runs once its line is complete, before the fill is presented, so an install
+  // writes the changed line and every later target reads it. The buffer keeps the line as it was
+  // for the atomic's own answer, and the result ram holds the changed half.
+  operand_t operand_wdata;
+  operand_t operand_rdata;
+  logic compute_any;
+  logic [ATOMIC_LATENCY:0] compute_valid;
+  mshr_idx_t compute_stage_idx[ATOMIC_LATENCY+1];
+  line_data_t atomic_line;
+  line_mask_t atomic_mask;
+  result_t result_wdata;
+  mshr_idx_t result_idx;
+  // the unit's copy of the old line is not needed, the buffer still holds it
+  /* verilator lint_off UNUSEDSIGNAL */
+  line_data_t atomic_old_line;
+  logic atomic_out_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign operand_wdata.desc = cmd_if.cmd.req.atomic;
+  assign operand_wdata.data = cmd_if.cmd.req.atomic.offset[OFFSET_W-1] ?
+      cmd_if.cmd.req.data[LINE_W-1:HalfW] : cmd_if.cmd.req.data[HalfW-1:0];
+
+  idl_ram_1r1w #(
+      .WIDTH($bits(operand_t)),
+      .DEPTH(ENTRIES)
+  ) u_operand_ram (
+      .clk    (clk),
+      .powered(powered),
+      .ren    (compute_read),
+      .raddr  (RamAddrW'(compute_idx)),
+      .rdata  (operand_rdata),
+      .wen    (cmd_if.valid && cmd_if.cmd.alloc && cmd_is_atomic),
+      .waddr  (RamAddrW'(alloc_idx)),
+      .wdata  (operand_wdata)
+  );
+
+  always_comb begin
+    compute_idx = '0;
+    compute_any = 1'b0;
+    for (int i = ENTRIES - 1; i >= 0; i--) begin
+      if ((state[i] == ENT_COMPUTE) && !compute_busy[i]) begin
+        compute_idx = MSHR_IDX_W'(i);
+        compute_any = 1'b1;
+      end
+    end
+  end
+
+  assign compute_read = compute_any && final_slot && !answer_read && !present_read;
+
+  always_comb begin
+    compute_pick = '0;
+    compute_pick[compute_idx] = compute_read;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      compute_valid <= '0;
+    end else begin
+      compute_valid <= {compute_valid[ATOMIC_LATENCY-1:0], compute_read};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    compute_stage_idx[0] <= compute_idx;
+    for (int stage = 1; stage <= ATOMIC_LATENCY; stage++) begin
+      compute_stage_idx[stage] <= compute_stage_idx[stage-1];
+    end
+  end
+
+  idl_atomic u_atomic (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (compute_valid[0]),
+      .in_line     (line_rdata),
+      .in_desc     (operand_rdata.desc),
+      .in_data     ({operand_rdata.data, operand_rdata.data}),
+      .out_valid   (atomic_out_valid),
+      .out_line    (atomic_line),
+      .out_mask    (atomic_mask),
+      .out_old_line(atomic_old_line)
+  );
+
+  assign result_idx = compute_stage_idx[ATOMIC_LATENCY];
+  assign result_wdata.mask = atomic_high[result_idx] ? atomic_mask[LINE_BYTES-1:HalfBytes]
+                                                     : atomic_mask[HalfBytes-1:0];
+  assign result_wdata.data = atomic_high[result_idx] ? atomic_line[LINE_W-1:HalfW]
+                                                     : atomic_line[HalfW-1:0];
+
+  always_comb begin
+    result_sel = '0;
+    result_sel[result_idx] = compute_valid[ATOMIC_LATENCY];
+  end
+
+  idl_ram_1r1w #(
+      .WIDTH($bits(result_t)),
+      .DEPTH(ENTRIES)
+  ) u_result_ram (
+      .clk    (clk),
+      .powered(powered),
+      .ren    (final_read),
+      .raddr  (RamAddrW'(final_idx)),
+      .rdata  (result_rdata),
+      .wen    (compute_valid[ATOMIC_LATENCY]),
+      .waddr  (RamAddrW'(result_idx)),
+      .wdata  (result_wdata)
+  );
+
+  always_ff @(posedge clk) begin
+    if (final_read) begin
+      applied_q <= applied[final_idx];
+      high_q <= atomic_high[final_idx];
+    end
+  end
+
+  always_comb begin
+    new_rdata = line_rdata;
+    for (int b = 0; b < HalfBytes; b++) begin
+      if (applied_q && result_rdata.mask[b]) begin
+        new_rdata[(b+(high_q ? HalfBytes : 0))*8+:8] = result_rdata.data[b*8+:8];
+      end
     end
   end
 
@@ -337,11 +499,15 @@ module idl_mshr
   logic fill_install_reg;
   logic [RETIRE_COUNT_W-1:0] capture_writes;
   logic [RETIRE_COUNT_W-1:0] fill_writes_reg;
+  logic capture_dirty;
+
+  assign capture_dirty = (|overlay_rdata.mask) || (applied_q && (|result_rdata.mask));
 
   always_comb begin
     capture_writes = '0;
     for (int k = 0; k < MSHR_TARGETS; k++) begin
-      if ((CountW'(k) < target_count[capture_idx]) && targets[capture_idx][k].is_write) begin
+      if ((CountW'(k) < target_count[capture_idx]) &&
+          (targets[capture_idx][k].is_write || targets[capture_idx][k].is_atomic)) begin
         capture_writes += RETIRE_COUNT_W'(1);
       end
     end
@@ -394,10 +560,10 @@ module idl_mshr
       fill_reg.line <= entry_line[capture_idx];
       fill_reg.part <= entry_part[capture_idx];
       fill_reg.bucket <= entry_bucket[capture_idx];
-      fill_reg.dirty <= |overlay_rdata.mask;
+      fill_reg.dirty <= capture_dirty;
       fill_reg.error <= fill_error[capture_idx];
       fill_reg.mask <= overlay_rdata.mask;
-      fill_reg.data <= line_rdata;
+      fill_reg.data <= new_rdata;
       fill_install_reg <= entry_install[capture_idx];
       fill_writes_reg <= capture_writes;
     end
@@ -407,7 +573,7 @@ module idl_mshr
   // buffer, whose entry then retires the write targets.
   always_ff @(posedge clk) begin
     if (present_capture) begin
-      entry_dirty[capture_idx] <= |overlay_rdata.mask;
+      entry_dirty[capture_idx] <= capture_dirty;
     end
   end
 
@@ -440,6 +606,7 @@ module idl_mshr
   logic answer_error;
   logic answer_retire_writes;
   line_data_t answer_data;
+  logic [HalfW-1:0] answer_old;
   logic done_retire_writes;
   logic head_retire_writes;
 
@@ -495,7 +662,8 @@ module idl_mshr
       answer_target <= answer_target + 1'b1;
     end
     if (answer_state == ANS_DATA) begin
-      answer_data <= line_rdata;
+      answer_data <= new_rdata;
+      answer_old  <= high_q ? line_rdata[LINE_W-1:HalfW] : line_rdata[HalfW-1:0];
     end
   end
 
@@ -504,17 +672,18 @@ module idl_mshr
     release_sel[answer_idx] = answer_finish;
   end
 
+  // an atomic answers with the line as it was, and retires here unless its write-through does
   assign rsp_if.valid = (answer_state == ANS_WALK) && !answer_current.is_write;
   always_comb begin
     rsp_if.rsp = '0;
-    rsp_if.rsp.rsp.kind = LRSP_READ;
+    rsp_if.rsp.rsp.kind = answer_current.is_atomic ? LRSP_ATOMIC : LRSP_READ;
     rsp_if.rsp.rsp.port = answer_current.port;
     rsp_if.rsp.rsp.slot = answer_current.slot;
     rsp_if.rsp.rsp.txn = answer_current.txn;
     rsp_if.rsp.rsp.error = answer_error;
-    rsp_if.rsp.rsp.data = answer_data;
+    rsp_if.rsp.rsp.data = answer_current.is_atomic ? {answer_old, answer_old} : answer_data;
     rsp_if.rsp.bucket = answer_bucket;
-    rsp_if.rsp.retire = 1'b1;
+    rsp_if.rsp.retire = !answer_current.is_atomic || answer_retire_writes;
   end
 
   assign retire_valid  = (answer_state == ANS_WALK) && answer_current.is_write && answer_retire_writes;
@@ -560,6 +729,9 @@ module idl_mshr
         fill_error[i] <= 1'b0;
         mask_full[i] <= 1'b0;
         settle[i] <= '0;
+        has_atomic[i] <= 1'b0;
+        compute_busy[i] <= 1'b0;
+        applied[i] <= 1'b0;
       end else if (alloc_sel[i]) begin
         state[i] <= ENT_GATHER;
         target_count[i] <= CountW'(1);
@@ -569,7 +741,17 @@ module idl_mshr
         arrived[i] <= 1'b0;
         fill_error[i] <= 1'b0;
         mask_full[i] <= cmd_is_write && (&cmd_if.cmd.req.mask);
+        has_atomic[i] <= cmd_is_atomic;
+        compute_busy[i] <= 1'b0;
+        applied[i] <= 1'b0;
       end else begin
+        if (compute_pick[i]) begin
+          compute_busy[i] <= 1'b1;
+        end
+        if (result_sel[i]) begin
+          compute_busy[i] <= 1'b0;
+          applied[i] <= 1'b1;
+        end
         if (merge_sel[i]) begin
           target_count[i] <= target_count[i] + 1'b1;
           if (!cmd_is_write) begin
@@ -602,7 +784,7 @@ module idl_mshr
           // land in this window, so the buffer is read only after it
           ENT_SETTLE: begin
             if (settle[i] == '0) begin
-              state[i] <= ENT_READY;
+              state[i] <= (has_atomic[i] && !applied[i] && !fill_error[i]) ? ENT_COMPUTE : ENT_READY;
             end else begin
               settle[i] <= settle[i] - 1'b1;
             end
@@ -631,6 +813,11 @@ module idl_mshr
               state[i] <= ENT_FREE;
             end
           end
+          ENT_COMPUTE: begin
+            if (result_sel[i]) begin
+              state[i] <= ENT_READY;
+            end
+          end
           default: begin
           end
         endcase
@@ -645,10 +832,12 @@ module idl_mshr
         entry_part[i] <= cmd_if.cmd.req.part;
         entry_bucket[i] <= cmd_if.cmd.req.bucket;
         entry_install[i] <= cmd_if.cmd.install;
+        atomic_high[i] <= cmd_if.cmd.req.atomic.offset[OFFSET_W-1];
       end
       if (alloc_sel[i] || merge_sel[i]) begin
         targets[i][alloc_sel[i]?'0 : TargetW'(target_count[i])] <= '{
             is_write: cmd_is_write,
+            is_atomic: cmd_is_atomic,
             port: cmd_if.cmd.req.port,
             slot: cmd_if.cmd.req.slot,
             txn: cmd_if.cmd.req.txn

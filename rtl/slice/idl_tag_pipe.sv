@@ -800,7 +800,9 @@ module idl_tag_pipe
     if (!rst_n) begin
       merge_retire_valid <= 1'b0;
     end else begin
-      merge_retire_valid <= lock_merge_match && !da_merge.done.replay;
+      // an atomic retires with its answer instead
+      merge_retire_valid <= lock_merge_match && !da_merge.done.replay &&
+          (da_merge.done.req.op != LREQ_ATOMIC);
     end
   end
 

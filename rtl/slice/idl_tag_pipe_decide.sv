@@ -70,6 +70,7 @@ module idl_tag_pipe_decide
   logic is_request;
   logic is_read;
   logic is_write;
+  logic is_atomic;
   logic full_write;
   logic through_array;
   logic hit_any;
@@ -91,6 +92,7 @@ module idl_tag_pipe_decide
   assign is_request = (op.src == PSRC_NEW) || (op.src == PSRC_REPLAY);
   assign is_read = (op.req.op == LREQ_READ);
   assign is_write = (op.req.op == LREQ_WRITE);
+  assign is_atomic = (op.req.op == LREQ_ATOMIC);
   assign full_write = (op.req.op == LREQ_WRITE) && (&op.req.mask);
   assign no_alloc = (alloc_mask == '0) || draining;
   assign fetch = is_read || !full_write;
@@ -136,6 +138,9 @@ module idl_tag_pipe_decide
       is_request: begin
         if (order_block || s5_block) begin
           decision.replay = 1'b1;
+        end else if (mshr_match && is_atomic) begin
+          // an atomic never joins a miss entry and waits for it to finish
+          decision.replay = 1'b1;
         end else if (mshr_match) begin
           if (is_read ? mshr_read_ok : (mshr_write_ok && ack_credit_ok)) begin
             decision.pass = 1'b1;
@@ -173,6 +178,50 @@ module idl_tag_pipe_decide
               decision.take_bank_credit = 1'b1;
             end
           end
+        end else if (hit_any && draining && is_atomic) begin
+          // A draining atomic hit sends a dirty line back to memory and drops the line, then
+          // runs as a miss that fetches without install and writes its result through.
+          if ((hit_dirty && (!bank_credit_ok[hit_way[0]] || !wbb_avail)) || !mshr_avail) begin
+            decision.replay = 1'b1;
+          end else begin
+            decision.pass = 1'b1;
+            decision.event_hit = 1'b1;
+            decision.row_write = 1'b1;
+            row_out.plru = plru_touch(row_in.plru, hit_way);
+            row_out.way[hit_way].valid = 1'b0;
+            row_out.way[hit_way].dirty = 1'b0;
+            decision.mshr_valid = 1'b1;
+            decision.mshr_alloc = 1'b1;
+            decision.victim_line = op.req.line;
+            if (hit_dirty) begin
+              decision.wbb_valid = 1'b1;
+              decision.wbb_writeback = 1'b1;
+              decision.wbb_line = op.req.line;
+              decision.wbb_strobe = '1;
+              decision.da_valid = 1'b1;
+              decision.da_op = DA_EVICT;
+              decision.da_way = hit_way;
+              decision.take_bank_credit = 1'b1;
+            end
+          end
+        end else if (hit_any && is_atomic) begin
+          // an atomic on a clean line holds the line locked until its ECC result
+          if (!bank_credit_ok[hit_way[0]] || !read_credit_ok || (!hit_dirty && lock_full)) begin
+            decision.replay = 1'b1;
+          end else begin
+            decision.pass = 1'b1;
+            decision.event_hit = 1'b1;
+            decision.da_valid = 1'b1;
+            decision.da_op = DA_ATOMIC;
+            decision.da_way = hit_way;
+            decision.da_line_clean = !hit_dirty;
+            decision.take_bank_credit = 1'b1;
+            decision.take_read_credit = 1'b1;
+            decision.lock_alloc = !hit_dirty;
+            decision.row_write = 1'b1;
+            row_out.plru = plru_touch(row_in.plru, hit_way);
+            row_out.way[hit_way].dirty = 1'b1;
+          end
         end else if (hit_any) begin
           if (!bank_credit_ok[hit_way[0]] || (is_read ? !read_credit_ok : !ack_credit_ok) ||
               (!is_read && !full_write && !hit_dirty && lock_full)) begin
@@ -199,7 +248,7 @@ module idl_tag_pipe_decide
             end
           end
         end else if (no_alloc) begin
-          if (is_read) begin
+          if (is_read || is_atomic) begin
             if (wbb_match || !mshr_avail) begin
               decision.replay = 1'b1;
             end else begin
@@ -223,19 +272,19 @@ module idl_tag_pipe_decide
             decision.take_ack_credit = 1'b1;
             decision.event_miss = 1'b1;
           end
-        end else if ((fetch && wbb_match) || !mshr_avail || (!is_read && !ack_credit_ok)) begin
+        end else if ((fetch && wbb_match) || !mshr_avail || (is_write && !ack_credit_ok)) begin
           decision.replay = 1'b1;
         end else begin
           decision.pass = 1'b1;
           decision.mshr_valid = 1'b1;
           decision.mshr_alloc = 1'b1;
           decision.mshr_install = 1'b1;
-          decision.ack_valid = !is_read;
-          decision.take_ack_credit = !is_read;
+          decision.ack_valid = is_write;
+          decision.take_ack_credit = is_write;
           decision.event_miss = 1'b1;
         end
         decision.line_effect = decision.replay || decision.lock_alloc || mshr_match || !hit_any ||
-            decision.wbb_valid;
+            decision.wbb_valid || decision.mshr_valid;
       end
 
       // a merge that met an uncorrectable word in a clean line runs again as a miss
@@ -245,7 +294,7 @@ module idl_tag_pipe_decide
         decision.line_effect = 1'b1;
         decision.row_write = 1'b1;
         row_out.way[op.ecc_way].valid = 1'b0;
-        if (no_alloc) begin
+        if (no_alloc && !is_atomic) begin
           decision.wbb_valid = 1'b1;
           decision.wbb_data_valid = 1'b1;
           decision.wbb_line = op.req.line;
@@ -254,7 +303,7 @@ module idl_tag_pipe_decide
         end else begin
           decision.mshr_valid   = 1'b1;
           decision.mshr_alloc   = 1'b1;
-          decision.mshr_install = 1'b1;
+          decision.mshr_install = !no_alloc;
         end
       end
 

@@ -1,5 +1,6 @@
 module tb_mshr;
   import idl_pkg::*;
+  import atomic_model_pkg::*;
 
   localparam int unsigned Entries = MSHR_ENTRIES;
   localparam int unsigned PoolMax = 64;
@@ -72,6 +73,7 @@ module tb_mshr;
   // knobs of the current phase
   int gen_percent;
   int read_percent;
+  int atomic_percent;
   int full_write_percent;
   int pool_size;
   int mem_ready_percent;
@@ -107,6 +109,10 @@ module tb_mshr;
   int cov_fill_stall;
   int cov_req_stall;
   int cov_back_to_back;
+  int cov_atomic;
+  int cov_atomic_read_after;
+  int cov_atomic_through;
+  int cov_atomic_error;
 
   task automatic check(input bit ok, input string what);
     checks++;
@@ -119,6 +125,7 @@ module tb_mshr;
   // model of the entries
   typedef struct {
     bit         is_write;
+    bit         is_atomic;
     int         port;
     int         slot;
     int         txn;
@@ -134,6 +141,9 @@ module tb_mshr;
   line_data_t m_ov_data[Entries];
   line_mask_t m_ov_mask[Entries];
   bit m_has_read[Entries];
+  bit m_atomic[Entries];
+  atomic_desc_t m_atomic_desc[Entries];
+  line_data_t m_atomic_data[Entries];
   int m_count[Entries];
   bit m_full_alloc[Entries];
   bit m_fetched[Entries];
@@ -165,6 +175,7 @@ module tb_mshr;
     int         txn;
     part_t      part;
     bit         install;
+    atomic_desc_t desc;
   } pipe_op_m;
 
   pipe_op_m pipe_stage[PipeDelay];
@@ -276,7 +287,52 @@ module tb_mshr;
     op.txn = 0;
     op.part = '0;
     op.install = 1'b0;
+    op.desc = '0;
     return op;
+  endfunction
+
+  // a legal atomic of random kind, size and place, with its container's bytes
+  function automatic void random_atomic(inout pipe_op_m op);
+    int total;
+    int value_size;
+    int base;
+    case ($urandom_range(0, 3))
+      0: op.desc.atop = 6'h10 | 6'($urandom_range(0, 15));
+      1: op.desc.atop = 6'h20 | 6'($urandom_range(0, 15));
+      2: op.desc.atop = 6'h30;
+      default: op.desc.atop = 6'h31;
+    endcase
+    op.desc.size = (op.desc.atop == 6'h31) ? 3'($urandom_range(1, 5)) : 3'($urandom_range(0, 3));
+    value_size = (op.desc.atop == 6'h31) ? int'(op.desc.size) - 1 : int'(op.desc.size);
+    op.desc.offset = 6'(($urandom_range(0, 63) >> value_size) << value_size);
+    total = 1 << op.desc.size;
+    base = int'(op.desc.offset) & ~(total - 1);
+    op.op = LREQ_ATOMIC;
+    op.mask = '0;
+    for (int b = base; b < base + total; b++) begin
+      op.mask[b] = 1'b1;
+    end
+  endfunction
+
+  // the line an entry holds once its atomic has run, from the model
+  function automatic line_data_t after_atomic(int idx, line_data_t base_line);
+    result_t result;
+    if (!m_atomic[idx]) begin
+      return base_line;
+    end
+    result = apply(base_line, m_atomic_desc[idx].atop, int'(m_atomic_desc[idx].size),
+                   int'(m_atomic_desc[idx].offset), m_atomic_data[idx]);
+    return result.new_line;
+  endfunction
+
+  function automatic bit atomic_writes(int idx, line_data_t base_line);
+    result_t result;
+    if (!m_atomic[idx]) begin
+      return 1'b0;
+    end
+    result = apply(base_line, m_atomic_desc[idx].atop, int'(m_atomic_desc[idx].size),
+                   int'(m_atomic_desc[idx].offset), m_atomic_data[idx]);
+    return result.written != '0;
   endfunction
 
   function automatic pipe_op_m random_op();
@@ -289,6 +345,8 @@ module tb_mshr;
     if (kind < read_percent) begin
       op.op   = LREQ_READ;
       op.mask = '0;
+    end else if (kind < read_percent + atomic_percent) begin
+      random_atomic(op);
     end else begin
       op.op   = LREQ_WRITE;
       op.mask = (kind < read_percent + full_write_percent) ? '1 : random_mask();
@@ -297,6 +355,9 @@ module tb_mshr;
     op.txn = int'($urandom % WR_TXNS);
     op.part = part_t'($urandom);
     op.install = chance(80);
+    if (op.op == LREQ_ATOMIC) begin
+      cov_atomic++;
+    end
     return op;
   endfunction
 
@@ -367,6 +428,9 @@ module tb_mshr;
     int bypass_entry;
     bit bypass;
     bypass = 1'b0;
+    if (op.op == LREQ_ATOMIC && line_in_pipe(op.pool)) begin
+      return 1'b0;
+    end
     if (line_in_pipe(op.pool)) begin
       if (!chance(bypass_percent) || !bypass_ok(op, bypass_entry)) begin
         return 1'b0;
@@ -382,6 +446,9 @@ module tb_mshr;
     if (bypass && hit != bypass_entry) begin
       return 1'b0;
     end
+    if (hit >= 0 && op.op == LREQ_ATOMIC) begin
+      return 1'b0;
+    end
     if (hit >= 0) begin
       if (op.op == LREQ_READ ? !cmd_if.status[hit].read_merge_ok :
           !cmd_if.status[hit].write_merge_ok) begin
@@ -395,7 +462,7 @@ module tb_mshr;
       end
       op.alloc = 1'b1;
     end
-    if (op.op == LREQ_READ) begin
+    if (op.op != LREQ_WRITE) begin
       slot_id = find_free_slot();
       if (slot_id < 0) begin
         return 1'b0;
@@ -414,6 +481,7 @@ module tb_mshr;
   task automatic model_command(input pipe_op_m op, input int idx);
     target_m t;
     t.is_write = (op.op == LREQ_WRITE);
+    t.is_atomic = (op.op == LREQ_ATOMIC);
     t.port = op.port;
     t.slot = op.slot;
     t.txn = op.txn;
@@ -428,6 +496,9 @@ module tb_mshr;
       m_ov_mask[idx] = '0;
       m_ov_data[idx] = '0;
       m_has_read[idx] = 1'b0;
+      m_atomic[idx] = t.is_atomic;
+      m_atomic_desc[idx] = op.desc;
+      m_atomic_data[idx] = op.data;
       m_count[idx] = 0;
       m_full_alloc[idx] = t.is_write && (&op.mask);
       m_fetched[idx] = 1'b0;
@@ -446,11 +517,15 @@ module tb_mshr;
       check(m_live[idx] && m_pool[idx] == op.pool, "merge into an entry of another line");
       check(!m_presented[idx], "merge after the fill was presented");
       check(m_count[idx] < MSHR_TARGETS, "merge beyond the target slots");
+      check(!t.is_atomic, "atomic merged into an entry");
       if (t.is_write) begin
         check(!m_has_read[idx], "write merged behind a read");
         cov_write_merge++;
       end else begin
         cov_read_merge++;
+        if (m_atomic[idx]) begin
+          cov_atomic_read_after++;
+        end
       end
     end
     if (t.is_write) begin
@@ -520,15 +595,33 @@ module tb_mshr;
     end
     check(m_done[e], "answer before the fill was done");
     t = m_targets[e].pop_front();
-    if (!is_write) begin
+    if (t.is_atomic) begin
+      // the old line's half that holds the atomic, after every write that came before it
+      line_data_t old_line;
+      int half;
+      old_line = overlay(m_mem_data[e], t.snap_data, t.snap_mask);
+      half = int'(m_atomic_desc[e].offset[OFFSET_W-1]);
+      check(rsp.rsp.kind == LRSP_ATOMIC, "atomic answer kind");
+      check(rsp.retire == !m_draining[e], "atomic answer retires unless written through");
+      check(rsp.bucket == bucket_t'(m_pool[e]), "atomic answer bucket");
+      check(int'(rsp.rsp.txn) == t.txn, "atomic answer txn");
+      check(rsp.rsp.error == m_mem_error[e], "atomic answer error flag");
+      if (m_mem_error[e]) begin
+        cov_atomic_error++;
+      end else begin
+        check(rsp.rsp.data[half*(LINE_W/2)+:LINE_W/2] == old_line[half*(LINE_W/2)+:LINE_W/2],
+              $sformatf("atomic old data of entry %0d", e));
+      end
+      slot_busy[t.port*RDB_SLOTS+t.slot] = 1'b0;
+    end else if (!is_write) begin
       check(rsp.rsp.kind == LRSP_READ, "response kind");
       check(rsp.retire, "read response does not retire");
       check(rsp.bucket == bucket_t'(m_pool[e]), "response bucket");
       check(int'(rsp.rsp.txn) == t.txn, "response txn");
       check(rsp.rsp.error == m_mem_error[e], "response error flag");
       if (!m_mem_error[e]) begin
-        check(rsp.rsp.data == overlay(m_mem_data[e], t.snap_data, t.snap_mask), $sformatf(
-              "read data of entry %0d", e));
+        check(rsp.rsp.data == after_atomic(e, overlay(m_mem_data[e], t.snap_data, t.snap_mask)),
+              $sformatf("read data of entry %0d", e));
       end
       slot_busy[t.port*RDB_SLOTS+t.slot] = 1'b0;
     end
@@ -550,12 +643,12 @@ module tb_mshr;
       m_targets[i].delete();
     end
     for (int s = 0; s < PipeDelay; s++) begin
-      if (pipe_stage[s].valid && pipe_stage[s].op == LREQ_READ) begin
+      if (pipe_stage[s].valid && pipe_stage[s].op != LREQ_WRITE) begin
         slot_busy[pipe_stage[s].port*RDB_SLOTS+pipe_stage[s].slot] = 1'b0;
       end
       pipe_stage[s].valid = 1'b0;
     end
-    if (bus_op.valid && bus_op.op == LREQ_READ) begin
+    if (bus_op.valid && bus_op.op != LREQ_WRITE) begin
       slot_busy[bus_op.port*RDB_SLOTS+bus_op.slot] = 1'b0;
     end
     bus_op.valid = 1'b0;
@@ -651,18 +744,21 @@ module tb_mshr;
             check(fill_if.fill.bucket == bucket_t'(m_pool[idx]), "fill bucket");
             check(fill_if.fill.part == m_part[idx], "fill partition");
             check(fill_if.fill.mask == m_ov_mask[idx], "fill mask");
-            check(fill_if.fill.dirty == (|m_ov_mask[idx]), "fill dirty");
+            check(fill_if.fill.dirty == ((|m_ov_mask[idx]) || (!m_mem_error[idx] &&
+                  atomic_writes(idx, overlay(m_mem_data[idx], m_ov_data[idx], m_ov_mask[idx])))),
+                  "fill dirty");
             check(fill_if.fill.error == (m_arrived[idx] && m_mem_error[idx]), "fill error");
             check(fill_install == m_install[idx], "fill install flag");
             begin
               automatic int writes = 0;
               for (int k = 0; k < m_targets[idx].size(); k++) begin
-                writes += int'(m_targets[idx][k].is_write);
+                writes += int'(m_targets[idx][k].is_write || m_targets[idx][k].is_atomic);
               end
               check(int'(fill_writes) == writes, $sformatf(
                     "write targets of the fill: %0d want %0d", fill_writes, writes));
             end
-            expect_data = overlay(m_mem_data[idx], m_ov_data[idx], m_ov_mask[idx]);
+            expect_data = after_atomic(idx, overlay(m_mem_data[idx], m_ov_data[idx],
+                                                    m_ov_mask[idx]));
             if (!(m_arrived[idx] && m_mem_error[idx])) begin
               check(fill_if.fill.data == expect_data, $sformatf("fill data of entry %0d", idx));
             end
@@ -691,8 +787,12 @@ module tb_mshr;
         idx = int'(fill_if.done_idx);
         check(m_accepted[idx] && !m_done[idx], "done model");
         m_done[idx] = 1'b1;
-        if (!fill_if.done_installed && |m_ov_mask[idx]) begin
+        if (!fill_if.done_installed && ((|m_ov_mask[idx]) || (!m_mem_error[idx] &&
+            atomic_writes(idx, overlay(m_mem_data[idx], m_ov_data[idx], m_ov_mask[idx]))))) begin
           cov_written_through++;
+          if (m_atomic[idx]) begin
+            cov_atomic_through++;
+          end
           m_draining[idx] = 1'b1;
           for (int k = m_targets[idx].size() - 1; k >= 0; k--) begin
             if (m_targets[idx][k].is_write) begin
@@ -785,6 +885,7 @@ module tb_mshr;
         c.req.bucket = bucket_t'(bus_op.pool);
         c.req.mask = bus_op.mask;
         c.req.data = bus_op.data;
+        c.req.atomic = bus_op.desc;
         cmd_if.valid <= 1'b1;
         cmd_drive <= c;
       end else begin
@@ -895,6 +996,7 @@ module tb_mshr;
   task automatic set_defaults();
     gen_percent = 60;
     read_percent = 50;
+    atomic_percent = 8;
     full_write_percent = 10;
     pool_size = 24;
     mem_ready_percent = 70;
@@ -954,6 +1056,9 @@ module tb_mshr;
     op.op = kind;
     op.mask = (kind == LREQ_WRITE) ? mask : '0;
     op.data = random_line();
+    if (kind == LREQ_ATOMIC) begin
+      random_atomic(op);
+    end
     op.txn = int'($urandom % WR_TXNS);
     op.part = part_t'($urandom);
     op.install = 1'b1;
@@ -1046,6 +1151,25 @@ module tb_mshr;
     wait_idle("memory error");
     mem_error_percent = 5;
 
+    // an atomic miss with reads merged behind it, installed, left out and failed
+    for (int k = 0; k < 3; k++) begin
+      pipe_op_m op;
+      mem_error_percent = (k == 2) ? 100 : 0;
+      op = make_op(7 + k, LREQ_ATOMIC, '0);
+      op.install = (k == 0);
+      directed_q.push_back(op);
+      directed_q.push_back(make_op(7 + k, LREQ_READ, '0));
+      directed_q.push_back(make_op(7 + k, LREQ_READ, '0));
+      wait_idle("atomic miss");
+    end
+    mem_error_percent = 5;
+
+    // atomics to different lines back to back
+    for (int k = 0; k < 8; k++) begin
+      directed_q.push_back(make_op(10 + k, LREQ_ATOMIC, '0));
+    end
+    wait_idle("atomics back to back");
+
     // all entries busy behind a stalled memory
     memory_stall = 1'b1;
     pool_size = PoolMax;
@@ -1121,6 +1245,10 @@ module tb_mshr;
         "cover: write-back waits %0d, memory errors %0d, all-busy cycles %0d, four targets %0d",
         cov_wbb_wait, cov_mem_error, cov_all_busy, cov_four_targets);
     check(cov_written_through > 0, "cover: write targets written through");
+    check(cov_atomic > 0 && cov_atomic_read_after > 0 && cov_atomic_through > 0 &&
+          cov_atomic_error > 0, "cover: atomics, reads behind them, written through, failed");
+    $display("cover: atomics %0d, reads behind an atomic %0d, written through %0d, failed %0d",
+             cov_atomic, cov_atomic_read_after, cov_atomic_through, cov_atomic_error);
     check(cov_retry > 0, "cover: fill presented again");
     $display("cover: back-to-back write merges %0d, written through %0d", cov_back_to_back,
              cov_written_through);

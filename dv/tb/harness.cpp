@@ -724,7 +724,8 @@ void Sim::on_aw_accept(Txn& x) {
   if (x.expect_error) return;
   std::vector<std::pair<uint64_t, uint8_t>> bytes;
   if (x.atop != 0) {
-    // an atomic's own bytes are registered by the atomic test through the model directly
+    // an atomic's own bytes are registered by the atomic test, here or through the model directly
+    if (x.atomic_model) x.model_write = model.write_accepted(x.port, x.id, now, x.atomic_written);
     return;
   }
   for (int beat = 0; beat <= x.len; beat++) {

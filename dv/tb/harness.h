@@ -64,6 +64,9 @@ struct Txn {
   bool check_data = true;
   std::vector<uint8_t> atomic_expect;  // original bytes returned by an atomic
   bool atomic_returns = false;
+  // bytes an atomic writes, registered in the model at its acceptance when atomic_model is set
+  std::vector<std::pair<uint64_t, uint8_t>> atomic_written;
+  bool atomic_model = false;
 
   // progress
   bool accepted = false;

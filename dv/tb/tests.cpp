@@ -77,9 +77,13 @@ void set_random_backpressure(Sim& sim, Rng& r) {
   for (auto& m : sim.mems) m.ready_percent = r.range(50, 90);
 }
 
-// keep every port busy with random traffic until count transactions per port have been issued
+TxnP random_atomic(Sim& sim, Rng& r, int port, int ids);
+
+// keep every port busy with random traffic until count transactions per port have been issued, a share of
+// them atomics, at most one at a time per port
 void random_traffic(Sim& sim, Rng& r, const std::vector<uint64_t>& shared, int per_port, int max_len, int ids,
-                    int write_percent) {
+                    int write_percent, int atomic_percent = 0) {
+  std::vector<TxnP> atomic_out(kPorts);
   std::vector<std::vector<uint64_t>> own(kPorts);
   for (int p = 0; p < kPorts; p++) {
     for (int i = 0; i < 16; i++) own[p].push_back(kBase / kLineBytes + 0x10000 * (p + 1) + r.range(0, 4095));
@@ -92,6 +96,12 @@ void random_traffic(Sim& sim, Rng& r, const std::vector<uint64_t>& shared, int p
       if (issued[p] >= per_port) continue;
       more = true;
       if (sim.masters[p].outstanding() >= 24) continue;
+      if ((!atomic_out[p] || atomic_out[p]->done) && r.percent(atomic_percent)) {
+        atomic_out[p] = random_atomic(sim, r, p, ids);
+        sim.submit(atomic_out[p]);
+        issued[p]++;
+        continue;
+      }
       const std::vector<uint64_t>& pool = r.percent(50) ? shared : own[p];
       sim.submit(random_txn(sim, r, p, pool, r.percent(write_percent), max_len, ids));
       issued[p]++;
@@ -134,7 +144,7 @@ IDL_TEST(random, 21, false) {
   set_random_backpressure(sim, r);
   std::vector<uint64_t> shared;
   for (int i = 0; i < 48; i++) shared.push_back(kBase / kLineBytes + r.range(0, 255));
-  random_traffic(sim, r, shared, 300, 8, 8, 50);
+  random_traffic(sim, r, shared, 300, 8, 8, 50, 6);
   for (auto& m : sim.masters) m.rready_percent = m.bready_percent = 100;
   sim.check_image_by_readback(0);
 }
@@ -295,6 +305,58 @@ TxnP make_atomic(Sim& sim, Rng& r, int port, int id, uint64_t addr, uint8_t atop
   x->atomic_expect = original;
   written->clear();
   for (size_t i = 0; i < result.size(); i++) written->push_back({addr + i, result[i]});
+  return x;
+}
+
+// A random atomic on lines that only this port's atomics touch, so the model value is settled when it is
+// made. One in five breaks a rule of the legality table and expects SLVERR.
+TxnP random_atomic(Sim& sim, Rng& r, int port, int ids) {
+  const uint64_t line = kBase / kLineBytes + 0x10000 * (port + 1) + 0x2000 + r.range(0, 3);
+  // AXI5 lets no other transaction share the ID of an atomic in flight
+  const int id = ids + r.range(0, 3);
+  const int kind = r.range(1, 3);
+  uint8_t atop;
+  int size;
+  if (kind == 3) {
+    atop = static_cast<uint8_t>(r.percent(50) ? 0x30 : 0x31);
+  } else {
+    atop = static_cast<uint8_t>((kind << 4) | (r.range(0, 1) << 3) | r.range(0, 7));
+  }
+  const bool compare = atop == 0x31;
+  size = compare ? r.range(1, 5) : r.range(0, 3);
+  const int value_size = compare ? size - 1 : size;
+  // make_atomic places a compare value in the lower half of its container
+  const int align = compare ? size : value_size;
+  uint64_t addr = line * kLineBytes + ((static_cast<uint64_t>(r.range(0, 63)) >> align) << align);
+  if (r.percent(20)) {
+    TxnP bad;
+    switch (r.range(0, 3)) {
+      case 0:
+        bad = sim.write(port, id, (addr & ~7ull) | 1, 0, std::max(size, compare ? 2 : 1), kIncr, 0, r, 100);
+        bad->atop = atop;
+        break;
+      case 1:
+        bad = sim.write(port, id, line * kLineBytes, 1, 3, kIncr, 0, r, 100);
+        bad->atop = atop;
+        break;
+      case 2:
+        bad = sim.write(port, id, line * kLineBytes, 0, compare ? 0 : 4, kIncr, 0, r, 100);
+        bad->atop = atop;
+        break;
+      default:
+        bad = sim.write(port, id, line * kLineBytes, 0, 3, kIncr, 0, r, 100);
+        bad->atop = static_cast<uint8_t>(0x32 + r.range(0, 13));
+        break;
+    }
+    const bool reserved = (bad->atop >> 4) == 3 && bad->atop != 0x30 && bad->atop != 0x31;
+    bad->atomic_returns = !reserved && ((bad->atop >> 4) == 2 || (bad->atop >> 4) == 3);
+    bad->expect_error = true;
+    return bad;
+  }
+  std::vector<std::pair<uint64_t, uint8_t>> bytes;
+  TxnP x = make_atomic(sim, r, port, id, addr, atop, size, &bytes);
+  x->atomic_written = bytes;
+  x->atomic_model = true;
   return x;
 }
 

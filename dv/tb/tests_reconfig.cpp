@@ -1313,4 +1313,55 @@ IDL_TEST(power_down_atomic_in_mshr, 424, false) {
   sim.check_final_image(2);
 }
 
+// DR-3 with atomics: an atomic and reads that join its miss entry, and in the second form a second atomic to
+// another word of the line, while the bucket starts draining before the fill. The fill applies the atomic in
+// its buffer without install, answers every target, and writes the line through, and the second atomic
+// fetches the written line without install; the move finishes and memory holds both results.
+IDL_TEST(dr3_atomic_drain, 425, false) {
+  begin(sim);
+  for (auto& m : sim.mems) {
+    m.min_latency = m.max_latency = 300;
+    m.ready_percent = 100;
+  }
+  const int delays[] = {20, 20, 120, 0};
+  for (int round = 0; round < 4; round++) {
+    const bool second = round & 1;
+    const int bucket = 104 + round;  // home slices 8 to 11
+    const int away = (bucket + 3) % sim.opt.num_slices;
+    const uint64_t x = bucket_lines(bucket, 1, kMoveLines + 0x600000 + 0x1000 * round).front();
+    const uint64_t base = x * kLineBytes + 8 * round;
+    std::vector<std::pair<uint64_t, uint8_t>> bytes;
+    std::vector<TxnP> targets;
+    TxnP first = atomic_add(sim, 0, 9, base, true, &bytes);
+    sim.submit(first);
+    sim.wait_until([&] { return first->accepted; }, 1000, "atomic address");
+    first->model_write = sim.model.write_accepted(first->port, first->id, sim.now, bytes);
+    targets.push_back(first);
+    sim.run(8);
+    if (second) {
+      TxnP other = atomic_add(sim, 1, 9, (base + 32) % kLineBytes + x * kLineBytes, round == 3, &bytes);
+      sim.submit(other);
+      sim.wait_until([&] { return other->accepted; }, 1000, "second atomic address");
+      other->model_write = sim.model.write_accepted(other->port, other->id, sim.now, bytes);
+      targets.push_back(other);
+    }
+    for (int i = 0; i < 3; i++) targets.push_back(sim.read(2 + i, 4, x * kLineBytes + 16 * i, 0, 4));
+    for (size_t i = second ? 2 : 1; i < targets.size(); i++) sim.submit(targets[i]);
+    sim.run(delays[round]);
+    move_and_check(sim, bucket, away, "move with an atomic miss in flight");
+    sim.wait_until([&] { for (const TxnP& t : targets) if (!t->done) return false; return true; }, 5000, "atomic and merged reads");
+    quiesce(sim);
+    const size_t checked = sim.check_memory_latest({x}, sim.now, "line written through by the atomic's fill");
+    if (checked != 1) fail("harness: the atomic's line not checked");
+    finish_txn(sim, sim.read(5, 5, x * kLineBytes, 1, 5));
+    move_and_check(sim, bucket, bucket % sim.opt.num_slices, "move back");
+  }
+  for (auto& m : sim.mems) {
+    m.min_latency = 150;
+    m.max_latency = 300;
+  }
+  sim.check_final_image(3);
+}
+
+
 }  // namespace idl

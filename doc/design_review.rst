@@ -41,7 +41,7 @@ suite, mostly because the reconfiguration they exercise is not built yet.
      - A fill that does not install completes every target from its fill buffer in order and writes the line
        through if a write was applied. An atomic miss to a draining bucket fetches without install.
      - ``make model`` (``slice_pipe``, ``FIX_DR3``) for merged targets, top-level test ``dr3`` (mask emptied
-       in flight), atomics not yet covered, planned ``dr3_nonfill_targets`` and ``dr3_atomic_drain``
+       in flight), ``dr3_nonfill_targets``, ``dr3_atomic_drain``, ``unit-mshr`` (atomics in the fill buffer)
    * - DR-4
      - One walker visit of a set and its reserve row can find 28 dirty lines for 16 write-back entries, so the
        walk either hangs or holds dirty lines outside the hazard check.
@@ -72,8 +72,8 @@ suite, mostly because the reconfiguration they exercise is not built yet.
        In a dirty line such an atomic gets SLVERR and changes nothing. A clean draining write-through sends
        only its own bytes.
      - top-level tests ``ecc_clean_partial_write``, ``ecc_dirty_partial_write``, ``ecc_evict_poison``; the
-       atomic cases in ``unit-data_array``; atomics at the top (``ecc_atomic``, a known failure) and the drain
-       not yet covered, planned ``dr7_drain_double_error``
+       atomic cases in ``unit-data_array``; atomics at the top in ``ecc_atomic``; the drain not yet covered,
+       planned ``dr7_drain_double_error``
    * - DR-8
      - A firmware move targets a slice that is being powered down, so the slice powers off owning the bucket
        and its lines, or a move targets a slice still initializing its tags.

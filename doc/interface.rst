@@ -947,6 +947,12 @@ These points were left open by the design description and were fixed while the m
   target is chosen at the hold.
 * Step 3 of the power-down adds nothing to the counters' guarantee. It is kept as stated, and the flip rule
   alone keeps the invariants.
+* An atomic miss is applied in its own fill buffer once the line has arrived and before the fill enters the
+  tag pipeline. An installing fill therefore writes the changed line, reads that joined the entry behind the
+  atomic take it, and a fill that does not install writes it through. An atomic never joins a miss entry and
+  replays until the entry of its line is freed, and no write joins an entry that holds an atomic.
+* An atomic that hits a line of a draining bucket writes the line back if it is dirty and invalidates it,
+  then fetches the line without install like a miss.
 
 Model checking
 ~~~~~~~~~~~~~~

@@ -21,9 +21,10 @@ watchdog.
      - what is checked
    * - ``unit-ingress``
      - ``idl_ingress``
-     - INCR, WRAP, narrow, unaligned, FIXED and illegal bursts, atomics answered SLVERR, line split order and
-       masks, R data and order per ID, B per ID, read buffer slot reuse, reset in mid-traffic with an access in
-       the first cycle after it
+     - INCR, WRAP, narrow, unaligned, FIXED and illegal bursts, every rule of the atomic legality table, legal
+       atomics forwarded with their descriptor and container bytes and answered from a slice model that runs
+       the atomic model, line split order and masks, R data and order per ID, B per ID, read buffer slot
+       reuse, reset in mid-traffic with an access in the first cycle after it
    * - ``unit-bucket_map``
      - ``idl_bucket_map``, ``idl_xbar_req``, ``idl_xbar_rsp``
      - every in-flight counter against its own count every cycle (12 increment and 16 decrement sources),
@@ -52,7 +53,9 @@ watchdog.
    * - ``unit-mshr``
      - ``idl_mshr``
      - merges, full-line writes without fetch, fetch held behind a write-back entry, downstream errors, all
-       entries busy, answers and retirements in order
+       entries busy, answers and retirements in order, atomics computed in the fill buffer against the atomic
+       model (old line answered, changed line filled and read by merged reads, written through when not
+       installed, SLVERR on a failed fetch)
    * - ``unit-wbb``
      - ``idl_wbb``
      - per-port order, a stalled port not blocking the others, data from the allocation and from the array,
@@ -113,11 +116,12 @@ again and travels with a move. The unit testbench of the data array uses the sam
    * - test
      - covers
    * - ``smoke``, ``random``
-     - single accesses, then random traffic from eight ports with backpressure on every channel
+     - single accesses, then random traffic from eight ports with backpressure on every channel, legal and
+       illegal atomics among it
    * - ``bursts``, ``illegal``, ``exclusive``
      - burst shapes, SLVERR cases, exclusive accesses
    * - ``atomics``
-     - every atomic operation (known failure: atomics are not yet passed to the atomic unit)
+     - every atomic operation, size and endianness on cached lines, then illegal atomics
    * - ``mem_errors``
      - downstream read and write errors
    * - ``registers``, ``registers_reconfig``
@@ -141,8 +145,11 @@ again and travels with a move. The unit testbench of the data array uses the sam
        evicted line
    * - ``busy_line_writes``
      - eight ports writing one line under other traffic, with the completion bound on every transaction
-   * - ``ecc_atomic``, ``ecc_reserve_move``
-     - known failures until atomics reach the atomic unit and reserve storage is built
+   * - ``ecc_atomic``
+     - atomics meeting an uncorrectable word in a clean line (performed on memory's copy) and in a dirty line
+       (SLVERR, nothing changed)
+   * - ``ecc_reserve_move``
+     - known failure until reserve storage is built
    * - ``throughput``
      - sustained-throughput target, full size
    * - ``hit_latency``
@@ -164,6 +171,9 @@ again and travels with a move. The unit testbench of the data array uses the sam
    * - ``dr5_walk_fence``, ``dr6_hold_departure_count``, ``sr2_mask_until_flip``, ``sr3_hold_bound_in_crossbar``
      - the handoff counterexamples: no fetch reaches memory before the walk's write-back, moves in succession
        with requests in the hold queue, requests delayed behind a backed-up slice input before and after the hold
+   * - ``dr3_atomic_drain``
+     - an atomic and reads merged into one miss entry while the bucket starts draining, and a second atomic
+       to the line that misses without install, checked against the reference model
    * - ``drain_fill_mask_race``, ``dr3_nonfill_targets``, ``drain_double_error``, ``dr4_walker_wbb_reserve``
      - the pipeline counterexamples under a drain, a drain over double-bit errors in a clean and a dirty line,
        walker slots against a full write-back buffer (the reserve-row part needs reserve storage)
@@ -196,8 +206,8 @@ they exercise.
      - case
    * - ``sr1_walk_unit_reserve_move``
      - the second review's case of a reserve move during a walk
-   * - ``dr3_atomic_drain``, ``dr1_replay_reentry_ecc``
-     - the remaining counterexamples of the pipeline model
+   * - ``dr1_replay_reentry_ecc``
+     - the remaining counterexample of the pipeline model
    * - ``conflict_relief``
      - the conflict-relief target
 

@@ -65,3 +65,18 @@ mutants: $(addprefix unit-,$(MUTANT_UNITS))
 
 clean:
 	rm -rf $(BUILD)
+
+# formal: every proof job; a failed or undecided proof fails the target
+FORMAL_JOBS ?= bucket_map:prove hold_queue:pdr handoff:bmc
+
+.PHONY: formal
+
+formal:
+	@mkdir -p $(BUILD)/formal
+	@set -e; for job in $(FORMAL_JOBS); do \
+	  file=$${job%%:*}; task=$${job##*:}; \
+	  echo "formal $$file $$task"; \
+	  (cd formal && TMPDIR=/tmp sby -f $$file.sby $$task -d $(abspath $(BUILD))/formal/$${file}_$$task > $(abspath $(BUILD))/formal/$${file}_$$task.log 2>&1) || \
+	    { tail -n 20 $(BUILD)/formal/$${file}_$$task.log; exit 1; }; \
+	  grep -h "summary: Elapsed clock\|DONE" $(BUILD)/formal/$${file}_$$task.log; \
+	done

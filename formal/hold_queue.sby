@@ -4,7 +4,7 @@ prove
 
 [options]
 mode prove
-prove: depth 4
+prove: depth 8
 
 [engines]
 pdr: abc pdr

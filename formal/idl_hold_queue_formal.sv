@@ -93,6 +93,10 @@ module idl_hold_queue_formal
   assert property (@(posedge clk) !rst_n ||
       32'(u_hold_queue.count) == 32'(u_hold_queue_prop.stored));
 
+  count_in_range :
+  assert property (@(posedge clk) !rst_n ||
+      32'(u_hold_queue.stored) + 32'(u_hold_queue.head_valid) <= HOLD_QUEUE_DEPTH);
+
   pointers_agree :
   assert property (@(posedge clk) !rst_n ||
       PtrW'(u_hold_queue.write_ptr - u_hold_queue.read_ptr) == PtrW'(u_hold_queue.stored));

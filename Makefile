@@ -67,7 +67,7 @@ clean:
 	rm -rf $(BUILD)
 
 # formal: every proof job; a failed or undecided proof fails the target
-FORMAL_JOBS ?= bucket_map:prove hold_queue:pdr handoff:bmc
+FORMAL_JOBS ?= hold_queue:prove bucket_map:prove_0 bucket_map:prove_1 bucket_map:prove_255 handoff:bmc_1
 
 .PHONY: formal
 

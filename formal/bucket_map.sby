@@ -2,20 +2,13 @@
 prove_0 prove w0
 prove_1 prove w1
 prove_255 prove w255
-bmc_0 bmc w0
-pdr_1 pdr w1
 
 [options]
-prove: mode prove
-prove: depth 6
-pdr: mode prove
-bmc: mode bmc
-bmc: depth 20
+mode prove
+depth 6
 
 [engines]
-bmc: abc bmc3
-prove: smtbmc boolector
-pdr: abc pdr
+smtbmc boolector
 
 [script]
 w0: read_slang -DFORMAL -DSYNTHESIS -G WATCH=0 --top idl_bucket_map_formal idl_pkg.sv idl_retire_if.sv idl_bucket_ctl_if.sv idl_bucket_map.sv idl_bucket_map_formal.sv

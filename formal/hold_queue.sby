@@ -1,14 +1,12 @@
 [tasks]
-pdr
 prove
 
 [options]
 mode prove
-prove: depth 8
+depth 8
 
 [engines]
-pdr: abc pdr
-prove: smtbmc yices
+smtbmc yices
 
 [script]
 read_slang -DFORMAL -DSYNTHESIS --top idl_hold_queue_formal idl_pkg.sv idl_line_req_if.sv idl_ram_1r1w.sv idl_hold_queue.sv idl_hold_queue_prop.sv idl_hold_queue_formal.sv

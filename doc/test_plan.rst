@@ -136,6 +136,118 @@ they exercise.
    * - ``reconfig_under_traffic``, ``conflict_relief``
      - the reconfiguration and conflict-relief targets
 
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys jobs in ``formal/``. Each job wraps units in a harness whose inputs are
+free apart from the stated assumptions, and the target fails if any proof fails or ends undecided. The proofs
+run at two slices and the full bucket count of 256. The bucket count is a package constant, so it is not
+reduced; instead every request carries only its bucket, port and a tag bit, and the data, mask and address
+fields are held at zero, so that the storage for them drops out of the model. A property of one bucket is
+checked for a watched bucket chosen by a parameter. The bucket map is proven for buckets 0 and 1 (one of
+each home slice) and 255, and the handoff job runs for bucket 1. The per-bucket logic is one generate
+loop, so the other buckets differ only in their index.
+
+Tag-level single placement needs the slices and is not proven. It is covered in simulation by the slice's
+own bound checkers.
+
+Environment of the proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Reset is asserted in the first cycle only.
+* Commands are DRAIN, DRAIN_SLICE or HOLD, name an existing slice, and a HOLD names a DRAINING bucket. Walks
+  are not modelled, so a hold may follow a drain at once.
+* A slice takes requests whenever its ready input allows and retires, per report, at most as many requests
+  of the watched bucket as it took and has not yet retired, in any order. It holds at most 256 requests of
+  the watched bucket. Other buckets retire freely, which the watched bucket's counter never sees.
+* In the bucket map job, which has no crossbar, a routed increment never names a HELD bucket and a hold
+  queue sends only after its bucket has flipped. These are the crossbar's and hold queue's own properties,
+  checked in the other two jobs.
+
+Properties
+~~~~~~~~~~
+
+The checkers are ``rtl/check/idl_handoff_prop.sv`` and ``rtl/check/idl_hold_queue_prop.sv``. Yosys takes a
+clocked property of one expression, so each checker holds a formal form and a concurrent SVA form of every
+property. The concurrent form is bound into the crossbar testbench for every bucket and every hold queue
+(``dv/unit/bucket_map/handoff_props.sv``), so ``make unit-bucket_map`` runs them in the simulator. In
+simulation the checker learns a request's path at the slice input from the crossbar's own record of which
+source loaded its output register; in the proof it reads the tag bit that the harness set from the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - statement
+   * - ``flip_only_when_empty``
+     - at a flip of the bucket, no request of it routed to a slice or sent from its hold queue is unretired
+   * - ``flip_only_when_counter_zero``, ``flip_once_while_held``
+     - the flip happens with a zero counter, while HELD, once per hold
+   * - ``counter_exact``
+     - the in-flight counter equals the reference count of routed and unretired requests from three cycles
+       before, the depth of the counter pipeline
+   * - ``counts_never_negative``
+     - no reference count underflows: no request reaches a slice, leaves a hold queue or retires that was
+       not first taken, so none is duplicated
+   * - ``bound_count_exact``, ``bound_only_while_held``, ``held_owns_queue``
+     - the hold-bound count of the bucket's queue equals the requests between a lookup that saw HELD and the
+       new slice's input; the bucket owns a queue exactly while HELD, and has no such requests otherwise,
+       so a queue is freed only when they are zero
+   * - ``one_slice_at_a_time``
+     - a slice takes a request of the bucket only while no other slice holds one unretired (order per
+       bucket across the move)
+   * - ``arrives_at_mapped_slice``
+     - every request of the bucket is taken by the slice that the table names for the bucket in that cycle;
+       the old slice takes none after the flip
+   * - ``hold_leaves_after_flip``, ``direct_before_flip``
+     - a hold queue sends only after the flip, and no routed request is left in the crossbar after it
+   * - ``traced_leaves_in_order``, ``pop_only_when_stored``, ``stored_within_depth``,
+       ``empty_when_nothing_stored``, ``traced_within_stored``
+     - a traced request, any one chosen at its push, leaves its hold queue unchanged exactly when every
+       request pushed before it has left, so nothing is lost, duplicated or reordered
+   * - ``leaves_only_after_flip``, ``offers_head_after_flip``
+     - a hold queue offers its head only after the flip, and within one cycle of it
+
+The bucket map job states ``counter_exact``, ``flip_with_nothing_in_flight`` and ``held_owns_queue`` of
+the bound checker ``idl_bucket_map_chk`` in the formal form, and that checker runs in every simulation. The
+hold queue job's lemmas read the queue's internals and have no simulation form beyond the checker's
+``queue_count``.
+
+Jobs
+~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - job (``formal/``)
+     - units
+     - properties
+     - engine
+     - result
+   * - ``hold_queue.sby``, task ``prove``
+     - ``idl_hold_queue``
+     - every property of ``idl_hold_queue_prop``, with the queue's count, pointers and the traced request's
+       place in the head register or store as lemmas
+     - k-induction, smtbmc with yices, depth 8
+     - unbounded proof, 4 s
+   * - ``bucket_map.sby``, tasks ``prove_0``, ``prove_1``, ``prove_255``
+     - ``idl_bucket_map``
+     - ``counter_exact`` against the raw events, a flip only with every event of the bucket counted and the
+       count zero, a flip only while HELD, a HELD bucket owning exactly one queue
+     - k-induction, smtbmc with boolector, depth 6
+     - unbounded proof for buckets 0, 1 and 255, about 70 s each
+   * - ``handoff.sby``, task ``bmc_1`` (``bmc_0`` and ``bmc_255`` are the same job for other buckets)
+     - ``idl_bucket_map``, ``idl_xbar_req``, four ``idl_hold_queue``
+     - every property of ``idl_handoff_prop`` and ``idl_hold_queue_prop``
+     - bounded, abc bmc3, 10 cycles from reset
+     - no failure in 10 cycles, about 4 minutes
+
+The handoff job is bounded. By the pipeline depths, ten cycles from reset reach a flip at cycle 6 followed
+by departures from the hold queue, or a flip at cycle 9 after a request routed to the old slice has retired,
+but not both in one trace, and not the return to NORMAL. Deeper runs took longer than the five minutes
+allowed for one job. Beyond ten cycles the handoff properties are shown only by simulation, and in part by
+the unbounded bucket map and hold queue proofs.
+
 Cover points
 ------------
 

@@ -106,8 +106,7 @@ module idl_hold_queue_prop
   assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> flipped);
 
   offers_head_after_flip :
-  assert property (@(posedge clk) disable iff (!rst_n) flipped && !empty && !pop_valid |=>
-      !flipped || empty || pop_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) stalled |-> !flipped || empty || pop_valid);
 `endif
 
 endmodule

@@ -236,13 +236,15 @@ Jobs
        count zero, a flip only while HELD, a HELD bucket owning exactly one queue
      - k-induction, smtbmc with boolector, depth 6
      - unbounded proof for buckets 0, 1 and 255, about 70 s each
-   * - ``handoff.sby``, task ``bmc_1`` (``bmc_0`` and ``bmc_255`` are the same job for other buckets)
+   * - ``handoff.sby``, task ``bmc_1``
      - ``idl_bucket_map``, ``idl_xbar_req``, four ``idl_hold_queue``
      - every property of ``idl_handoff_prop`` and ``idl_hold_queue_prop``
      - bounded, abc bmc3, 10 cycles from reset
-     - no failure in 10 cycles, about 4 minutes
+     - no failure in 10 cycles, 4 to 5 minutes
 
-The handoff job is bounded. By the pipeline depths, ten cycles from reset reach a flip at cycle 6 followed
+``make formal`` takes about 8 minutes. The tasks ``bmc_0`` and ``bmc_255`` of the handoff job watch
+buckets 0 and 255 and also pass, in 4 to 6 minutes each, but are left out of the target to keep it within 15
+minutes. The handoff job is bounded. By the pipeline depths, ten cycles from reset reach a flip at cycle 6 followed
 by departures from the hold queue, or a flip at cycle 9 after a request routed to the old slice has retired,
 but not both in one trace, and not the return to NORMAL. Deeper runs took longer than the five minutes
 allowed for one job. Beyond ten cycles the handoff properties are shown only by simulation, and in part by

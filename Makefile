@@ -95,3 +95,18 @@ synth-whole: synth-check-flow
 
 clean:
 	rm -rf $(BUILD)
+
+# formal: every proof job; a failed or undecided proof fails the target
+FORMAL_JOBS ?= hold_queue:prove bucket_map:prove_0 bucket_map:prove_1 bucket_map:prove_255 handoff:bmc_1
+
+.PHONY: formal
+
+formal:
+	@mkdir -p $(BUILD)/formal
+	@set -e; for job in $(FORMAL_JOBS); do \
+	  file=$${job%%:*}; task=$${job##*:}; \
+	  echo "formal $$file $$task"; \
+	  (cd formal && TMPDIR=/tmp sby -f $$file.sby $$task -d $(abspath $(BUILD))/formal/$${file}_$$task > $(abspath $(BUILD))/formal/$${file}_$$task.log 2>&1) || \
+	    { tail -n 20 $(BUILD)/formal/$${file}_$$task.log; exit 1; }; \
+	  grep -h "summary: Elapsed clock\|DONE" $(BUILD)/formal/$${file}_$$task.log; \
+	done

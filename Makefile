@@ -25,7 +25,7 @@ VERILATOR_LINT := verilator --lint-only -Wall -O0 lint/verilator.vlt
 SLANG_LINT := slang --quiet --error-limit=0 -Werror -Wwidth-trunc -Wwidth-expand -Wimplicit-conv
 
 # units whose mutants run; a unit joins once its own tests pass
-MUTANT_UNITS := ingress bucket_map mem_port regs tag_pipe mshr wbb data_array
+MUTANT_UNITS := ingress bucket_map mem_port regs tag_pipe mshr wbb data_array walker reconfig atomic hold_queue
 MUTANT_JOBS ?= $(shell nproc)
 
 .PHONY: all check lint elab test unit top mutants clean
@@ -61,7 +61,10 @@ test: unit $(if $(wildcard dv/top.mk),top-tests)
 top: top-tests
 
 # mutants: deliberate one-line faults in copies of the tree, each against its unit's test
-mutants: $(addprefix unit-,$(MUTANT_UNITS))
+# the rows' own tests must pass on the tree before any mutant is run against them
+MUTANT_TESTS := $(sort $(shell awk -F'\t' '!/^#/ && $$1 != "id" {print $$7}' dv/mutants/mutants.tsv))
+
+mutants: $(MUTANT_TESTS)
 	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL BUILD=$(BUILD) \
 	  dv/mutants/run.sh -j $(MUTANT_JOBS) dv/mutants/mutants.tsv $(MUTANT_UNITS)
 

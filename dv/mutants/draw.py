@@ -33,6 +33,10 @@ UNITS = [
     ("mshr", ["rtl/slice/idl_mshr.sv"], "unit-mshr"),
     ("wbb", ["rtl/slice/idl_wbb.sv"], "unit-wbb"),
     ("data_array", ["rtl/slice/idl_data_array*.sv", "rtl/slice/idl_ecc_*.sv"], "unit-data_array"),
+    ("walker", ["rtl/slice/idl_walker.sv", "rtl/slice/idl_tag_pipe_walk.sv"], "unit-slice"),
+    ("reconfig", ["rtl/reconfig/idl_*.sv"], "unit-reconfig"),
+    ("atomic", ["rtl/slice/idl_atomic*.sv"], "unit-atomic"),
+    ("hold_queue", ["rtl/front/idl_hold_queue.sv"], "unit-bucket_map"),
 ]
 
 # fixed operator list: name, pattern on the expression, replacement

@@ -75,7 +75,7 @@ module idl_qch_ctrl (
     end else begin
       state   <= state_next;
       qreqn   <= !(state_next == Q_REQUEST || state_next == Q_STOPPED || state_next == Q_DENIED);
-      qactive <= !(state_next == Q_STOPPED || state_next == Q_EXIT);
+      qactive <= (state_next != Q_STOPPED);
     end
   end
 

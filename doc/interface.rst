@@ -498,8 +498,9 @@ Idabel-LLC is the controller side of each slice's Q-channel. ``qacceptn`` and ``
 flops. In Q_RUN ``qreqn`` is high. To power a slice down, once it holds no buckets and is idle, the block drives
 ``qreqn`` low. ``qacceptn`` low (Q_STOPPED) means the slice is off. ``qdeny`` high (Q_DENIED) leaves the slice
 powered and empty, and the block raises ``qreqn`` (Q_CONTINUE) and waits for ``qdeny`` low to return to Q_RUN.
-The slice's home buckets are then returned to it (see `Bucket handoff`_). To power up, the block raises ``qreqn`` and waits for ``qacceptn`` high. ``qactive`` is high while the
-slice is powered. The slice stays in reset until ``qacceptn`` is seen high again.
+The slice's home buckets are then returned to it (see `Bucket handoff`_). To power up, the block raises ``qreqn`` and waits for ``qacceptn`` high. ``qactive`` is low in Q_STOPPED
+and high in every other state, so it rises with the exit request. The slice stays in reset until ``qacceptn``
+is seen high again.
 
 Registers
 ---------

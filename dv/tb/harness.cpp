@@ -916,10 +916,12 @@ void QChannelModel::sample(Vidl_top* t) {
       if (!low) fail("cycle %llu: slice %d raised qreqn in Q_REQUEST before qacceptn or qdeny answered", (unsigned long long)now, slice_);
       break;
     case kStopped:
-      if (active && age > kQSettle) fail("cycle %llu: slice %d qactive high in Q_STOPPED", (unsigned long long)now, slice_);
+      // qactive rises with the exit request, so the request is taken first
       if (!low) {
         due_ = now + static_cast<uint64_t>(rng_.range(exit_delay_min, exit_delay_max));
         enter(kExit);
+      } else if (active && age > kQSettle) {
+        fail("cycle %llu: slice %d qactive high in Q_STOPPED", (unsigned long long)now, slice_);
       }
       break;
     case kExit:

@@ -1499,7 +1499,7 @@ module tb_tag_pipe;
     } row_t;
     row_t row;
     for (int s = 0; s < int'(SETS); s++) begin
-      row = row_t'(dut.u_tag_ram.store[s]);
+      row = row_t'(dut.u_tag_ram.g_store.store[s]);
       expect_true(row.plru == ref_plru[s], $sformatf("PLRU bits of set %0d", s));
       for (int w = 0; w < NUM_WAYS; w++) begin
         expect_true(

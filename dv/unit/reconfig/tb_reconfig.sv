@@ -1190,6 +1190,9 @@ module tb_reconfig;
         fail("command in the first cycle after reset not refused");
       if (qreqn != '1 || qactive != '1 || powered != '1)
         fail("Q-channels not in Q_RUN after reset");
+      checks++;
+      if (rif.usage_total_last != '0 || rif.usage_last != '0)
+        fail("usage of the last period not zero after reset");
     end
     wait_in_service(4000);
     fw_command(RCMD_POWER_DOWN, 1, 0);

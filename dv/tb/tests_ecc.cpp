@@ -620,4 +620,22 @@ IDL_TEST(ecc_reserve_move, 209, false) {
   }
 }
 
+// More atomics on clean lines with an uncorrectable word than the slice has read credits: each is sent back
+// by its ECC result and answered from its miss, and read hits of the slice still complete afterwards
+IDL_TEST(ecc_atomic_credits, 210, false) {
+  ecc_start(sim);
+  constexpr int kSlice = 4;
+  constexpr int kAtomics = 12;
+  uint64_t last = 0;
+  for (int k = 0; k < kAtomics; k++) {
+    const int set = 30 + k;
+    last = install(sim, kSlice, set, false);
+    inject_error(kSlice, set, 0, 1, 9, 10);
+    atomic_add(sim, k % kPorts, 7, last * kLineBytes + 8, k & 1, 3, false);
+    settle(sim);
+  }
+  for (int k = 0; k < 4; k++) run_txn(sim, line_read(sim, k, 8, last, false));
+  settle(sim);
+}
+
 }  // namespace idl

@@ -178,6 +178,11 @@ module idl_tag_pipe
   logic [LOCK_IDX_W-1:0] lock_merge_idx;
 
   assign ecc_push = lock_merge_match && da_merge.done.replay;
+
+  // an atomic sent back by its ECC result gets no array answer, so its read credit comes home here
+  logic atomic_credit_return;
+
+  assign atomic_credit_return = ecc_push && (da_merge.done.req.op == LREQ_ATOMIC);
   assign ecc_push_data = '{
           req: da_merge.done.req,
           way: da_merge.done.way,
@@ -677,7 +682,7 @@ module idl_tag_pipe
             BankCreditW'(s4_valid && s4_dec.take_bank_credit && (s4_dec.da_way[0] == 1'(b))) -
             ((s4_valid && s4_walk && s4_dec.pass) ? BankCreditW'(s4_evict_bank[b]) : '0);
       end
-      read_credit <= read_credit + ReadCreditW'(read_credit_return) -
+      read_credit <= read_credit + ReadCreditW'(read_credit_return) + ReadCreditW'(atomic_credit_return) -
           ReadCreditW'(s4_valid && s4_dec.take_read_credit);
       ack_credit <= ack_credit + AckCreditW'(ack_credit_return) -
           AckCreditW'(s4_valid && s4_dec.take_ack_credit);

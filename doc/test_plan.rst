@@ -145,9 +145,9 @@ again and travels with a move. The unit testbench of the data array uses the sam
        evicted line
    * - ``busy_line_writes``
      - eight ports writing one line under other traffic, with the completion bound on every transaction
-   * - ``ecc_atomic``
+   * - ``ecc_atomic``, ``ecc_atomic_credits``
      - atomics meeting an uncorrectable word in a clean line (performed on memory's copy) and in a dirty line
-       (SLVERR, nothing changed)
+       (SLVERR, nothing changed), and more clean-line replays on one slice than it has read credits
    * - ``ecc_reserve_move``
      - known failure until reserve storage is built
    * - ``throughput``

@@ -27,6 +27,8 @@ module idl_qch_ctrl (
 
   qch_state_e state;
   qch_state_e state_next;
+  logic qreqn_q;
+  logic qactive_q;
 
   // channel state
   always_comb begin
@@ -69,15 +71,20 @@ module idl_qch_ctrl (
   // outputs leave flops, because the power controller samples them asynchronously
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state   <= Q_RUN;
-      qreqn   <= 1'b1;
-      qactive <= 1'b1;
+      state     <= Q_RUN;
+      qreqn_q   <= 1'b1;
+      qactive_q <= 1'b1;
     end else begin
-      state   <= state_next;
-      qreqn   <= !(state_next == Q_REQUEST || state_next == Q_STOPPED || state_next == Q_DENIED);
-      qactive <= (state_next != Q_STOPPED);
+      state     <= state_next;
+      qreqn_q   <= !(state_next == Q_REQUEST || state_next == Q_STOPPED || state_next == Q_DENIED);
+      qactive_q <= (state_next != Q_STOPPED);
     end
   end
+
+  // The synchronous reset would leave a low qreqn in place until the first edge of reset,
+  // so reset forces both high at once. Neither flop can fall in the cycle that rst_n rises.
+  assign qreqn   = qreqn_q || !rst_n;
+  assign qactive = qactive_q || !rst_n;
 
   assign running = (state == Q_RUN);
   assign denied  = (state == Q_DENIED);

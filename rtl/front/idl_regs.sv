@@ -128,8 +128,10 @@ module idl_regs
   localparam logic [PCT_W-1:0] HighPctReset = PCT_W'(12);
   localparam logic [PERIOD_W-1:0] RemapPeriodReset = PERIOD_W'(100000);
   localparam logic [PERIOD_W-1:0] RemapPeriodMin = PERIOD_W'(1024);
+  localparam logic [PERIOD_W-1:0] RemapPeriodMax = PERIOD_W'(32'h0FFF_FFFF);
   localparam logic [STEAL_W-1:0] SeqStealReset = STEAL_W'(1);
   localparam int unsigned PeriodMinLsb = 10;
+  localparam int unsigned PeriodMaxLsb = 28;
 
   // command encodings that the controller never sees
   localparam logic [OpW-1:0] CmdOpUnused = 2'd3;
@@ -485,8 +487,9 @@ module idl_regs
   assign reconfig.policy_high_pct = policy_high_pct;
   assign reconfig.policy_hysteresis = policy_hysteresis;
   assign reconfig.policy_min_live = policy_min_live;
-  assign reconfig.remap_period = (|remap_period[PERIOD_W-1:PeriodMinLsb]) ? remap_period :
-      RemapPeriodMin;
+  // the cap keeps a period's total access count within USAGE_TOTAL
+  assign reconfig.remap_period = (|remap_period[PERIOD_W-1:PeriodMaxLsb]) ? RemapPeriodMax :
+      (|remap_period[PERIOD_W-1:PeriodMinLsb]) ? remap_period : RemapPeriodMin;
   assign reconfig.seq_steal = seq_steal;
   assign reconfig.cmd_valid = cmd_strobe;
   assign reconfig.cmd_op = cmd_op;

@@ -532,7 +532,8 @@ module tb_regs;
       check(rif.policy_low_pct == policy[23:16], "policy low percentage");
       check(rif.policy_high_pct == policy[31:24], "policy high percentage");
       period = rw_value[RegRemapPeriod];
-      check(rif.remap_period == (period < 1024 ? 32'd1024 : period), "remap period");
+      check(rif.remap_period == (period < 1024 ? 32'd1024 : period > 32'h0FFF_FFFF ?
+                                 32'h0FFF_FFFF : period), "remap period");
       check(rif.seq_steal == rw_value[RegSeqCtrl][3:0], "sequencer steal rate");
       check(rif.walk_base == {rw_value[RegWalkBaseHi][15:0], rw_value[RegWalkBaseLo][31:6]},
             "walk base");
@@ -888,6 +889,12 @@ module tb_regs;
     write_check(RegRemapPeriod, 32'd1025, 4'hF);
     write_check(RegRemapPeriod, 32'd0, 4'hF);
     read_check(RegRemapPeriod);
+    // and of the maximum, which reads back as written
+    write_check(RegRemapPeriod, 32'h0FFF_FFFF, 4'hF);
+    write_check(RegRemapPeriod, 32'h1000_0000, 4'hF);
+    read_check(RegRemapPeriod);
+    write_check(RegRemapPeriod, 32'h8000_0000, 4'hF);
+    write_check(RegRemapPeriod, 32'h0001_86A0, 4'hF);
     write_check(RegIrqEnable, 32'h0, 4'hF);
 
     // status inputs from the controller and the bucket table

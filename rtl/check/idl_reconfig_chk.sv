@@ -82,9 +82,11 @@ module idl_reconfig_chk
   bucket_command_only_in_sequence :
   assert property (@(posedge clk) disable iff (!rst_n) bcmd_valid |-> seq_busy);
 
+  // a power-down hold follows the least used slice until the map takes it
   bucket_command_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    bcmd_valid && !bcmd_ready |=> bcmd_valid && $stable(
+    bcmd_valid && !bcmd_ready && !(bcmd_op == BCMD_HOLD && seq_kind == SEQ_POWER_DOWN) |=>
+        bcmd_valid && $stable(
       bcmd_op
   ) && $stable(
       bcmd_bucket

@@ -108,6 +108,7 @@ module idl_reconfig
   logic policy_power_up;
   slice_idx_t policy_slice;
   logic seq_busy;
+  logic [NUM_SLICES-1:0] deny_clear;
 
   idl_reconfig_usage #(
       .NUM_SLICES(NUM_SLICES),
@@ -125,6 +126,7 @@ module idl_reconfig
       .in_service       (in_service),
       .powered          (powered),
       .seq_busy         (seq_busy),
+      .deny_clear       (deny_clear),
       .usage_current    (usage_current),
       .usage_last       (usage_last),
       .usage_total_last (regs.usage_total_last),
@@ -256,7 +258,8 @@ module idl_reconfig
       .done           (regs.seq_done),
       .locked         (locked),
       .involved       (involved),
-      .slice_draining (slice_draining)
+      .slice_draining (slice_draining),
+      .deny_clear     (deny_clear)
   );
 
   // register status, sized for the largest build

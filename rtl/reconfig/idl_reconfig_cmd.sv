@@ -115,32 +115,63 @@ module idl_reconfig_cmd
     end
   end
 
-  // acceptance rules, firmware ahead of the policy
-  logic [NUM_SLICES-1:0] req_onehot;
-  logic req_power_up;
-  logic req_move;
-  logic req_other;
-  logic req_valid;
-  slice_idx_t req_slice;
+  // acceptance rules
+  // A firmware command in the cycle of a policy decision is taken after it, and a start
+  // still on its way to the sequencer counts as a running sequence.
+  logic busy_any;
+  logic [NUM_SLICES-1:0] start_involved;
+  logic [NUM_SLICES-1:0] policy_onehot;
+  logic policy_down_ok;
+  logic policy_up_ok;
+  logic policy_start;
+  logic cmd_busy;
+  logic [NUM_SLICES-1:0] cmd_onehot;
+  logic cmd_down;
+  logic cmd_up;
+  logic cmd_move;
+  logic cmd_other;
   logic down_ok;
   logic up_ok;
   logic move_ok;
+  logic cmd_start;
   slice_idx_t move_host;
   logic [NUM_SLICES-1:0] host_onehot;
+  logic [NUM_SLICES-1:0] new_involved;
 
-  assign req_valid = cmd_q_valid || policy_q_valid;
-  assign req_slice = cmd_q_valid ? cmd_q_slice : policy_q_slice;
-  assign req_power_up = cmd_q_valid ? (cmd_q_op == RCMD_POWER_UP) : policy_q_power_up;
-  assign req_move = cmd_q_valid && (cmd_q_op == RCMD_MOVE);
-  assign req_other = cmd_q_valid && !(cmd_q_op inside {RCMD_POWER_DOWN, RCMD_POWER_UP, RCMD_MOVE});
-  assign req_onehot = slice_onehot(req_slice);
+  assign busy_any = seq_busy || start_valid;
+
+  // policy
+  assign policy_onehot = slice_onehot(policy_q_slice);
+  assign policy_down_ok = !busy_any && |(in_service & policy_onehot) &&
+      |(in_service & ~policy_onehot);
+  assign policy_up_ok = !busy_any && (policy_onehot != '0) && !(|(powered & policy_onehot));
+  assign policy_start = policy_q_valid && (policy_q_power_up ? policy_up_ok : policy_down_ok);
+
+  // firmware, behind the policy
+  assign cmd_busy = busy_any || policy_start;
+  assign cmd_onehot = slice_onehot(cmd_q_slice);
+  assign cmd_down = cmd_q_valid && (cmd_q_op == RCMD_POWER_DOWN);
+  assign cmd_up = cmd_q_valid && (cmd_q_op == RCMD_POWER_UP);
+  assign cmd_move = cmd_q_valid && (cmd_q_op == RCMD_MOVE);
+  assign cmd_other = cmd_q_valid && !(cmd_q_op inside {RCMD_POWER_DOWN, RCMD_POWER_UP, RCMD_MOVE});
   assign move_host = table_slice[cmd_q_bucket];
   assign host_onehot = slice_onehot(move_host);
 
-  assign down_ok = !seq_busy && |(in_service & req_onehot) && |(in_service & ~req_onehot);
-  assign up_ok = !seq_busy && (req_onehot != '0) && !(|(powered & req_onehot));
-  assign move_ok = !seq_busy && (table_state[cmd_q_bucket] == BKT_NORMAL) &&
-      |(in_service & host_onehot) && |(in_service & req_onehot) && (move_host != cmd_q_slice);
+  assign down_ok = !cmd_busy && |(in_service & cmd_onehot) && |(in_service & ~cmd_onehot);
+  assign up_ok = !cmd_busy && (cmd_onehot != '0) && !(|(powered & cmd_onehot));
+  assign move_ok = !cmd_busy && (table_state[cmd_q_bucket] == BKT_NORMAL) &&
+      |(in_service & host_onehot) && |(in_service & cmd_onehot) && (move_host != cmd_q_slice);
+  assign cmd_start = (cmd_down && down_ok) || (cmd_up && up_ok) || (cmd_move && move_ok);
+
+  // slices of a sequence accepted in this cycle
+  always_comb begin
+    new_involved = '0;
+    if (policy_start) begin
+      new_involved = policy_onehot;
+    end else if (cmd_start) begin
+      new_involved = cmd_onehot | (cmd_move ? host_onehot : '0);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -148,30 +179,21 @@ module idl_reconfig_cmd
       start_kind <= SEQ_NONE;
       start_slice <= '0;
       start_bucket <= '0;
+      start_involved <= '0;
       move_rejected <= 1'b0;
       cmd_refused <= 1'b0;
     end else begin
-      start_valid   <= 1'b0;
-      move_rejected <= 1'b0;
-      cmd_refused   <= fw_refused;
-      start_slice   <= req_slice;
-      start_bucket  <= cmd_q_bucket;
-      if (req_valid) begin
-        if (req_move) begin
-          start_valid <= move_ok;
-          start_kind <= SEQ_MOVE;
-          move_rejected <= !move_ok;
-        end else if (req_other) begin
-          cmd_refused <= 1'b1;
-        end else if (req_power_up) begin
-          start_valid <= up_ok;
-          start_kind  <= SEQ_POWER_UP;
-          cmd_refused <= fw_refused || (cmd_q_valid && !up_ok);
-        end else begin
-          start_valid <= down_ok;
-          start_kind  <= SEQ_POWER_DOWN;
-          cmd_refused <= fw_refused || (cmd_q_valid && !down_ok);
-        end
+      start_valid <= policy_start || cmd_start;
+      start_involved <= new_involved;
+      start_bucket <= cmd_q_bucket;
+      move_rejected <= cmd_move && !move_ok;
+      cmd_refused <= fw_refused || cmd_other || (cmd_down && !down_ok) || (cmd_up && !up_ok);
+      if (policy_start) begin
+        start_kind  <= policy_q_power_up ? SEQ_POWER_UP : SEQ_POWER_DOWN;
+        start_slice <= policy_q_slice;
+      end else begin
+        start_kind  <= cmd_move ? SEQ_MOVE : cmd_up ? SEQ_POWER_UP : SEQ_POWER_DOWN;
+        start_slice <= cmd_q_slice;
       end
     end
   end
@@ -202,7 +224,8 @@ module idl_reconfig_cmd
   assign walk_running = slice_walk_busy | fw_owner | seq_owner | walk_start;
   assign fw_q_onehot = slice_onehot(fw_q_slice);
   assign fw_accept = fw_q_valid && (fw_q_op != WALK_INIT) && |(in_service & fw_q_onehot) &&
-      !(|(involved & fw_q_onehot)) && !(|(walk_running & fw_q_onehot));
+      !(|((involved | (start_valid ? start_involved : '0) | new_involved) & fw_q_onehot)) &&
+      !(|(walk_running & fw_q_onehot));
   assign fw_refused = fw_q_valid && !fw_accept;
 
   // The sequencer only walks slices of its own sequence, which firmware walks cannot start on,

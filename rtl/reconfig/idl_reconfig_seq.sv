@@ -56,7 +56,8 @@ module idl_reconfig_seq
     output logic                        done,
     output logic       [NUM_SLICES-1:0] locked,
     output logic       [NUM_SLICES-1:0] involved,
-    output logic       [NUM_SLICES-1:0] slice_draining
+    output logic       [NUM_SLICES-1:0] slice_draining,
+    output logic       [NUM_SLICES-1:0] deny_clear
 );
 
   localparam int unsigned MaskW = $clog2(MASK_DELAY + 1);
@@ -99,6 +100,9 @@ module idl_reconfig_seq
   endfunction
 
   seq_state_e state;
+  logic bcmd_valid_q;
+  slice_idx_t bcmd_slice_q;
+  logic deny_seen;
   slice_idx_t host;
   slice_idx_t dest;
   logic host_valid;
@@ -208,15 +212,17 @@ module idl_reconfig_seq
       hold_settle <= '0;
       home <= '0;
       mshr_mark <= '0;
-      bcmd_valid <= 1'b0;
+      deny_seen <= 1'b0;
+      bcmd_valid_q <= 1'b0;
       bcmd_op <= BCMD_DRAIN;
       bcmd_bucket <= '0;
-      bcmd_slice <= '0;
+      bcmd_slice_q <= '0;
     end else begin
       done <= 1'b0;
       mshr_mark <= '0;
+      deny_seen <= 1'b0;
       if (bcmd_valid && bcmd_ready) begin
-        bcmd_valid <= 1'b0;
+        bcmd_valid_q <= 1'b0;
       end
       if (hold_settle != '0) begin
         hold_settle <= hold_settle - HoldSettleW'(1);
@@ -235,9 +241,9 @@ module idl_reconfig_seq
             unique case (start_kind)
               SEQ_POWER_DOWN: begin
                 locked <= locked | slice_onehot(start_slice);
-                bcmd_valid <= 1'b1;
+                bcmd_valid_q <= 1'b1;
                 bcmd_op <= BCMD_DRAIN_SLICE;
-                bcmd_slice <= start_slice;
+                bcmd_slice_q <= start_slice;
                 state <= S_PD_DRAIN;
               end
               SEQ_POWER_UP: begin
@@ -248,10 +254,10 @@ module idl_reconfig_seq
                 host <= table_slice[start_bucket];
                 dest <= start_slice;
                 host_valid <= 1'b1;
-                bcmd_valid <= 1'b1;
+                bcmd_valid_q <= 1'b1;
                 bcmd_op <= BCMD_DRAIN;
                 bcmd_bucket <= start_bucket;
-                bcmd_slice <= start_slice;
+                bcmd_slice_q <= start_slice;
                 state <= S_MV_DRAIN;
               end
               default: state <= S_IDLE;
@@ -294,19 +300,18 @@ module idl_reconfig_seq
 
         // step 4, the map refuses a hold while four buckets are held
         S_PD_HOLD: begin
-          if (bcmd_valid) begin
-            if (bcmd_ready) begin
+          if (bcmd_valid_q) begin
+            if (bcmd_valid && bcmd_ready) begin
               issued[bcmd_bucket] <= 1'b1;
               hold_settle <= HoldSettleW'(HoldSettle);
             end
           end else if (hold_settle == '0) begin
             if (!pick_valid) begin
               state <= S_PD_FLIPS;
-            end else if (target_valid) begin
-              bcmd_valid <= 1'b1;
+            end else begin
+              bcmd_valid_q <= 1'b1;
               bcmd_op <= BCMD_HOLD;
               bcmd_bucket <= pick_bucket;
-              bcmd_slice <= target_slice;
               seq_bucket <= pick_bucket;
             end
           end
@@ -332,8 +337,8 @@ module idl_reconfig_seq
             kind <= SEQ_NONE;
             state <= S_IDLE;
           end else if (|(qch_denied & seq_onehot)) begin
-            done <= 1'b1;
             denied <= 1'b1;
+            deny_seen <= 1'b1;
             slice_draining <= slice_draining & ~seq_onehot;
             kind <= SEQ_POWER_UP;
             state <= S_RT_CONTINUE;
@@ -373,10 +378,10 @@ module idl_reconfig_seq
             dest <= seq_slice;
             host_valid <= 1'b1;
             seq_bucket <= home[BUCKET_W-1:0];
-            bcmd_valid <= 1'b1;
+            bcmd_valid_q <= 1'b1;
             bcmd_op <= BCMD_DRAIN;
             bcmd_bucket <= home[BUCKET_W-1:0];
-            bcmd_slice <= seq_slice;
+            bcmd_slice_q <= seq_slice;
             state <= S_MV_DRAIN;
           end
         end
@@ -400,10 +405,10 @@ module idl_reconfig_seq
         end
         S_MV_WALK: begin
           if (|(walk_done & host_onehot)) begin
-            bcmd_valid <= 1'b1;
+            bcmd_valid_q <= 1'b1;
             bcmd_op <= BCMD_HOLD;
             bcmd_bucket <= seq_bucket;
-            bcmd_slice <= dest;
+            bcmd_slice_q <= dest;
             state <= S_MV_HOLD;
           end
         end
@@ -429,6 +434,15 @@ module idl_reconfig_seq
       endcase
     end
   end
+
+  // A power-down hold takes its target in the cycle the map accepts it, from the usage of that
+  // cycle, so the command is withheld while the target is settling.
+  logic pd_hold;
+
+  assign pd_hold = (state == S_PD_HOLD);
+  assign bcmd_valid = bcmd_valid_q && (!pd_hold || target_valid);
+  assign bcmd_slice = pd_hold ? target_slice : bcmd_slice_q;
+  assign deny_clear = deny_seen ? seq_onehot : '0;
 
   assign busy = (state != S_IDLE);
   assign involved = busy ? (seq_onehot | (host_valid ? host_onehot : '0)) : '0;

@@ -89,7 +89,9 @@ module idl_reconfig_target
     end
   end
 
-  assign target_valid = (settle == '0) && g_level[Levels].valid[0];
+  // not in a cycle whose inputs the tree has yet to see
+  assign target_valid = (settle == '0) && !usage_update && (in_service == in_service_q) &&
+      g_level[Levels].valid[0];
   assign target_slice = g_level[Levels].slice[0];
 
 endmodule

@@ -22,6 +22,7 @@ module idl_reconfig_usage
     input logic [NUM_SLICES-1:0] in_service,
     input logic [NUM_SLICES-1:0] powered,
     input logic                  seq_busy,
+    input logic [NUM_SLICES-1:0] deny_clear,
 
     // counts
     output logic [NUM_SLICES-1:0][USAGE_W-1:0] usage_current,
@@ -61,17 +62,22 @@ module idl_reconfig_usage
   end
 
   // period timer
+  // The length is loaded in the first cycle of each period, so a write takes effect from the
+  // next period. A period's first cycle never ends it, because the length is at least 1,024.
   logic [PERIOD_W-1:0] period_limit;
   logic [PERIOD_W-1:0] period_count;
+  logic period_first;
   logic period_last_cycle;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       period_limit <= MinPeriodLimit;
-    end else if (remap_period <= MinPeriodLimit) begin
-      period_limit <= MinPeriodLimit;
-    end else begin
-      period_limit <= remap_period - PERIOD_W'(1);
+    end else if (period_first) begin
+      if (remap_period <= MinPeriodLimit) begin
+        period_limit <= MinPeriodLimit;
+      end else begin
+        period_limit <= remap_period - PERIOD_W'(1);
+      end
     end
   end
 
@@ -81,9 +87,11 @@ module idl_reconfig_usage
     if (!rst_n) begin
       period_count <= '0;
       period_end   <= 1'b0;
+      period_first <= 1'b1;
     end else begin
       period_count <= period_last_cycle ? '0 : period_count + PERIOD_W'(1);
       period_end   <= period_last_cycle;
+      period_first <= period_last_cycle;
     end
   end
 
@@ -262,9 +270,14 @@ module idl_reconfig_usage
       if (!rst_n) begin
         cold_streak[s] <= '0;
         hot_streak[s]  <= '0;
-      end else if (stage_a_valid && stage_a_slice == slice_idx_t'(s)) begin
-        cold_streak[s] <= cold_next;
-        hot_streak[s]  <= hot_next;
+      end else begin
+        if (stage_a_valid && stage_a_slice == slice_idx_t'(s)) begin
+          cold_streak[s] <= cold_next;
+          hot_streak[s]  <= hot_next;
+        end
+        if (deny_clear[s]) begin
+          cold_streak[s] <= '0;
+        end
       end
     end
   end

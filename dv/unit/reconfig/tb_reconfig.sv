@@ -9,6 +9,10 @@ module tb_reconfig;
   localparam int RemapPeriod = 1500;
   localparam int MaxHeld = 4;
   localparam int HomeCount = NUM_BUCKETS / SLICES;
+  // a policy decision reaches the command checks SLICES + 5 cycles after the period's last cycle
+  localparam int DecisionAfterEnd = SLICES + 5;
+  // holds of the flip target test are taken only in the first cycles of a period
+  localparam int HoldWindow = 16;
 
   logic clk;
   logic rst_n;
@@ -67,6 +71,9 @@ module tb_reconfig;
   logic m_flipped[NUM_BUCKETS];
   int m_timer[NUM_BUCKETS];
   logic map_ready;
+  int map_ready_pct;
+  logic holds_at_start;
+  int period_pos;
   logic flip_valid;
   bucket_t flip_bucket;
   int held_count;
@@ -79,7 +86,8 @@ module tb_reconfig;
       bctl.state[b] = m_state[b];
       bctl.draining[b] = (m_state[b] == BKT_DRAINING) || (m_state[b] == BKT_HELD && !m_flipped[b]);
     end
-    bctl.cmd_ready   = map_ready && (bctl.cmd_op != BCMD_HOLD || held_count < MaxHeld);
+    bctl.cmd_ready   = map_ready && (bctl.cmd_op != BCMD_HOLD ||
+        (held_count < MaxHeld && (!holds_at_start || period_pos < HoldWindow)));
     bctl.flip_valid  = flip_valid;
     bctl.flip_bucket = flip_bucket;
   end
@@ -98,7 +106,7 @@ module tb_reconfig;
       flip_bucket <= '0;
     end else begin
       automatic logic flipped_now = 1'b0;
-      map_ready  <= ($urandom_range(99) < 70);
+      map_ready  <= ($urandom_range(99) < map_ready_pct);
       flip_valid <= 1'b0;
       for (int b = 0; b < NUM_BUCKETS; b++) begin
         if (m_state[b] == BKT_HELD && !m_flipped[b]) begin
@@ -166,12 +174,18 @@ module tb_reconfig;
   int usage_pct[SLICES];
   int usage_quota[SLICES];
   logic quota_mode;
-  int period_pos;
+  logic quota_swap;
   int walk_max;
 
   for (genvar s = 0; s < SLICES; s++) begin : g_slice
     int   tags_timer;
     int   walk_timer;
+    walk_op_e walk_op_q;
+    walk_filter_e walk_filter_q;
+    line_addr_t walk_base_q;
+    line_addr_t walk_limit_q;
+    logic [NUM_BUCKETS-1:0] walk_buckets_q;
+    logic [STEAL_W-1:0] walk_steal_q;
     int   mark_timer;
     logic idle_random;
 
@@ -219,6 +233,18 @@ module tb_reconfig;
           if (tags_timer == 0) m_tags[s] <= 1'b1;
           else tags_timer <= tags_timer - 1;
         end
+        if (m_walk_busy[s] && !m_walk_start[s] &&
+            (m_walk_op[s] != walk_op_q || m_walk_filter[s] != walk_filter_q ||
+             m_walk_base[s] != walk_base_q || m_walk_limit[s] != walk_limit_q ||
+             m_walk_buckets[s] != walk_buckets_q || m_walk_steal[s] != walk_steal_q)) begin
+          fail($sformatf("walk fields of slice %0d changed during its walk", s));
+        end
+        walk_op_q <= m_walk_op[s];
+        walk_filter_q <= m_walk_filter[s];
+        walk_base_q <= m_walk_base[s];
+        walk_limit_q <= m_walk_limit[s];
+        walk_buckets_q <= m_walk_buckets[s];
+        walk_steal_q <= m_walk_steal[s];
         if (m_walk_start[s]) begin
           if (m_walk_busy[s]) fail($sformatf("walk started on busy slice %0d", s));
           if (!powered[s] || !m_tags[s])
@@ -258,6 +284,7 @@ module tb_reconfig;
   int deny_pct[SLICES];
   int pc_off_count;
   int pc_deny_count;
+  int answer_delay;
 
   for (genvar s = 0; s < SLICES; s++) begin : g_power
     int timer;
@@ -273,7 +300,7 @@ module tb_reconfig;
           PC_ON: begin
             if (!qreqn[s]) begin
               pc_state[s] <= PC_WAIT;
-              timer <= $urandom_range(1, 30);
+              timer <= $urandom_range(1, 30) + answer_delay;
             end
           end
           PC_WAIT: begin
@@ -329,6 +356,14 @@ module tb_reconfig;
     end
   end
 
+  // Q-channel outputs through reset
+  always @(posedge clk) begin
+    if (!rst_n && cycle > 1) begin
+      checks++;
+      if (qreqn != '1 || qactive != '1) fail($sformatf("qreqn %h qactive %h in reset", qreqn, qactive));
+    end
+  end
+
   // register side
   logic [PCT_W-1:0] low_pct;
   logic [PCT_W-1:0] high_pct;
@@ -341,7 +376,9 @@ module tb_reconfig;
   assign rif.policy_high_pct = high_pct;
   assign rif.policy_hysteresis = hysteresis;
   assign rif.policy_min_live = min_live;
-  assign rif.remap_period = PERIOD_W'(RemapPeriod);
+  logic [PERIOD_W-1:0] remap_period;
+
+  assign rif.remap_period = remap_period;
   assign rif.seq_steal = 4'd3;
 
   // reference: usage counts, service state and the policy
@@ -352,7 +389,9 @@ module tb_reconfig;
   longint unsigned ref_total_current;
   longint unsigned ref_total_last;
   int ref_period_count;
+  int ref_period_length;
   logic ref_period_end;
+  logic [SLICES-1:0] qdeny_q;
   int cold_streak[SLICES];
   int hot_streak[SLICES];
   logic [SLICES-1:0] ref_in_service;
@@ -361,6 +400,8 @@ module tb_reconfig;
   int ref_target_q;
   int periods_checked;
   int policy_decisions;
+  int holds_at_period_end;
+
 
   // a slice is in service when powered, its tags are ready and no power sequence holds it
   always_comb begin
@@ -369,6 +410,20 @@ module tb_reconfig;
           !(rif.seq_busy && rif.seq_kind inside {SEQ_POWER_DOWN, SEQ_POWER_UP} && rif.seq_slice == s);
     end
   end
+
+  longint unsigned ref_last_mid[SLICES];
+
+  always @(negedge clk) begin
+    for (int s = 0; s < SLICES; s++) ref_last_mid[s] = ref_last[s];
+  end
+
+  function automatic int least_used();
+    automatic int target = -1;
+    for (int s = 0; s < SLICES; s++) begin
+      if (ref_in_service[s] && (target < 0 || ref_last_mid[s] < ref_last_mid[target])) target = s;
+    end
+    return target;
+  endfunction
 
   // the least used slice in service, ties to the lowest number
   always_comb begin
@@ -448,6 +503,7 @@ module tb_reconfig;
       access_d2 <= '0;
       ref_period_count = 0;
       ref_period_end = 1'b0;
+      qdeny_q <= '0;
       ref_total_current = 0;
       ref_total_last = 0;
       for (int s = 0; s < SLICES; s++) begin
@@ -475,7 +531,19 @@ module tb_reconfig;
       end
       access_d1 <= usage_access;
       access_d2 <= access_d1;
-      ref_period_end = (ref_period_count == RemapPeriod - 1);
+
+      // a power-down that ends in a deny clears the cold streak
+      for (int s = 0; s < SLICES; s++) begin
+        if (qdeny[s] && !qdeny_q[s]) cold_streak[s] = 0;
+      end
+      qdeny_q <= qdeny;
+
+      // a REMAP_PERIOD write takes effect from the next period
+      if (ref_period_count == 0) begin
+        ref_period_length = (remap_period < 1024) ? 1024 :
+            (remap_period > 32'h0FFF_FFFF) ? 32'h0FFF_FFFF : int'(remap_period);
+      end
+      ref_period_end = (ref_period_count == ref_period_length - 1);
       for (int s = 0; s < SLICES; s++) begin
         ref_current[s] += access_d2[s];
         ref_total_current += access_d2[s];
@@ -488,6 +556,11 @@ module tb_reconfig;
         ref_total_last = ref_total_current;
         ref_total_current = 0;
         ref_period_count = 0;
+        if (quota_swap) begin
+          automatic int first = usage_quota[0];
+          usage_quota[0] = usage_quota[1];
+          usage_quota[1] = first;
+        end
       end else begin
         ref_period_count++;
       end
@@ -565,6 +638,15 @@ module tb_reconfig;
     involved = sb_kind != SB_IDLE && (slice == sb_slice ||
         (sb_kind == SB_MOVE && slice == sb_host) || (hb_phase != 0 && slice == hb_host));
     return ref_in_service[slice] && !involved && !m_walk_busy[slice] && !fw_walk_running[slice];
+  endfunction
+
+  // a range whose base is above its limit is passed on unchanged and covers no line
+  function automatic line_addr_t walk_base_of(int slice);
+    return line_addr_t'(slice * 1000 + ((slice % 2 == 1) ? 77 : 0));
+  endfunction
+
+  function automatic line_addr_t walk_limit_of(int slice);
+    return line_addr_t'(slice * 1000 + ((slice % 2 == 1) ? 0 : 77));
   endfunction
 
   task automatic handoff_start(int bucket, int dest);
@@ -650,16 +732,18 @@ module tb_reconfig;
 
       sb_idle_age = (sb_kind == SB_DOWN && m_idle[sb_slice]) ? 0 : sb_idle_age + 1;
 
-      // flip target, checked in the cycle the hold is issued
-      if (bctl.cmd_valid && !bcmd_valid_q && bctl.cmd_op == BCMD_HOLD && sb_kind == SB_DOWN) begin
-        if (int'(bctl.cmd_slice) != ref_target_q) begin
+      // flip target of a power-down, from the usage of the cycle in which the map takes the hold
+      if (bctl.cmd_valid && bctl.cmd_ready && bctl.cmd_op == BCMD_HOLD && sb_kind == SB_DOWN) begin
+        automatic int target = least_used();
+        if (int'(bctl.cmd_slice) != target) begin
           fail($sformatf(
                "hold of bucket %0d toward slice %0d, least used in service is %0d",
                bctl.cmd_bucket,
                bctl.cmd_slice,
-               ref_target_q
+               target
                ));
         end
+        if (holds_at_start) holds_at_period_end++;
         holds_checked++;
         checks++;
       end
@@ -749,8 +833,8 @@ module tb_reconfig;
             if (m_walk_op[s] != fw_walk_op[s] || m_walk_filter[s] != fw_walk_filter[s] ||
                 m_walk_steal[s] != fw_walk_steal[s])
               fail("firmware walk fields");
-            if (m_walk_filter[s] == WFILT_RANGE && (m_walk_base[s] != line_addr_t'(s * 1000) ||
-                m_walk_limit[s] != line_addr_t'(s * 1000 + 77)))
+            if (m_walk_filter[s] == WFILT_RANGE && (m_walk_base[s] != walk_base_of(s) ||
+                m_walk_limit[s] != walk_limit_of(s)))
               fail("firmware walk range");
             if (m_walk_filter[s] == WFILT_BUCKET && m_walk_buckets[s] != {8{32'h0F0F_0000 | 32'(s)}}) begin
               fail("firmware walk buckets");
@@ -811,25 +895,28 @@ module tb_reconfig;
         sb_kind = SB_RETURN;
       end
 
-      // sequence end, a deny ends the power-down and starts the return
+      // a deny turns the power-down into the return of the slice's home buckets
+      if (sb_kind == SB_DOWN && rif.seq_busy && rif.seq_kind == SEQ_POWER_UP) begin
+        checks++;
+        if (!rif.seq_denied || !(pc_state[sb_slice] inside {PC_DENY, PC_UNDENY}))
+          fail("power-down became a return without a deny");
+        if (!sb_walk_done || sb_holds != sb_owned) fail("power-down ended early");
+        sb_kind = SB_RETURN;
+        hb_last = -1;
+        denies_seen++;
+      end
+
+      // sequence end
       if (rif.seq_done) begin
         checks++;
         unique case (sb_kind)
           SB_DOWN: begin
             if (!sb_walk_done || sb_holds != sb_owned) fail("power-down ended early");
-            if (rif.seq_busy) begin
-              if (!rif.seq_denied || pc_state[sb_slice] != PC_DENY && pc_state[sb_slice] != PC_UNDENY) begin
-                fail("power-down ended while busy without a deny");
-              end
-              sb_kind = SB_RETURN;
-              hb_last = -1;
-              denies_seen++;
-            end else begin
-              if (powered[sb_slice] || rif.seq_denied)
-                fail("power-down ended with the slice powered");
-              sb_kind = SB_IDLE;
-              downs_done++;
-            end
+            if (rif.seq_busy) fail("RECONFIG_DONE while the power-down still runs");
+            if (powered[sb_slice] || rif.seq_denied)
+              fail("power-down ended with the slice powered");
+            sb_kind = SB_IDLE;
+            downs_done++;
           end
           SB_RETURN: begin
             if (hb_phase != 0 || next_home(sb_slice, -1) >= 0)
@@ -936,8 +1023,8 @@ module tb_reconfig;
     rif.walk_filter <= filter;
     rif.walk_slice <= slice_idx_t'(slice);
     rif.walk_steal <= STEAL_W'(slice + 2);
-    rif.walk_base <= line_addr_t'(slice * 1000);
-    rif.walk_limit <= line_addr_t'(slice * 1000 + 77);
+    rif.walk_base <= walk_base_of(slice);
+    rif.walk_limit <= walk_limit_of(slice);
     rif.walk_buckets <= {8{32'h0F0F_0000 | 32'(slice)}};
     if (expect_accept) begin
       fw_walk_expected[slice] = 1'b1;
@@ -947,7 +1034,11 @@ module tb_reconfig;
     end
     @(posedge clk);
     rif.walk_valid <= 1'b0;
-    repeat (4) @(posedge clk);
+    @(posedge clk);
+    rif.walk_base <= line_addr_t'($urandom);
+    rif.walk_limit <= line_addr_t'($urandom);
+    rif.walk_buckets <= {8{$urandom}};
+    repeat (3) @(posedge clk);
     checks++;
     if (expect_accept) begin
       if (fw_walk_expected[slice])
@@ -974,10 +1065,92 @@ module tb_reconfig;
     while (ref_in_service != {SLICES{1'b1}}) begin
       @(posedge clk);
       if (cycle - start > longint'(limit)) begin
-        fail("slices did not come into service");
+        fail($sformatf("slices did not come into service: %h powered %h", ref_in_service, powered));
         return;
       end
     end
+  endtask
+
+
+  // A command placed in the cycle in which the policy starts a power-down of a cold slice, or in
+  // the cycle after it, is taken after that power-down. kind 0 powers another slice down, kind 1
+  // moves a bucket of another slice, and kind 2 walks the cold slice.
+  task automatic policy_race(int cold, int kind, int offset);
+    automatic int another = (cold + 1) % SLICES;
+    automatic int bucket = -1;
+    automatic int refused0;
+    automatic int rejected0;
+    automatic int walk_refused0;
+    for (int b = NUM_BUCKETS - 1; b >= 0; b--) begin
+      if (m_slice[b] == another && m_state[b] == BKT_NORMAL) bucket = b;
+    end
+    for (int s = 0; s < SLICES; s++) usage_quota[s] = (s == cold) ? 0 : 10;
+    quota_mode = 1'b1;
+    hysteresis = 4'd1;
+    min_live = 5'd1;
+    wait_period_pos(0);
+    wait_period_pos(100);
+    policy_enable = 1'b1;
+    wait_period_pos(0);
+    repeat (DecisionAfterEnd - 2 + offset) @(posedge clk);
+    refused0 = got_refused;
+    rejected0 = got_rejected;
+    walk_refused0 = got_walk_refused[cold];
+    unique case (kind)
+      0: begin
+        rif.cmd_valid <= 1'b1;
+        rif.cmd_op <= RCMD_POWER_DOWN;
+        rif.cmd_slice <= slice_idx_t'(another);
+      end
+      1: begin
+        rif.cmd_valid <= 1'b1;
+        rif.cmd_op <= RCMD_MOVE;
+        rif.cmd_slice <= slice_idx_t'(cold);
+        rif.cmd_bucket <= bucket_t'(bucket);
+      end
+      default: begin
+        rif.walk_valid <= 1'b1;
+        rif.walk_op <= WALK_CLEAN;
+        rif.walk_filter <= WFILT_ALL;
+        rif.walk_slice <= slice_idx_t'(cold);
+      end
+    endcase
+    @(posedge clk);
+    rif.cmd_valid  <= 1'b0;
+    rif.walk_valid <= 1'b0;
+    policy_enable = 1'b0;
+    repeat (6) @(posedge clk);
+    checks++;
+    if (!rif.seq_busy || rif.seq_kind != SEQ_POWER_DOWN || int'(rif.seq_slice) != cold)
+      fail($sformatf("policy race %0d at offset %0d: power-down of slice %0d not running", kind,
+                     offset, cold));
+    if (kind == 1) begin
+      if (got_rejected != rejected0 + 1 || got_refused != refused0)
+        fail($sformatf("move at offset %0d from the decision not rejected once", offset));
+    end else if (got_refused != refused0 + 1 || got_rejected != rejected0) begin
+      fail($sformatf("command %0d at offset %0d from the decision not refused once", kind, offset));
+    end else if (kind == 2 && got_walk_refused[cold] != walk_refused0 + 1) begin
+      fail("walk of the slice that the policy powers down not refused");
+    end
+    wait_idle(40000);
+    quota_mode = 1'b0;
+    fw_command(RCMD_POWER_UP, cold, 0);
+    wait_idle(40000);
+    wait_in_service(4000);
+  endtask
+
+  task automatic power_all_up();
+    for (int s = 0; s < SLICES; s++) begin
+      if (!powered[s]) begin
+        fw_command(RCMD_POWER_UP, s, 0);
+        wait_idle(40000);
+      end
+    end
+    wait_in_service(4000);
+  endtask
+
+  task automatic wait_period_pos(int pos);
+    do @(posedge clk); while (period_pos != pos);
   endtask
 
   // test
@@ -1005,6 +1178,12 @@ module tb_reconfig;
     denies_seen = 0;
     fw_walks_done = 0;
     walk_max = 300;
+    map_ready_pct = 70;
+    remap_period = PERIOD_W'(RemapPeriod);
+    holds_at_period_end = 0;
+    holds_at_start = 1'b0;
+    quota_swap = 1'b0;
+    answer_delay = 0;
     fw_walk_expected = '0;
     for (int s = 0; s < SLICES; s++) begin
       usage_pct[s] = 100 + 40 * s;
@@ -1034,6 +1213,118 @@ module tb_reconfig;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     wait_in_service(2000);
+
+    // a firmware walk is never cut short: the walk of a power-down, a move or a return waits for it
+    walk_max = 1500;
+    fw_walk(WALK_CLEAN, WFILT_ALL, other, 1'b1);
+    walk_max = 300;
+    fw_command(RCMD_POWER_DOWN, other, 0);
+    wait_idle(80000);
+    fw_command(RCMD_POWER_UP, other, 0);
+    wait_idle(80000);
+    walk_max = 1500;
+    fw_walk(WALK_CLEAN_INV, WFILT_RANGE, int'(m_slice[moved]), 1'b1);
+    walk_max = 300;
+    fw_command(RCMD_MOVE, target, moved);
+    wait_idle(80000);
+    fw_command(RCMD_POWER_DOWN, down, 0);
+    wait_idle(80000);
+    fw_command(RCMD_POWER_UP, down, 0);
+    begin
+      automatic int host = down;
+      for (int b = down; b < NUM_BUCKETS; b += SLICES) begin
+        if (m_slice[b] != down) host = int'(m_slice[b]);
+      end
+      repeat (10) @(posedge clk);
+      walk_max = 1500;
+      fw_walk(WALK_CLEAN, WFILT_BUCKET, host, walk_allowed(host));
+      walk_max = 300;
+    end
+    wait_idle(80000);
+    wait_in_service(4000);
+
+    // a power command during a move is refused, for the move's target and its host
+    walk_max = 1500;
+    fw_command(RCMD_MOVE, target, moved);
+    fw_command(RCMD_POWER_DOWN, target, 0);
+    fw_command(RCMD_POWER_DOWN, int'(m_slice[moved]), 0);
+    wait_idle(20000);
+    walk_max = 300;
+    power_all_up();
+
+    // the return after a deny is a sequence until its last bucket is back
+    deny_pct[other] = 100;
+    fw_command(RCMD_POWER_DOWN, other, 0);
+    while (!(rif.seq_busy && rif.seq_kind == SEQ_POWER_UP)) @(posedge clk);
+    repeat (30) @(posedge clk);
+    fw_command(RCMD_POWER_DOWN, down, 0);
+    fw_command(RCMD_MOVE, target, moved);
+    fw_walk(WALK_CLEAN, WFILT_ALL, other, 1'b0);
+    wait_idle(80000);
+    deny_pct[other] = 0;
+    wait_in_service(4000);
+
+    // a REMAP_PERIOD write takes effect from the next period, also below the cycles elapsed
+    wait_period_pos(1200);
+    remap_period = PERIOD_W'(1100);
+    wait_period_pos(600);
+    wait_period_pos(600);
+    remap_period = PERIOD_W'(700);
+    wait_period_pos(100);
+    wait_period_pos(100);
+    remap_period = PERIOD_W'(RemapPeriod);
+    wait_period_pos(1100);
+
+    // a command or walk in the policy's decision cycle is taken after the policy's power-down
+    policy_race(0, 0, 0);
+    policy_race(0, 1, 0);
+    policy_race(0, 2, 0);
+    policy_race(0, 0, 1);
+    policy_race(0, 2, 1);
+
+    // a deny clears the cold streak, so the slice is not powered down again next period
+    remap_period = PERIOD_W'(SLICES > 2 ? 12000 : 40000);
+    walk_max = 60;
+    for (int s = 0; s < SLICES; s++) usage_quota[s] = (s == other) ? 0 : 10;
+    quota_mode = 1'b1;
+    hysteresis = 4'd2;
+    min_live = 5'd1;
+    deny_pct[other] = 100;
+    wait_period_pos(0);
+    wait_period_pos(100);
+    policy_enable = 1'b1;
+    wait_period_pos(0);
+    wait_period_pos(0);
+    wait_period_pos(0);
+    wait_period_pos(100);
+    policy_enable = 1'b0;
+    wait_idle(20000);
+    deny_pct[other] = 0;
+    quota_mode = 1'b0;
+    remap_period = PERIOD_W'(RemapPeriod);
+    walk_max = 300;
+    wait_in_service(4000);
+
+    // a power-down whose holds wait across period ends, while the least used slice alternates
+    if (SLICES > 2) begin
+      for (int s = 0; s < SLICES; s++) usage_quota[s] = (s == 0) ? 3 : (s == 1) ? 5 : 10;
+      quota_mode = 1'b1;
+      quota_swap = 1'b1;
+      holds_at_start = 1'b1;
+      remap_period = PERIOD_W'(1024);
+      wait_period_pos(0);
+      wait_period_pos(0);
+      fw_command(RCMD_POWER_DOWN, down, 0);
+      wait_idle(40000);
+      holds_at_start = 1'b0;
+      fw_command(RCMD_POWER_UP, down, 0);
+      wait_idle(40000);
+      quota_swap = 1'b0;
+      quota_mode = 1'b0;
+      remap_period = PERIOD_W'(RemapPeriod);
+      wait_period_pos(0);
+      if (holds_at_period_end < HomeCount) fail("power-down holds not taken after period ends");
+    end
 
     // a power-down, then the commands it makes illegal
     fw_command(RCMD_POWER_DOWN, down, 0);
@@ -1191,6 +1482,29 @@ module tb_reconfig;
       if (qreqn != '1 || qactive != '1 || powered != '1)
         fail("Q-channels not in Q_RUN after reset");
     end
+    wait_in_service(4000);
+
+    // reset in step 5 before the power controller answers, and reset with a slice stopped
+    answer_delay = 5000;
+    fw_command(RCMD_POWER_DOWN, 1, 0);
+    while (qreqn[1]) @(posedge clk);
+    repeat (20) @(posedge clk);
+    rst_n <= 1'b0;
+    exp_start = 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    answer_delay = 0;
+    repeat (2) @(posedge clk);
+    if (qreqn != '1 || powered != '1) fail("Q-channels not in Q_RUN after a reset in step 5");
+    wait_in_service(4000);
+    fw_command(RCMD_POWER_DOWN, 1, 0);
+    wait_idle(40000);
+    if (powered[1]) fail("slice 1 not stopped before the reset");
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+    if (qreqn != '1 || powered != '1) fail("Q-channels not in Q_RUN after a reset in Q_STOPPED");
     wait_in_service(4000);
     fw_command(RCMD_POWER_DOWN, 1, 0);
     wait_idle(40000);

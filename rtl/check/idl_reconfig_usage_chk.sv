@@ -1,0 +1,45 @@
+module idl_reconfig_usage_chk
+  import idl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic [PERIOD_W-1:0] remap_period,
+    input logic [PERIOD_W-1:0] period_limit,
+    input logic [PERIOD_W-1:0] period_count,
+    input logic                period_first,
+    input logic [ USAGE_W-1:0] total_current,
+    input logic [ USAGE_W-1:0] total_next
+);
+
+  localparam logic [PERIOD_W-1:0] PeriodCap = PERIOD_W'(32'h0FFF_FFFF);
+
+  // a slice counts at most one access per cycle, so the cap bounds the total below 2^32
+  period_within_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) remap_period <= PeriodCap);
+
+  limit_within_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) period_limit < PeriodCap);
+
+  total_never_wraps :
+  assert property (@(posedge clk) disable iff (!rst_n) total_next >= total_current);
+
+  // the length changes only between periods
+  limit_stable_in_period :
+  assert property (@(posedge clk) disable iff (!rst_n) !period_first |=> $stable(period_limit));
+
+  count_within_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) period_count <= period_limit);
+
+endmodule
+
+bind idl_reconfig_usage idl_reconfig_usage_chk u_reconfig_usage_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .remap_period (remap_period),
+    .period_limit (period_limit),
+    .period_count (period_count),
+    .period_first (period_first),
+    .total_current(total_current),
+    .total_next   (total_next)
+);

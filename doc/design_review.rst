@@ -202,7 +202,8 @@ the known issues of the README.
      - Specification changed. ``qreqn`` is high during reset, and the power controllers must be reset with
        ``rst_n`` and leave reset in Q_RUN with every slice powered.
      - ``reset_mid_power_down`` with reset in step 5 before the answer and with a slice stopped, the power
-       controller model reset by ``rst_n`` and checking ``qreqn`` through reset
+       controller model reset by ``rst_n`` and checking ``qreqn`` through reset, and ``unit-reconfig`` with
+       the same two resets and ``qreqn`` checked in every cycle of reset
    * - DR-16
      - An AtomicStore hits clean line X, whose word 5 is uncorrectable, with its bytes in word 0, and takes
        the line's ECC lock. The walker slot of the set arrives before the ECC result and passes, because the
@@ -226,7 +227,8 @@ the known issues of the README.
      - Specification changed. A firmware walk is never cut short, and the walk of a power-down, return or
        move starts on that slice only when the firmware walk has finished.
      - planned ``fw_walk_races_power_down`` (a firmware walk started before a power-down, a move and a return,
-       with WALK_DONE, RECONFIG_DONE and the memory image checked), ``unit-reconfig`` for the step order
+       with WALK_DONE, RECONFIG_DONE and the memory image checked), ``unit-reconfig`` for the step order,
+       with a firmware walk started before a power-down, a move and a return on the slice they walk
    * - DR-18
      - A remap period ends in cycle P, and an APB write to ``CMD`` that moves bucket b to slice 4 completes
        in cycle P + 1, whose state the policy uses to power slice 4 down. Neither rule sees a running
@@ -235,7 +237,8 @@ the known issues of the README.
      - medium
      - Specification changed. A ``CMD`` or ``WALK_CTRL`` write in the cycle in which the policy starts a
        sequence is taken after it, and is refused or rejected as if that sequence were already running.
-     - ``unit-reconfig``, with command writes placed on the decision cycle
+     - ``unit-reconfig``, with a power-down command, a move and a walk of the policy's slice placed on the
+       decision cycle, and a power-down command and a walk on the cycle after it
    * - DR-19
      - An AtomicStore ADD whose bytes lie in an uncorrectable word of a dirty line must get SLVERR and change
        nothing. Only the atomics that return R were tied to the array read, and a write's B leaves at the
@@ -255,7 +258,7 @@ the known issues of the README.
        fits in 32 bits, 100 c in 35 and the products with the percentages in 40.
      - a bound assertion in the controller's checker that the total never wraps, run in ``unit-reconfig``
        (a period of 2^28 cycles is too long to simulate, so the limit itself needs the formal run, not yet
-       written)
+       written), and ``unit-regs`` with periods on both sides of the cap
    * - DR-21
      - At cycle 50,000 of a 100,000-cycle period firmware writes 10,000 to ``REMAP_PERIOD``. When a write took
        effect was not stated. A period counter compared for equality passes 10,000 without a match and ends
@@ -272,7 +275,8 @@ the known issues of the README.
      - low
      - Specification changed. A power-down chooses each bucket's target from ``USAGE_LAST`` in the cycle of
        its hold. Returns and moves fix their target when the bucket enters DRAINING.
-     - ``power_down_up`` with a period end during the walk, ``unit-reconfig`` (flip targets)
+     - ``power_down_up`` with a period end during the walk, ``unit-reconfig`` (flip targets, with holds
+       taken just after period ends while the least used slice alternates)
    * - DR-23
      - With the policy enabled and the reset fields of ``POLICY_CTRL``, slice 7 is cold for four periods and
        its power controller denies every request. The power-down, deny and return end well within the next
@@ -281,7 +285,8 @@ the known issues of the README.
        controller denies.
      - low
      - Specification changed. A power-down that ends in a deny clears the slice's cold streak.
-     - ``deny_then_return`` with the policy enabled and a power controller that always denies
+     - ``deny_then_return`` with the policy enabled and a power controller that always denies,
+       ``unit-reconfig`` with the same case
    * - DR-24
      - A power-down of slice s ends in a deny and sets RECONFIG_DONE, and firmware then writes ``CMD`` to
        power down slice u, which hosts home buckets of s still waiting to return. Whether the return was
@@ -290,7 +295,8 @@ the known issues of the README.
      - low
      - Specification changed. A power-down that ends in a deny finishes, and sets RECONFIG_DONE, when its
        returned buckets are all NORMAL in s, and runs as a sequence until then.
-     - ``deny_then_return``, with a power command written during the return
+     - ``deny_then_return``, with a power command written during the return, and ``unit-reconfig``, with
+       power commands, a move and a walk of the slice written during the return
    * - DR-25
      - ``WALK_BASE`` is 0x2000 and ``WALK_LIMIT`` 0x1000 with the range filter. Whether the range is empty,
        wraps through the top of the address space or is refused was not stated, so the lines to be written
@@ -307,7 +313,8 @@ the known issues of the README.
      - Specification changed. A walk takes its filter from the registers as they stand when ``WALK_CTRL`` is
        written.
      - ``walk_bucket_mask`` and ``walk_clean_range`` with the filter registers rewritten for a second slice
-       during the first walk
+       during the first walk, and ``unit-reconfig`` with the registers rewritten as soon as the register
+       port allows and the walk fields checked for the whole walk
    * - DR-27
      - A firmware move of a bucket from slice 2 to slice 4 runs, and firmware writes ``CMD`` to power slice 4
        down. The command rules refuse a power-down while a sequence runs, but the decisions said it waits for
@@ -315,7 +322,8 @@ the known issues of the README.
      - low
      - Specification changed. The decision now agrees with the command rules: the power command is refused,
        and the policy decides again at a later period end.
-     - ``move_rejected``, with a power command written during a move
+     - ``move_rejected``, with a power command written during a move, and ``unit-reconfig`` with power-downs
+       of the move's target and host written during the move
    * - DR-28
      - Eight ports each keep eight single-line reads of line X outstanding (L = 8, a bound of 2,064 cycles)
        while the bucket of X is DRAINING for a power-down walk of about 20,000 cycles. A non-installing miss

@@ -27,6 +27,8 @@ SLANG_LINT := slang --quiet --error-limit=0 -Werror -Wwidth-trunc -Wwidth-expand
 # units whose mutants run; a unit joins once its own tests pass
 MUTANT_UNITS := ingress bucket_map mem_port regs tag_pipe mshr wbb data_array walker reconfig atomic hold_queue
 MUTANT_JOBS ?= $(shell nproc)
+# wall-clock limit of one mutant's test run; the unit testbenches' own watchdogs end a hung run sooner
+MUTANT_LIMIT ?= 1500
 
 .PHONY: all check lint elab test unit top mutants clean
 
@@ -66,7 +68,7 @@ MUTANT_TESTS := $(sort $(shell awk -F'\t' '!/^#/ && $$1 != "id" {print $$7}' dv/
 
 mutants: $(MUTANT_TESTS)
 	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL BUILD=$(BUILD) \
-	  dv/mutants/run.sh -j $(MUTANT_JOBS) dv/mutants/mutants.tsv $(MUTANT_UNITS)
+	  dv/mutants/run.sh -j $(MUTANT_JOBS) -t $(MUTANT_LIMIT) dv/mutants/mutants.tsv $(MUTANT_UNITS)
 
 -include model/model.mk
 

@@ -912,6 +912,8 @@ module tb_slice;
       end
     end
     expect_true(ctl.mshr_marked_clear, "marked entries retire");
+    // a retired entry's answer can still wait in the response slots for a few cycles
+    repeat (40) @(posedge clk);
     expect_true(reads.size() == 2, "entries allocated after the mark still wait");
     expect_true(!ctl.idle, "waiting misses keep the slice busy");
     fetch_held.delete();

@@ -223,16 +223,19 @@ module idl_reconfig_usage
       stage_a_slice  <= '0;
       stage_a_index  <= '0;
       stage_a_count  <= '0;
-      stage_a_scaled <= '0;
     end else begin
       stage_a_valid <= read_valid;
       stage_a_last <= read_valid && read_last;
       stage_a_slice <= SLICE_W'(read_index);
       stage_a_index <= read_index;
       stage_a_count <= read_count;
-      stage_a_scaled <= (ProductW'(read_count) << 6) + (ProductW'(read_count) << 5) +
-          (ProductW'(read_count) << 2);
     end
+  end
+
+  // data only, read together with stage_a_valid
+  always_ff @(posedge clk) begin
+    stage_a_scaled <= (ProductW'(read_count) << 6) + (ProductW'(read_count) << 5) +
+        (ProductW'(read_count) << 2);
   end
 
   // scan stage b: streaks and candidates

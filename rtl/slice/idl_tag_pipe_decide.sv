@@ -309,12 +309,11 @@ module idl_tag_pipe_decide
 
       op.src == PSRC_FILL: begin
         decision.pass = 1'b1;
+        decision.line_effect = 1'b1;
         if ((fill_install && choice_stale) || fill_wait_lock) begin
-          decision.fill_retry  = 1'b1;
-          decision.line_effect = 1'b1;
+          decision.fill_retry = 1'b1;
         end else if (fill_install) begin
           decision.fill_done = 1'b1;
-          decision.line_effect = 1'b1;
           decision.fill_installed = 1'b1;
           decision.row_write = 1'b1;
           decision.da_valid = 1'b1;
@@ -337,8 +336,7 @@ module idl_tag_pipe_decide
           row_out.way[choice.way].tag = op_tag;
           row_out.plru = choice.plru;
         end else begin
-          decision.fill_done   = 1'b1;
-          decision.line_effect = 1'b1;
+          decision.fill_done = 1'b1;
           if (op.fill_error ? (op.req.mask != '0) : op.fill_dirty) begin
             decision.wbb_valid = 1'b1;
             decision.wbb_data_valid = 1'b1;

@@ -1829,6 +1829,32 @@ module tb_tag_pipe;
     wbb_take_rate = 50;
     wait_quiet();
 
+    // Reads of one uncached line of a draining bucket, back to back: each fill completes
+    // without install while the next reads are in stages 3 and 4 behind it.
+    $display("phase reads behind fills that do not install");
+    @(negedge clk);
+    cfg_draining = '1;
+    for (int round = 0; round < 4; round++) begin
+      automatic line_addr_t cold_line = line_addr_t'({32'h00E0_0000 + 32'(round), SET_W'(9)});
+      for (int k = 0; k < 24; k++) begin
+        automatic line_req_t req = '0;
+        req.op = LREQ_READ;
+        req.line = cold_line;
+        req.bucket = bucket_of(req.line);
+        directed.push_back(req);
+      end
+      while (directed.size() != 0 || requests.size() != 0) begin
+        @(posedge clk);
+        if (cyc - last_progress > WATCHDOG) begin
+          fail("watchdog in the phase of reads behind fills that do not install");
+          break;
+        end
+      end
+    end
+    @(negedge clk);
+    cfg_draining = '0;
+    wait_quiet();
+
     hot_sets = int'(SETS);
     same_line_rate = 10;
     bank_rate = 30;

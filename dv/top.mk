@@ -16,7 +16,8 @@ TOP_DEPS := $(wildcard dv/tb/*.cpp dv/tb/*.h dv/tb/*.sv dv/model/*.cpp dv/model/
 TOP_BUILD_JOBS ?= $(shell nproc)
 TOP_SIM_FLAGS := --cc --exe --build -j $(TOP_BUILD_JOBS) --top-module idl_top -O2 --x-assign unique --x-initial unique --assert
 TOP_KNOWN := dv/known_failures.txt
-TOP_TEST_TIMEOUT ?= 1800
+# wall-clock limit per test; the full-size throughput test runs 100,000 cycles while the other tests share the cores
+TOP_TEST_TIMEOUT ?= 4800
 
 .PHONY: top-build top-tests $(addprefix top-build-,$(TOP_CONFIGS)) $(addprefix top-tests-,$(TOP_CONFIGS))
 

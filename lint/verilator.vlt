@@ -10,8 +10,7 @@ lint_off -rule UNUSEDPARAM -file "*/idl_pkg.sv" -match "*'RSV_PLRU_W'*"
 lint_off -rule UNUSEDPARAM -file "*/idl_pkg.sv" -match "*'ATOP_NONE'*"
 lint_off -rule UNUSEDPARAM -file "*/idl_pkg.sv" -match "*'ATOP_STORE'*"
 
-// the walker steal rate and the reserve enables are read by the maintenance walks and reserve storage, not built yet
-lint_off -rule UNUSEDSIGNAL -file "*/idl_cfg_if.sv" -match "*'steal_rate'*"
+// the reserve enables are read by reserve storage, not built yet
 lint_off -rule UNUSEDSIGNAL -file "*/idl_cfg_if.sv" -match "*'rsv_enable'*"
 
 // the interface is sized for the largest build, and a build with fewer slices reads only its own bits

@@ -292,7 +292,6 @@ module idl_top
   // configuration broadcast
   assign cfg.alloc_mask = part_mask;
   assign cfg.draining = bucket_ctl.draining;
-  assign cfg.steal_rate = 4'd1;
   assign cfg.rsv_enable = rsv_enable;
   assign cfg.drain_share_enable = drain_share_enable;
   assign cfg.drain_share = drain_share;

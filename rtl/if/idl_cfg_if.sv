@@ -3,7 +3,6 @@ interface idl_cfg_if;
 
   way_mask_t alloc_mask[NUM_PARTITIONS];
   logic [NUM_BUCKETS-1:0] draining;
-  logic [3:0] steal_rate;
   logic [MAX_SLICES-1:0] rsv_enable;
   logic drain_share_enable;
   logic [3:0] drain_share;
@@ -12,7 +11,6 @@ interface idl_cfg_if;
   modport src(
       output alloc_mask,
       output draining,
-      output steal_rate,
       output rsv_enable,
       output drain_share_enable,
       output drain_share,
@@ -21,7 +19,6 @@ interface idl_cfg_if;
   modport dst(
       input alloc_mask,
       input draining,
-      input steal_rate,
       input rsv_enable,
       input drain_share_enable,
       input drain_share,

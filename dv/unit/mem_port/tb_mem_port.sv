@@ -66,7 +66,6 @@ module tb_mem_port;
     assign cfg_if.alloc_mask[p] = '1;
   end
   assign cfg_if.draining = '0;
-  assign cfg_if.steal_rate = '0;
   assign cfg_if.rsv_enable = '0;
   assign cfg_if.drain_share_enable = drain_share_enable;
   assign cfg_if.drain_share = drain_share;

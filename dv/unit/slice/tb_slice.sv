@@ -71,7 +71,6 @@ module tb_slice;
       cfg.alloc_mask[p] = part_mask[p];
     end
     cfg.draining = draining;
-    cfg.steal_rate = '0;
     cfg.rsv_enable = '0;
     cfg.drain_share_enable = 1'b0;
     cfg.drain_share = '0;

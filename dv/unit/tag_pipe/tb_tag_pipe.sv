@@ -283,7 +283,6 @@ module tb_tag_pipe;
       cfg_if.alloc_mask[p] = cfg_mask[p];
     end
     cfg_if.draining = cfg_draining;
-    cfg_if.steal_rate = '0;
     cfg_if.rsv_enable = '0;
     cfg_if.drain_share_enable = 1'b0;
     cfg_if.drain_share = '0;

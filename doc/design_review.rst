@@ -5,10 +5,10 @@ The architecture was reviewed against the requirements by working concrete cases
 failing case that the review showed, its severity, the change made, and the run or test that covers it. Rows
 DR-1 to DR-12 come from the review of the first plan, rows SR-1 to SR-5 from the review of the bucket handoff,
 rows SR-6 and SR-7 from later changes to the slice, and rows DR-13 to DR-28 from the review of the register
-map, usage policy, sequencer, walks, hold queues and atomics. ``make model`` runs the Murphi models, and each
-fix in them has a constant that reproduces its counterexample when turned off. Tests named as planned are
-directed top-level tests that are not yet in the suite. A fix that the RTL does not carry yet is listed among
-the known issues of the README.
+map, usage policy, sequencer, walks, hold queues and atomics. Row DR-29 settles a case that a test needed.
+``make model`` runs the Murphi models, and each fix in them has a constant that reproduces its counterexample
+when turned off. Tests named as planned are directed top-level tests that are not yet in the suite. A fix that
+the RTL does not carry yet is listed among the known issues of the README.
 
 .. list-table::
    :header-rows: 1
@@ -336,3 +336,12 @@ the known issues of the README.
        batch of waiting requests.
      - planned ``drain_hot_line_reads`` (eight ports reading and atomically updating one line of a draining
        bucket, completion bound on every transaction), ``unit-mshr``
+   * - DR-29
+     - The memory write channel is held not ready for 6,000 cycles while a bucket drains, and a partial write
+       to a line of that bucket is accepted. Its write-through cannot leave, and whether its B may wait for
+       the channel was not stated, because the completion bound assumes a ready at least one cycle in two.
+     - low
+     - Specification changed. A port that breaks the bound's conditions suspends the bound, and transactions
+       accepted before the port meets them again are bounded from that cycle.
+     - ``read_after_write_through``, which reads each line as soon as its write's B arrives, during the stall
+       or after it

@@ -388,6 +388,11 @@ of cycles in which its port held ``rvalid`` or ``bvalid`` while the master held 
 slices finish tag initialization after a reset does not count. The same bound holds while buckets move and
 slices power down or up, with the time a request spends in a hold queue included.
 
+A downstream port that breaks either condition, such as a write channel held not ready for thousands of
+cycles, suspends the bound, and a write response as well as a read can then wait until the port takes writes
+again. Once every port meets both conditions again, a transaction accepted before that cycle completes within
+the bound counted from it.
+
 Responses of different ports do not wait for each other. Each slice offers a line to the response crossbar
 only for a port that has room for it there, so a port whose R channel is stalled, or that receives lines from
 many slices at once, delays other ports only through the request inputs and tag pipelines that they share.

@@ -534,6 +534,7 @@ IDL_TEST(write_in_flip_cycle, 407, false) {
 
 // A read that follows a write-through of a draining bucket: issued before the write's B (either value) and
 // after it (the new value), with the write-through held in the write-back buffer by a stalled write channel.
+// A B may wait for the end of the stall, so each read after a B is issued as soon as that B arrives.
 IDL_TEST(read_after_write_through, 408, false) {
   begin(sim);
   constexpr int kBucket = 51;  // home slice 3
@@ -551,22 +552,34 @@ IDL_TEST(read_after_write_through, 408, false) {
   }
   std::vector<uint64_t> targets(lines.begin(), lines.begin() + 6);
   targets.insert(targets.end(), cold.begin(), cold.end());
-  std::vector<TxnP> after_b;
+  std::vector<TxnP> writes(targets.size());
+  std::vector<TxnP> after_b(targets.size());
+  int during_stall = 0;
+  // the read that must see the write follows its B at once
+  auto follow_b = [&] {
+    for (size_t i = 0; i < targets.size(); i++) {
+      if (!writes[i] || !writes[i]->done || after_b[i]) continue;
+      after_b[i] = sim.read(2, 3, targets[i] * kLineBytes, 1, 5);
+      sim.submit(after_b[i]);
+      if (sim.mems[0].stall_writes) during_stall++;
+    }
+  };
+  sim.per_cycle = follow_b;
   for (size_t i = 0; i < targets.size(); i++) {
     const uint64_t line = targets[i];
-    TxnP w = sim.write(0, static_cast<int>(i % 4), line * kLineBytes + 8 * (i % 8), 0, 3, kIncr, 0, sim.rng, 100);
-    sim.submit(w);
-    sim.wait_until([&] { return w->accepted; }, 2000, "write address");
+    writes[i] = sim.write(0, static_cast<int>(i % 4), line * kLineBytes + 8 * (i % 8), 0, 3, kIncr, 0, sim.rng, 100);
+    sim.submit(writes[i]);
+    sim.wait_until([&] { return writes[i]->accepted; }, 2000, "write address");
     sim.submit(sim.read(1, 2, line * kLineBytes, 1, 5));  // before its B
-    sim.wait_until([&] { return w->done; }, 6000, "B of a draining write");
-    TxnP r = sim.read(2, 3, line * kLineBytes, 1, 5);  // after its B: must see the write
-    sim.submit(r);
-    after_b.push_back(r);
   }
   sim.run(kStallCycles);
   stall_writes(sim, false);
+  sim.wait_until([&] { return std::all_of(after_b.begin(), after_b.end(), [](const TxnP& r) { return r != nullptr; }); },
+                 kSequenceLimit, "B of every draining write");
+  printf("reads issued after a B during the write stall: %d of %zu\n", during_stall, targets.size());
   wait_sequence(sim, kSequenceLimit, "move of the draining bucket");
   quiesce(sim);
+  sim.per_cycle = nullptr;
   for (const TxnP& r : after_b) {
     if (!r->done) fail("read after a write-through's B never completed");
   }

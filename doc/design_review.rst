@@ -5,10 +5,11 @@ The architecture was reviewed against the requirements by working concrete cases
 failing case that the review showed, its severity, the change made, and the run or test that covers it. Rows
 DR-1 to DR-12 come from the review of the first plan, rows SR-1 to SR-5 from the review of the bucket handoff,
 rows SR-6 and SR-7 from later changes to the slice, and rows DR-13 to DR-28 from the review of the register
-map, usage policy, sequencer, walks, hold queues and atomics. Row DR-29 settles a case that a test needed.
-``make model`` runs the Murphi models, and each fix in them has a constant that reproduces its counterexample
-when turned off. Tests named as planned are directed top-level tests that are not yet in the suite. A fix that
-the RTL does not carry yet is listed among the known issues of the README.
+map, usage policy, sequencer, walks, hold queues and atomics. Row DR-29 settles a case that a test needed,
+and row DR-30 comes from the analysis of a failing test. ``make model`` runs the Murphi models, and each fix
+in them has a constant that reproduces its counterexample when turned off. Tests named as planned are directed
+top-level tests that are not yet in the suite. A fix that the RTL does not carry yet is listed among the known
+issues of the README.
 
 .. list-table::
    :header-rows: 1
@@ -345,3 +346,16 @@ the RTL does not carry yet is listed among the known issues of the README.
        accepted before the port meets them again are bounded from that cycle.
      - ``read_after_write_through``, which reads each line as soon as its write's B arrives, during the stall
        or after it
+   * - DR-30
+     - Eight ports read and write 32 lines of one bucket while it drains for a move, with memory answering in
+       250 to 300 cycles. Nearly every memory request of the old slice goes to a line that has an older request
+       in flight. The memory port keeps each slice's requests to a downstream port in one queue, and a head that
+       waits for the response to its line's older request holds back the requests to other lines behind it.
+       Each of the slice's four queues takes about one request per round trip, the bucket's requests retire
+       slowly, its flip waits up to 1,400 cycles after the hold, and held reads complete after up to 2,800
+       cycles against bounds near 2,100, or 3,900 when a whole slice drains for a power-down.
+     - high
+     - Specification changed. A request that waits for an older request to its line holds back no request to
+       another line. The memory port does not do this yet.
+     - ``dr6_hold_departure_count``, ``sr3_hold_bound_in_crossbar`` and ``access_after_flip`` (completion bound
+       on every transaction), all known failures until the memory port changes

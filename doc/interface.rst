@@ -494,7 +494,8 @@ Every downstream transfer is one 512-bit beat of a whole line. Reads are always 
 the same cycle as its data or before it. ``awuser`` is set when the line holds an uncorrectable or poisoned
 word. Up to 256 requests are outstanding per port, each with a distinct ID, and responses may return in any
 order. Requests to one line are never outstanding twice at once: a request waits until the older request to
-the same line has been answered, so memory sees the requests to a line in the order of the cache.
+the same line has been answered, so memory sees the requests to a line in the order of the cache. A request
+that waits in this way holds back no request to another line, from its own slice or from any other.
 
 Q-channel
 ---------

@@ -1029,11 +1029,17 @@ IDL_TEST(access_after_flip, 418, false) {
   sim.power_up(kSlice);
   std::set<int> returned;
   int observed = 0;
+  bool busy_seen = false;
   const uint64_t start = sim.now;
   for (;;) {
     if (sim.now - start > kSequenceLimit) fail("power-up not finished, %zu home buckets seen back", returned.size());
     const uint32_t seq = sim.apb_read(IDL_REG_SEQ_STATUS);
-    if (!(seq & IDL_SEQ_STATUS_BUSY)) break;
+    // the command reaches the sequencer some cycles after its write
+    if (!(seq & IDL_SEQ_STATUS_BUSY)) {
+      if (busy_seen) break;
+      continue;
+    }
+    busy_seen = true;
     const int b = seq_bucket(seq);
     if (seq_kind(seq) == IDL_SEQ_KIND_POWER_UP && b % sim.opt.num_slices == kSlice && !returned.count(b)) {
       if (sim.read_bucket(b).slice == kSlice) {

@@ -351,7 +351,7 @@ issues of the README.
        250 to 300 cycles. Nearly every memory request of the old slice goes to a line that has an older request
        in flight. The memory port keeps each slice's requests to a downstream port in one queue, and a head that
        waits for the response to its line's older request holds back the requests to other lines behind it.
-       Each of the slice's four queues takes about one request per round trip, the bucket's requests retire
+       Each of the slice's four queues takes one to six requests per 256 cycles, the bucket's requests retire
        slowly, its flip waits up to 1,400 cycles after the hold, and held reads complete after up to 2,800
        cycles against bounds near 2,100, or 3,900 when a whole slice drains for a power-down.
      - high

@@ -1,3 +1,7 @@
+#include <unistd.h>
+
+#include <chrono>
+#include <csignal>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -24,13 +28,37 @@ std::vector<TestCase>& test_registry() {
 
 using namespace idl;
 
+// cycle count of the running test, for the line written when the wall-clock limit ends it
+static const volatile uint64_t* running_cycles = nullptr;
+
+static void on_terminate(int signal) {
+  char text[64];
+  char digits[24];
+  int length = 0;
+  uint64_t value = running_cycles ? *running_cycles : 0;
+  do {
+    digits[length++] = static_cast<char>('0' + value % 10);
+    value /= 10;
+  } while (value);
+  const char prefix[] = "cycles ";
+  const char suffix[] = " when stopped by a signal\n";
+  size_t used = 0;
+  for (size_t i = 0; i + 1 < sizeof prefix; i++) text[used++] = prefix[i];
+  while (length) text[used++] = digits[--length];
+  for (size_t i = 0; i + 1 < sizeof suffix; i++) text[used++] = suffix[i];
+  ssize_t written = write(STDOUT_FILENO, text, used);
+  (void)written;
+  _exit(128 + signal);
+}
+
 static int usage() {
-  fprintf(stderr, "usage: tb TEST [--seed N] [--verbose] | --list\n");
+  fprintf(stderr, "usage: tb TEST [--seed N] [--max-cycles N] [--verbose] | --list\n");
   return 2;
 }
 
 int main(int argc, char** argv) {
   if (argc < 2) return usage();
+  setvbuf(stdout, nullptr, _IOLBF, 0);
   const bool full_build = IDL_TB_SLICES == 16 && IDL_TB_SETS == 1024;
   if (!strcmp(argv[1], "--list")) {
     for (const TestCase& t : test_registry()) printf("%s %s\n", t.name.c_str(), t.full_size ? "full" : "any");
@@ -58,6 +86,8 @@ int main(int argc, char** argv) {
       opt.zero_init = true;
     } else if (!strcmp(argv[i], "--no-bound")) {
       opt.no_bound = true;
+    } else if (!strcmp(argv[i], "--max-cycles") && i + 1 < argc) {
+      opt.max_cycles = strtoull(argv[++i], nullptr, 0);
     }
   }
   if (test->full_size && !full_build) {
@@ -76,15 +106,32 @@ int main(int argc, char** argv) {
   Verilated::threadContextp(ctx.get());
 
   int rc = 0;
+  uint64_t cycles = 0;
+  const auto start = std::chrono::steady_clock::now();
   try {
     Sim sim(opt, ctx.get());
     if (opt.no_bound) sim.bound_check = false;
-    test->body(sim);
+    running_cycles = &sim.now;
+    signal(SIGTERM, on_terminate);
+    try {
+      test->body(sim);
+    } catch (const TestFailure&) {
+      cycles = sim.now;
+      running_cycles = nullptr;
+      throw;
+    }
+    cycles = sim.now;
+    running_cycles = nullptr;
     printf("PASS %s\n", test->name.c_str());
   } catch (const TestFailure& e) {
     printf("FAIL %s: %s\n", test->name.c_str(), e.what());
     rc = 1;
   }
+
+  // simulated cycles and their rate, for the run's timing
+  const double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
+  printf("cycles %llu in %.1f s, %.0f per second\n", static_cast<unsigned long long>(cycles), seconds,
+         seconds > 0 ? cycles / seconds : 0.0);
   fflush(stdout);
   return rc;
 }

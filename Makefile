@@ -66,9 +66,14 @@ top: top-tests
 # the rows' own tests must pass on the tree before any mutant is run against them
 MUTANT_TESTS := $(sort $(shell awk -F'\t' '!/^#/ && $$1 != "id" {print $$7}' dv/mutants/mutants.tsv))
 
+# under make -jN the rows take their slots from make's job server, so that they share the cores with the
+# top-level tests instead of adding MUTANT_JOBS processes to them
+MAKE_JOBSERVER = $(patsubst --jobserver-auth=fifo:%,%,$(filter --jobserver-auth=fifo:%,$(MAKEFLAGS)))
+
 mutants: $(MUTANT_TESTS)
-	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL BUILD=$(BUILD) \
-	  dv/mutants/run.sh -j $(MUTANT_JOBS) -t $(MUTANT_LIMIT) dv/mutants/mutants.tsv $(MUTANT_UNITS)
+	+env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL BUILD=$(BUILD) \
+	  dv/mutants/run.sh -j $(MUTANT_JOBS) $(addprefix -s ,$(MAKE_JOBSERVER)) -t $(MUTANT_LIMIT) \
+	  dv/mutants/mutants.tsv $(MUTANT_UNITS)
 
 -include model/model.mk
 

@@ -16,8 +16,6 @@ TOP_DEPS := $(wildcard dv/tb/*.cpp dv/tb/*.h dv/tb/*.sv dv/model/*.cpp dv/model/
 TOP_BUILD_JOBS ?= $(shell nproc)
 TOP_SIM_FLAGS := --cc --exe --build -j $(TOP_BUILD_JOBS) --top-module idl_top -O2 --x-assign unique --x-initial unique --assert
 TOP_KNOWN := dv/known_failures.txt
-# wall-clock limit per test; the full-size throughput test runs 100,000 cycles while the other tests share the cores
-TOP_TEST_TIMEOUT ?= 4800
 
 .PHONY: top-build top-tests $(addprefix top-build-,$(TOP_CONFIGS)) $(addprefix top-tests-,$(TOP_CONFIGS))
 
@@ -32,16 +30,38 @@ $(TOP_BUILD)/%/tb: $(TOP_DEPS)
 	  -Mdir $(TOP_BUILD)/$* -o tb $(TOP_CXX) \
 	  -CFLAGS "-O2 -I$(abspath dv/tb) -I$(abspath dv/model) -I$(abspath rtl/include) $(TOP_DEFS_$*)"
 
-# Tests that need the full-size build run on it, the rest on the reduced one. A failing test listed in
-# the known failures still runs and is reported, but does not fail the target. Each configuration
-# starts its tests as soon as its own build is done, so the reduced tests run while the full-size
-# build compiles.
-TOP_JOBS ?= $(shell nproc)
+# Every test is a target of its own, so that the tests share the make job slots with the rest of a
+# run (make -jN) and no more than N processes compete for the cores. A failing test listed in the known
+# failures still runs and is reported, but does not fail the target. The wall-clock limit of a test is
+# above the full-size throughput test's 100,000 cycles on a loaded machine.
+TOP_TEST_TIMEOUT ?= 4800
 
-# name prefixes of reduced-size tests that take minutes, started ahead of the rest
-TOP_FIRST ?= ecc_lock_victim
+# test names by the build they need, from their registrations; the report checks them against --list
+TOP_REGISTERED := $(shell sed -n 's/^IDL_TEST(\([A-Za-z0-9_]*\), *[0-9]*, *\([a-z]*\)).*/\1:\2/p' dv/tb/tests*.cpp)
+TOP_TESTS_full := $(patsubst %:true,%,$(filter %:true,$(TOP_REGISTERED)))
+TOP_TESTS_small := $(patsubst %:false,%,$(filter %:false,$(TOP_REGISTERED)))
 
-top-tests: $(addprefix top-tests-,$(TOP_CONFIGS))
+# Longest first, so that none of them starts last: the named tests lead, in this order, then the rest.
+# The full-size throughput test and the full build before it are the longest chain of a run.
+TOP_FIRST_full ?= throughput reconfig_under_traffic
+TOP_FIRST_small ?= ecc_lock_victim_address ecc_lock_victim_fill_early ecc_lock_victim_fill_late ecc_lock_victim_write
+top_order = $(foreach t,$(TOP_FIRST_$(1)),$(filter $(t),$(TOP_TESTS_$(1)))) $(filter-out $(TOP_FIRST_$(1)),$(TOP_TESTS_$(1)))
+TOP_RESULTS_full := $(patsubst %,$(TOP_BUILD)/logs/%.rc,$(call top_order,full))
+TOP_RESULTS_small := $(patsubst %,$(TOP_BUILD)/logs/%.rc,$(call top_order,small))
+
+.PHONY: $(TOP_RESULTS_full) $(TOP_RESULTS_small)
+
+$(TOP_RESULTS_full): $(TOP_BUILD)/logs/%.rc: $(TOP_BUILD)/full/tb
+	@dv/run_top_tests.sh run $(TOP_BUILD) full $* $(TOP_TEST_TIMEOUT)
+
+$(TOP_RESULTS_small): $(TOP_BUILD)/logs/%.rc: $(TOP_BUILD)/small/tb
+	@dv/run_top_tests.sh run $(TOP_BUILD) small $* $(TOP_TEST_TIMEOUT)
+
+top-tests: top-tests-full top-tests-small
+
+top-tests-full: $(TOP_RESULTS_full)
+
+top-tests-small: $(TOP_RESULTS_small)
 
 $(addprefix top-tests-,$(TOP_CONFIGS)): top-tests-%: $(TOP_BUILD)/%/tb
-	@TOP_FIRST="$(TOP_FIRST)" dv/run_top_tests.sh $(TOP_BUILD) $(TOP_KNOWN) $(TOP_JOBS) $(TOP_TEST_TIMEOUT) $*
+	@dv/run_top_tests.sh report $(TOP_BUILD) $* $(TOP_KNOWN) $(TOP_TESTS_$*)

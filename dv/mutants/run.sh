@@ -7,9 +7,10 @@
 # A survivor listed in equivalent.tsv (id, module, signals left unmatched, reason)
 # is checked by eqy, module against module; a proof makes it equivalent.
 #
-# usage: dv/mutants/run.sh [-b] [-e EQUIVALENT] [-j JOBS] [-t SECONDS] [-w WAIVED] TABLE [UNIT...]
+# usage: dv/mutants/run.sh [-b] [-e EQUIVALENT] [-j JOBS] [-s FIFO] [-t SECONDS] [-w WAIVED] TABLE [UNIT...]
 # Only rows of the units named run; with none named, every row runs. With -b the
 # mutated copies are only built, to check new rows before the table is committed.
+# With -s, the fifo of make's job server, the rows share make's job slots.
 set -u
 
 jobs=4
@@ -17,11 +18,13 @@ limit=600
 waived=dv/mutants/waived.tsv
 equivalent=dv/mutants/equivalent.tsv
 build_only=0
-while getopts "be:j:t:w:" option; do
+fifo=""
+while getopts "be:j:s:t:w:" option; do
   case $option in
     b) build_only=1 ;;
     e) equivalent=$OPTARG ;;
     j) jobs=$OPTARG ;;
+    s) fifo=$OPTARG ;;
     t) limit=$OPTARG ;;
     w) waived=$OPTARG ;;
     *) exit 2 ;;
@@ -118,6 +121,31 @@ run_row() {
   fi
 }
 
+# Slots of make's job server: the first row runs in the slot of the make recipe that started this
+# script, and each further row beside it holds a token read from the fifo, given back once a row ends.
+tokens=""
+if [ -n "$fifo" ]; then
+  exec {slots}<>"$fifo"
+  trap 'printf "%s" "$tokens" >&"$slots"' EXIT
+fi
+
+take_slot() {
+  [ -n "$fifo" ] || return 0
+  local token running
+  while :; do
+    running=$(jobs -rp | wc -l)
+    while [ ${#tokens} -gt "$running" ]; do
+      printf '%s' "${tokens:0:1}" >&"$slots"
+      tokens=${tokens:1}
+    done
+    [ ${#tokens} -ge "$running" ] && return 0
+    # a short wait, so that the tokens of rows that end meanwhile go back
+    if read -r -N 1 -t 5 -u "$slots" token; then
+      tokens+=$token
+    fi
+  done
+}
+
 ids=()
 while IFS=$'\t' read -r id file line kind old new test; do
   case $id in "#"* | id | "") continue ;; esac
@@ -130,9 +158,14 @@ while IFS=$'\t' read -r id file line kind old new test; do
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
     wait -n
   done
+  take_slot
   run_row "$id" "$file" "$line" "$old" "$new" "$test" &
 done <"$table"
 wait
+if [ -n "$fifo" ]; then
+  printf '%s' "$tokens" >&"$slots"
+  tokens=""
+fi
 
 if [ $build_only -eq 1 ]; then
   status=0

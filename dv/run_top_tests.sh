@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
-# Run one top-level test, or report the tests of one build. Each test's log, exit status and wall-clock
-# seconds go to BUILD_DIR/logs; the log ends with the test's simulated cycles.
+# Run one top-level test, or report the tests of one build. Each test's log, exit status, wall-clock
+# seconds and CPU seconds go to BUILD_DIR/logs; the log ends with the test's simulated cycles. The CPU
+# seconds hardly change with the load of the machine, where the wall-clock seconds do.
 # A failing test listed in the known failures is reported, but does not fail the report.
 # usage: dv/run_top_tests.sh run BUILD_DIR CONFIG TEST TIMEOUT
 #        dv/run_top_tests.sh report BUILD_DIR CONFIG KNOWN_FAILURES TEST...
@@ -14,11 +15,14 @@ mkdir -p "$logs"
 if [ "$mode" = run ]; then
   name=$4
   limit=$5
-  rm -f "$logs/$name.rc" "$logs/$name.seconds"
-  start=$(date +%s)
-  timeout "$limit" "$build/$cfg/tb" "$name" >"$logs/$name.log" 2>&1
+  rm -f "$logs/$name.rc" "$logs/$name.seconds" "$logs/$name.cpu"
+  TIMEFORMAT='%R %U %S'
+  { time timeout "$limit" "$build/$cfg/tb" "$name" >"$logs/$name.log" 2>&1; } 2>"$logs/$name.time"
   status=$?
-  echo $(($(date +%s) - start)) >"$logs/$name.seconds"
+  read -r wall user sys <"$logs/$name.time"
+  rm -f "$logs/$name.time"
+  printf '%.0f\n' "$wall" >"$logs/$name.seconds"
+  awk -v user="$user" -v sys="$sys" 'BEGIN { printf "%.0f\n", user + sys }' >"$logs/$name.cpu"
   echo $status >"$logs/$name.rc"
   exit 0
 fi
@@ -43,8 +47,9 @@ for name in $listed; do
   rc=$(cat "$logs/$name.rc" 2>/dev/null || echo missing)
   grep -v -e '^PASS ' -e '^FAIL ' -e '^cycles ' -e 'Assertion failed' -e 'Verilog \$stop' "$log" 2>/dev/null | tail -n 8
   seconds=$(cat "$logs/$name.seconds" 2>/dev/null || echo "?")
+  cpu=$(cat "$logs/$name.cpu" 2>/dev/null || echo "?")
   cycles=$(sed -n 's/^cycles \([0-9]*\).*/\1/p' "$log" 2>/dev/null | tail -n 1)
-  took="$seconds s, ${cycles:-?} cycles"
+  took="$seconds s, $cpu s of CPU, ${cycles:-?} cycles"
   if [ "$rc" = 0 ] && grep -q "^PASS $name\$" "$log"; then
     echo "PASS $name ($took)"
     passed=$((passed + 1))

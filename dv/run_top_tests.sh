@@ -3,7 +3,9 @@
 # seconds and CPU seconds go to BUILD_DIR/logs; the log ends with the test's simulated cycles. The CPU
 # seconds hardly change with the load of the machine, where the wall-clock seconds do.
 # A failing test listed in the known failures is reported, but does not fail the report.
-# usage: dv/run_top_tests.sh run BUILD_DIR CONFIG TEST TIMEOUT
+# A test is stopped by a limit of CPU seconds, which a loaded machine does not bring closer, and by a far
+# longer wall-clock limit for a process that stops taking CPU time.
+# usage: dv/run_top_tests.sh run BUILD_DIR CONFIG TEST CPU_LIMIT TIMEOUT
 #        dv/run_top_tests.sh report BUILD_DIR CONFIG KNOWN_FAILURES TEST...
 set -u
 mode=$1
@@ -14,12 +16,15 @@ mkdir -p "$logs"
 
 if [ "$mode" = run ]; then
   name=$4
-  limit=$5
+  cpu_limit=$5
+  limit=$6
   rm -f "$logs/$name.rc" "$logs/$name.seconds" "$logs/$name.cpu"
   TIMEFORMAT='%R %U %S'
-  { time timeout "$limit" "$build/$cfg/tb" "$name" >"$logs/$name.log" 2>&1; } 2>"$logs/$name.time"
+  { time (ulimit -S -t "$cpu_limit" && timeout "$limit" "$build/$cfg/tb" "$name" >"$logs/$name.log" 2>&1); } \
+    2>"$logs/$name.time"
   status=$?
-  read -r wall user sys <"$logs/$name.time"
+  # the shell may report a signal ahead of the times
+  read -r wall user sys < <(tail -n 1 "$logs/$name.time")
   rm -f "$logs/$name.time"
   printf '%.0f\n' "$wall" >"$logs/$name.seconds"
   awk -v user="$user" -v sys="$sys" 'BEGIN { printf "%.0f\n", user + sys }' >"$logs/$name.cpu"
@@ -57,6 +62,7 @@ for name in $listed; do
     line=$(grep "^FAIL $name" "$log" 2>/dev/null | head -n 1)
     [ -n "$line" ] || line="FAIL $name: exit status $rc without a result line"
     [ "$rc" = 124 ] && line="$line (wall-clock limit)"
+    [ "$rc" = 152 ] && line="$line (CPU-time limit)"
     if grep -q "^$name[[:space:]]" "$known" 2>/dev/null; then
       echo "$line (known failure; $took)"
     else

@@ -32,9 +32,11 @@ $(TOP_BUILD)/%/tb: $(TOP_DEPS)
 
 # Every test is a target of its own, so that the tests share the make job slots with the rest of a
 # run (make -jN) and no more than N processes compete for the cores. A failing test listed in the known
-# failures still runs and is reported, but does not fail the target. The wall-clock limit of a test is
-# above the full-size throughput test's 100,000 cycles on a loaded machine.
-TOP_TEST_TIMEOUT ?= 4800
+# failures still runs and is reported, but does not fail the target. A test is stopped after
+# TOP_TEST_CPU seconds of CPU time, above the full-size throughput test's 100,000 cycles, and a wall-clock
+# limit far beyond that stops only a test that no longer runs.
+TOP_TEST_CPU ?= 4800
+TOP_TEST_TIMEOUT ?= 28800
 
 # test names by the build they need, from their registrations; the report checks them against --list
 TOP_REGISTERED := $(shell sed -n 's/^IDL_TEST(\([A-Za-z0-9_]*\), *[0-9]*, *\([a-z]*\)).*/\1:\2/p' dv/tb/tests*.cpp)
@@ -52,10 +54,10 @@ TOP_RESULTS_small := $(patsubst %,$(TOP_BUILD)/logs/%.rc,$(call top_order,small)
 .PHONY: $(TOP_RESULTS_full) $(TOP_RESULTS_small)
 
 $(TOP_RESULTS_full): $(TOP_BUILD)/logs/%.rc: $(TOP_BUILD)/full/tb
-	@dv/run_top_tests.sh run $(TOP_BUILD) full $* $(TOP_TEST_TIMEOUT)
+	@dv/run_top_tests.sh run $(TOP_BUILD) full $* $(TOP_TEST_CPU) $(TOP_TEST_TIMEOUT)
 
 $(TOP_RESULTS_small): $(TOP_BUILD)/logs/%.rc: $(TOP_BUILD)/small/tb
-	@dv/run_top_tests.sh run $(TOP_BUILD) small $* $(TOP_TEST_TIMEOUT)
+	@dv/run_top_tests.sh run $(TOP_BUILD) small $* $(TOP_TEST_CPU) $(TOP_TEST_TIMEOUT)
 
 top-tests: top-tests-full top-tests-small
 

@@ -28,7 +28,7 @@ std::vector<TestCase>& test_registry() {
 
 using namespace idl;
 
-// cycle count of the running test, for the line written when the wall-clock limit ends it
+// cycle count of the running test, for the line written when the CPU-time or wall-clock limit ends it
 static const volatile uint64_t* running_cycles = nullptr;
 
 static void on_terminate(int signal) {
@@ -113,6 +113,7 @@ int main(int argc, char** argv) {
     if (opt.no_bound) sim.bound_check = false;
     running_cycles = &sim.now;
     signal(SIGTERM, on_terminate);
+    signal(SIGXCPU, on_terminate);
     try {
       test->body(sim);
     } catch (const TestFailure&) {

@@ -71,7 +71,7 @@ MUTANT_TESTS := $(sort $(shell awk -F'\t' '!/^#/ && $$1 != "id" {print $$7}' dv/
 MAKE_JOBSERVER = $(patsubst --jobserver-auth=fifo:%,%,$(filter --jobserver-auth=fifo:%,$(MAKEFLAGS)))
 
 mutants: $(MUTANT_TESTS)
-	+env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL BUILD=$(BUILD) \
+	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL BUILD=$(BUILD) \
 	  dv/mutants/run.sh -j $(MUTANT_JOBS) $(addprefix -s ,$(MAKE_JOBSERVER)) -t $(MUTANT_LIMIT) \
 	  dv/mutants/mutants.tsv $(MUTANT_UNITS)
 

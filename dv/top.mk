@@ -32,10 +32,12 @@ $(TOP_BUILD)/%/tb: $(TOP_DEPS)
 
 # Every test is a target of its own, so that the tests share the make job slots with the rest of a
 # run (make -jN) and no more than N processes compete for the cores. A failing test listed in the known
-# failures still runs and is reported, but does not fail the target. A test is stopped after
-# TOP_TEST_CPU seconds of CPU time, above the full-size throughput test's 100,000 cycles, and a wall-clock
-# limit far beyond that stops only a test that no longer runs.
-TOP_TEST_CPU ?= 4800
+# failures still runs and is reported, but does not fail the target. A test is stopped after a number of
+# CPU seconds, and a wall-clock limit far beyond that stops only a test that no longer runs. The full-size
+# limit is above the throughput test's 100,000 cycles. The reduced tests that pass did so under a limit
+# of 1,800 s of wall-clock time, which bounds their CPU time, so a known failure that hangs stops there.
+TOP_TEST_CPU_full ?= 4800
+TOP_TEST_CPU_small ?= 1800
 TOP_TEST_TIMEOUT ?= 28800
 
 # test names by the build they need, from their registrations; the report checks them against --list
@@ -54,10 +56,10 @@ TOP_RESULTS_small := $(patsubst %,$(TOP_BUILD)/logs/%.rc,$(call top_order,small)
 .PHONY: $(TOP_RESULTS_full) $(TOP_RESULTS_small)
 
 $(TOP_RESULTS_full): $(TOP_BUILD)/logs/%.rc: $(TOP_BUILD)/full/tb
-	@dv/run_top_tests.sh run $(TOP_BUILD) full $* $(TOP_TEST_CPU) $(TOP_TEST_TIMEOUT)
+	@dv/run_top_tests.sh run $(TOP_BUILD) full $* $(TOP_TEST_CPU_full) $(TOP_TEST_TIMEOUT)
 
 $(TOP_RESULTS_small): $(TOP_BUILD)/logs/%.rc: $(TOP_BUILD)/small/tb
-	@dv/run_top_tests.sh run $(TOP_BUILD) small $* $(TOP_TEST_CPU) $(TOP_TEST_TIMEOUT)
+	@dv/run_top_tests.sh run $(TOP_BUILD) small $* $(TOP_TEST_CPU_small) $(TOP_TEST_TIMEOUT)
 
 top-tests: top-tests-full top-tests-small
 

@@ -45,11 +45,16 @@ TOP_REGISTERED := $(shell sed -n 's/^IDL_TEST(\([A-Za-z0-9_]*\), *[0-9]*, *\([a-
 TOP_TESTS_full := $(patsubst %:true,%,$(filter %:true,$(TOP_REGISTERED)))
 TOP_TESTS_small := $(patsubst %:false,%,$(filter %:false,$(TOP_REGISTERED)))
 
-# Longest first, so that none of them starts last: the named tests lead, in this order, then the rest.
-# The full-size throughput test and the full build before it are the longest chain of a run.
+# Longest first, so that none of them starts last: the named tests lead, in this order, then the known
+# failures, which may run to their CPU budget, then the rest. The full-size throughput test and the full
+# build before it are the longest chain of a run.
 TOP_FIRST_full ?= throughput reconfig_under_traffic
 TOP_FIRST_small ?= ecc_lock_victim_address ecc_lock_victim_fill_early ecc_lock_victim_fill_late ecc_lock_victim_write
-top_order = $(foreach t,$(TOP_FIRST_$(1)),$(filter $(t),$(TOP_TESTS_$(1)))) $(filter-out $(TOP_FIRST_$(1)),$(TOP_TESTS_$(1)))
+TOP_KNOWN_NAMES := $(shell awk '{ print $$1 }' $(TOP_KNOWN))
+top_named = $(foreach t,$(TOP_FIRST_$(1)),$(filter $(t),$(TOP_TESTS_$(1))))
+top_known = $(filter-out $(TOP_FIRST_$(1)),$(filter $(TOP_KNOWN_NAMES),$(TOP_TESTS_$(1))))
+top_order = $(call top_named,$(1)) $(call top_known,$(1)) \
+  $(filter-out $(TOP_FIRST_$(1)) $(TOP_KNOWN_NAMES),$(TOP_TESTS_$(1)))
 TOP_RESULTS_full := $(patsubst %,$(TOP_BUILD)/logs/%.rc,$(call top_order,full))
 TOP_RESULTS_small := $(patsubst %,$(TOP_BUILD)/logs/%.rc,$(call top_order,small))
 

@@ -4,7 +4,7 @@ Design review
 The architecture was reviewed against the requirements by working concrete cases through it. Each row gives a
 failing case that the review showed, its severity, the change made, and the run or test that covers it. Rows
 DR-1 to DR-12 come from the review of the first plan, rows SR-1 to SR-5 from the review of the bucket handoff,
-rows SR-6 and SR-7 from later changes to the slice, and rows DR-13 to DR-28 from the review of the register
+rows SR-6 and SR-7 from later changes to the slice, and rows DR-13 to DR-29 from the review of the register
 map, usage policy, sequencer, walks, hold queues and atomics. ``make model`` runs the Murphi models, and each
 fix in them has a constant that reproduces its counterexample when turned off. Tests named as planned are
 directed top-level tests that are not yet in the suite. A fix that the RTL does not carry yet is listed among
@@ -336,3 +336,12 @@ the known issues of the README.
        batch of waiting requests.
      - planned ``drain_hot_line_reads`` (eight ports reading and atomically updating one line of a draining
        bucket, completion bound on every transaction), ``unit-mshr``
+   * - DR-29
+     - Firmware writes ``WALK_CTRL`` and reads ``SLICE_SERVICE`` at once to see the walk running. The write
+       passes a register stage in the register block and one in the controller before the walk is owned, and
+       the read samples in its setup phase, so the read finds the bit clear. No latency was stated, and
+       firmware that polls the bit for the end of the walk takes the clear bit for a finished walk.
+     - low
+     - Specification changed. An accepted walk shows in ``SLICE_SERVICE`` from the third cycle after the
+       access phase of its write until it finishes.
+     - ``walk_clean_range`` and ``walk_clean_inv_range``, which read the bit with its setup phase in that cycle

@@ -716,11 +716,14 @@ sequence is taken after it, and is refused or rejected as if that sequence had a
 A write to ``WALK_CTRL`` starts a firmware walk on one slice with the range in ``WALK_BASE`` and ``WALK_LIMIT`` or
 the mask in ``WALK_BUCKETS``. It is refused, with its REFUSED bit and CMD_REFUSED, when a walk runs on the slice,
 when a sequence involves the slice, or when the slice is not in service. An OP of 0 or a FILTER of 3 is refused the
-same way. Its DONE bit and WALK_DONE are set when the walk has finished, write-back fence included. A walk takes
-its filter from ``WALK_BASE``, ``WALK_LIMIT`` and ``WALK_BUCKETS`` as they stand when ``WALK_CTRL`` is written, so
-they can be set for a walk of another slice while one runs. A firmware walk is never cut short. A power-down,
-return or move whose walk needs a slice on which a firmware walk runs starts its own walk there only when that walk
-has finished.
+same way. An accepted walk shows as running in ``SLICE_SERVICE`` from the third cycle after the access phase of
+the write, and a read samples the register in its setup phase, so a read that starts right after the write can
+still find the bit clear. The bit stays set until the walk has finished, and a refused write changes no bit of
+``SLICE_SERVICE``. The walk's DONE bit and WALK_DONE are set when the walk has finished, write-back fence
+included. A walk takes its filter from ``WALK_BASE``, ``WALK_LIMIT`` and ``WALK_BUCKETS`` as they stand when
+``WALK_CTRL`` is written, so they can be set for a walk of another slice while one runs. A firmware walk is never
+cut short. A power-down, return or move whose walk needs a slice on which a firmware walk runs starts its own walk
+there only when that walk has finished.
 
 Global reset and slice power cycle
 ----------------------------------

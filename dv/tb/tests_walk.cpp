@@ -20,6 +20,8 @@ constexpr uint64_t kBusyLines = 0x880000000ull / kLineBytes;   // lines under tr
 // cycles one walk of the reduced build may take, and the wait for a command's refusal
 constexpr uint64_t kWalkLimit = 100000;
 constexpr uint64_t kRefuseLimit = 400;
+// idle cycles after a WALK_CTRL write that puts the next read's setup phase in the third cycle after its access
+constexpr uint64_t kBusyGap = 2;
 
 void begin(Sim& sim) {
   sim.reset(8);
@@ -103,9 +105,10 @@ void quiet_walk(Sim& sim, const WalkSpec& walk, const std::vector<uint64_t>& dir
   const uint32_t writebacks0 = event(sim, walk.slice, IDL_EVENT_WRITEBACK);
   const uint64_t start = sim.now;
   sim.start_walk(walk);
+  sim.run(kBusyGap);
   const uint32_t service = sim.apb_read(IDL_REG_SLICE_SERVICE);
   if (!((service >> (IDL_SLICE_SERVICE_WALK_BUSY_SHIFT + walk.slice)) & 1)) {
-    fail("%s: SLICE_SERVICE %#x shows no walk running on slice %d just after the start", what, service, walk.slice);
+    fail("%s: SLICE_SERVICE %#x shows no walk running on slice %d in the third cycle after the start", what, service, walk.slice);
   }
   sim.wait_walk_done(walk.slice, kWalkLimit);
   const uint64_t duration = sim.now - start;

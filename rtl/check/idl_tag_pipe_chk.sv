@@ -37,6 +37,7 @@ module idl_tag_pipe_chk
     input logic walk_block,
     input logic walk_evicting,
     input logic [WBB_IDX_W:0] walk_need,
+    input logic [WBB_IDX_W:0] walk_held,
     input logic unit_locked,
     input logic issue
 );
@@ -59,6 +60,10 @@ module idl_tag_pipe_chk
 
   walk_claim_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) walk_need <= (WBB_IDX_W + 1)'(NUM_WAYS));
+
+  // entries held for a waiting slot never exceed what it lacks
+  walk_held_within_need :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_held <= walk_need);
 
   // no line moves between the normal sets and the reserve row of a unit being walked
   no_move_in_walked_unit :
@@ -128,6 +133,7 @@ bind idl_tag_pipe idl_tag_pipe_chk #(
     .walk_block    (walk_block),
     .walk_evicting (walk_evicting),
     .walk_need     (walk_need),
+    .walk_held     (walk_held),
     .unit_locked   (unit_locked),
     .issue         (issue)
 );

@@ -527,7 +527,9 @@ module idl_tag_pipe
     s4_mshr_idx <= s3_mshr_idx;
     s4_mshr_read_ok <= s3_mshr_read_ok;
     s4_mshr_write_ok <= s3_mshr_write_ok;
-    s4_wbb_match <= s3_wbb_match;
+    // A walker slot's last write-back leaves stage 5 as the op behind it reaches stage 4,
+    // so the op sees that entry only as a fresh allocation at stage 3.
+    s4_wbb_match <= s3_wbb_match || s3_wbb_fresh;
     s4_wbb_hit <= s3_wbb_hit;
     s4_wbb_fresh <= s3_wbb_fresh;
   end
@@ -557,6 +559,8 @@ module idl_tag_pipe
   // write-back buffer room, with the entries that a waiting walker slot has claimed
   logic [WBB_IDX_W:0] wbb_room;
   logic [WBB_IDX_W:0] walk_need;
+  logic [WBB_IDX_W:0] walk_held;
+  logic [WBB_IDX_W:0] walk_held_new;
 
   assign wbb_room = wbb_alloc.free_count -
       (WBB_IDX_W + 1)'(s5_valid && s5_dec.wbb_valid && !s5_dec.wbb_merge);
@@ -618,6 +622,9 @@ module idl_tag_pipe
       .s4_replay      (s4_dec.replay),
       .wbb_room       (wbb_room),
       .bank_credit    (bank_credit),
+      .request_take   (s4_valid && (s4_op.src == PSRC_REPLAY) && s4_dec.pass && s4_dec.wbb_valid &&
+                       !s4_dec.wbb_merge),
+      .request_replay (s4_valid && !s4_walk && s4_dec.replay && (wbb_room <= walk_held_new)),
       .covered        (s4_walk_covered),
       .evict          (s4_walk_evict),
       .evict_count    (s4_evict_count),
@@ -625,6 +632,8 @@ module idl_tag_pipe
       .room_ok        (s4_walk_room_ok),
       .mshr_busy      (s4_walk_mshr_busy),
       .need           (walk_need),
+      .held           (walk_held),
+      .held_new       (walk_held_new),
       .unit_locked    (unit_locked)
   );
 
@@ -656,7 +665,7 @@ module idl_tag_pipe
       .entry_install(install_flag[s4_op.fill_idx]),
       .mshr_avail    (mshr_cmd.free_count >
                       (MSHR_IDX_W + 1)'(s5_valid && s5_dec.mshr_valid && s5_dec.mshr_alloc)),
-      .wbb_avail(wbb_room > walk_need),
+      .wbb_avail(wbb_room > ((s4_op.src == PSRC_REPLAY) ? walk_held : walk_held_new)),
       .wbb_merge_ok(s4_wbb_merge_ok),
       .wbb_merge_idx(s4_wbb_merge_idx),
       .bank_credit_ok(bank_credit_ok),

@@ -40,6 +40,10 @@ module idl_tag_pipe_walk
     input logic       [WBB_IDX_W:0] wbb_room,
     input logic [BankCreditW-1:0] bank_credit[DA_BANKS],
 
+    // other ops at stage 4: a write-back entry taken, or a replay while entries are held
+    input logic request_take,
+    input logic request_replay,
+
     output way_mask_t                            covered,
     output way_mask_t                            evict,
     output logic      [EvictCountW-1:0]          evict_count,
@@ -47,6 +51,8 @@ module idl_tag_pipe_walk
     output logic                                 room_ok,
     output logic                                 mshr_busy,
     output logic      [WBB_IDX_W:0]              need,
+    output logic      [WBB_IDX_W:0]              held,
+    output logic      [WBB_IDX_W:0]              held_new,
 
     // the set in stage 4 belongs to the group under the walk unit lock
     output logic unit_locked
@@ -121,13 +127,66 @@ module idl_tag_pipe_walk
     end
   end
 
-  // A slot that lacks write-back entries claims them, and requests may not take entries
-  // below the claim until the slot passes.
+  // A slot that lacks write-back entries collects them as they free up, and other ops
+  // may only take entries beyond those held for it. While other ops also replay for want
+  // of an entry, freed entries go to the slot and to them in turn, so that neither a
+  // stream of write-throughs nor the walk starves the other.
+  localparam int unsigned RequestWindow = 32;
+  localparam int unsigned WindowW = $clog2(RequestWindow + 1);
+
+  logic [WBB_IDX_W:0] claim;
+  logic request_turn;
+  logic [WindowW-1:0] request_recent;
+  logic requests_waiting;
+  logic slot_waiting;
+  logic claim_step;
+
+  assign slot_waiting = (need != '0);
+  assign requests_waiting = (request_recent != '0);
+  assign claim_step = slot_waiting && !request_turn && (claim < need) && (wbb_room > claim);
+
+  // On the requests' turn the open entry goes to a request that comes back from the replay
+  // table, so that a new request does not take it ahead of one that has waited.
+  always_comb begin
+    held = '0;
+    held_new = '0;
+    if (slot_waiting) begin
+      if (claim >= need) begin
+        held = need;
+        held_new = need;
+      end else begin
+        held = request_turn ? claim : claim + 1'b1;
+        held_new = claim + 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       need <= '0;
-    end else if (s4_walk) begin
-      need <= (s4_replay && !wbb_ok) ? (WBB_IDX_W + 1)'(evict_count) : '0;
+      claim <= '0;
+      request_turn <= 1'b0;
+      request_recent <= '0;
+    end else begin
+      if (s4_walk) begin
+        need <= (s4_replay && !wbb_ok) ? (WBB_IDX_W + 1)'(evict_count) : '0;
+      end
+
+      if (request_replay && slot_waiting) begin
+        request_recent <= WindowW'(RequestWindow);
+      end else if (request_recent != '0) begin
+        request_recent <= request_recent - 1'b1;
+      end
+
+      if (!slot_waiting || (s4_walk && !s4_replay)) begin
+        claim <= '0;
+        request_turn <= 1'b0;
+      end else if (claim_step) begin
+        claim <= claim + 1'b1;
+        request_turn <= requests_waiting;
+      end else if (request_turn && (request_take || !requests_waiting)) begin
+        request_turn <= 1'b0;
+      end
     end
   end
 

@@ -547,7 +547,8 @@ module tb_tag_pipe;
       end
       return;
     end
-    expect_true(!walk_set_locked(set, 1'b1), $sformatf(
+    // a reserve-row slot touches no normal way, so the locks of the normal set do not hold it back
+    expect_true(walk_cur.rsv_row || !walk_set_locked(set, 1'b1), $sformatf(
                 "walker slot of set %0d passed while a line of the set is locked", set));
     walk_passes++;
     for (int w = 0; w < NUM_WAYS; w++) begin
@@ -1302,6 +1303,9 @@ module tb_tag_pipe;
   line_addr_t walk_limit_q = '0;
   logic [NUM_BUCKETS-1:0] walk_buckets_q = '0;
 
+  walk_slot_t walk_directed[$];
+  logic walk_directed_only = 1'b0;
+
   // a replayed slot comes back unchanged, as the walker presents it again
   function automatic walk_slot_t next_walk_slot();
     walk_slot_t slot;
@@ -1310,6 +1314,9 @@ module tb_tag_pipe;
     if (walk_redo) begin
       walk_redo = 1'b0;
       return walk_replayed;
+    end
+    if (walk_directed.size() != 0) begin
+      return walk_directed.pop_front();
     end
     slot.op = ($urandom_range(0, 1) == 0) ? WALK_CLEAN : WALK_CLEAN_INV;
     slot.set = set_idx_t'($urandom_range(0, hot_sets - 1));
@@ -1364,7 +1371,8 @@ module tb_tag_pipe;
           walk_cur = walk_if.slot;
           walk_if.valid <= 1'b0;
         end else if (!walk_if.valid && !walk_pending && walk_writebacks.size() == 0 &&
-                     !walk_evicting && walk_budget > 0 && $urandom_range(0, 3) == 0) begin
+                     !walk_evicting && walk_budget > 0 && $urandom_range(0, 3) == 0 &&
+                     (!walk_directed_only || walk_redo || walk_directed.size() != 0)) begin
           walk_if.valid <= 1'b1;
           walk_if.slot <= next_walk_slot();
           walk_budget--;
@@ -1788,6 +1796,83 @@ module tb_tag_pipe;
              walk_cleaned, walk_invalidated);
     expect_true(walk_passes > 300 && walk_evictions > 100 && walk_invalidated > 50 &&
                 walk_lock_replays > 0 && walk_room_replays > 0, "walker slot mix");
+
+    // Walker slots over four fully dirty sets while draining writes to other lines also
+    // wait for write-back entries and the memory port is slow: freed entries go to the
+    // waiting slot and to the writes in turn, so writes pass while a slot waits.
+    $display("phase walker slots and draining writes waiting for entries");
+    for (int set = 0; set < 4; set++) begin
+      for (int w = 0; w < int'(NUM_WAYS); w++) begin
+        automatic line_req_t req = '0;
+        req.op = LREQ_WRITE;
+        req.line = line_addr_t'({32'h00C0_0000 + 32'(w), SET_W'(set)});
+        req.bucket = bucket_of(req.line);
+        req.mask = '1;
+        req.data = {LINE_W / 32{$urandom}};
+        directed.push_back(req);
+      end
+    end
+    wait_quiet();
+    @(negedge clk);
+    cfg_draining = '1;
+    wbb_take_rate = 6;
+    begin
+      automatic int unsigned passes_before = walk_passes;
+      automatic int unsigned room_replays_before = walk_room_replays;
+      automatic int shared = 0;
+      automatic int short_taken = 0;
+      automatic int waiting_cycles = 0;
+      for (int k = 0; k < 96; k++) begin
+        automatic line_req_t req = '0;
+        req.op = LREQ_WRITE;
+        req.line = line_addr_t'({32'h00D0_0000 + 32'(k / 8), SET_W'(8 + k % 8)});
+        req.bucket = bucket_of(req.line);
+        req.mask = line_mask_t'(64'hFF) << (8 * (k % 8));
+        req.data = {LINE_W / 32{$urandom}};
+        directed.push_back(req);
+      end
+      repeat (150) @(posedge clk);
+      walk_redo = 1'b0;
+      for (int set = 0; set < 4; set++) begin
+        walk_directed.push_back('{op: WALK_CLEAN, set: set_idx_t'(set), rsv_row: 1'b0, filter: WFILT_ALL});
+      end
+      walk_directed_only = 1'b1;
+      walk_budget = 1000;
+      walking = 1'b1;
+      while (walk_directed.size() != 0 || walk_redo || walk_if.valid || walk_pending ||
+             walk_writebacks.size() != 0 || directed.size() != 0 || requests.size() != 0) begin
+        @(posedge clk);
+        if (dut.u_walk.need != '0) begin
+          waiting_cycles++;
+          if (wbb_if.valid && !wbb_if.merge && !wbb_if.alloc.writeback) begin
+            shared++;
+          end
+          // an entry that the waiting slot still lacks, given to another op
+          if (dut.s4_valid && !dut.s4_walk && dut.s4_dec.pass && dut.s4_dec.wbb_valid &&
+              !dut.s4_dec.wbb_merge && dut.wbb_room <= dut.u_walk.need) begin
+            short_taken++;
+          end
+        end
+        if (cyc - last_progress > WATCHDOG) begin
+          fail("watchdog in the phase of walker slots and draining writes");
+          break;
+        end
+      end
+      walk_budget = 0;
+      walk_directed_only = 1'b0;
+      $display("walker slots waited %0d cycles, draining writes took %0d entries meanwhile, %0d of them short",
+               waiting_cycles, shared, short_taken);
+      expect_true(walk_passes - passes_before == 4, $sformatf(
+                  "every directed walker slot passed once: %0d passes", walk_passes - passes_before));
+      expect_true(walk_room_replays > room_replays_before, "walker slots waited for room");
+      expect_true(short_taken >= 8, $sformatf(
+                  "entries that a waiting slot lacked given to draining writes in turn: %0d", short_taken));
+    end
+    @(negedge clk);
+    cfg_draining = '0;
+    wbb_take_rate = 50;
+    wait_quiet();
+    walking = 1'b0;
 
     // A stream of draining writes to one uncached line while the memory port is slow:
     // each one merges into the waiting write-through, so the line holds one entry.

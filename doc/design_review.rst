@@ -178,7 +178,7 @@ the known issues of the README.
        slot and to the oldest such request in turn. The slice's own write-throughs need about 0.125 of the
        0.85 lines per cycle that the memory port takes from it, so the drain stays near 22,500 cycles.
      - ``reconfig_under_traffic`` and ``perf_drain_under_traffic`` (completion bound on every transaction),
-       ``unit-tag_pipe`` walker phase with draining writes waiting for entries
+       ``unit-tag_pipe`` (walker slots and draining writes waiting for entries)
    * - DR-14
      - A power-up returns bucket b first, and after the flip eight ports keep writing one line of b. Every
        lookup sees HELD and joins the hold queue, which drains into the new slice at most one request per
@@ -214,9 +214,9 @@ the known issues of the README.
      - high
      - Specification changed. A walker slot also replays while an atomic waiting for its ECC result locks a
        line of its set.
-     - planned ``atomic_ecc_lock_walk`` (atomics to clean lines with and without an uncorrectable word while a
-       clean-and-invalidate walk passes their set, memory image and responses checked), ``unit-tag_pipe``
-       walker phase with atomic locks
+     - ``atomic_ecc_lock_walk`` (atomics to clean lines with and without an uncorrectable word while a
+       clean-and-invalidate walk passes their set, memory image and responses checked), planned
+       ``unit-tag_pipe`` walker phase with atomic locks
    * - DR-17
      - Firmware starts a clean walk of slice 5 at a STEAL of 15, then writes ``CMD`` to power slice 5 down,
        or the policy picks it. The power-down is not refused, because a firmware walk is not a sequence, but

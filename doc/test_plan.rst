@@ -50,7 +50,9 @@ watchdog.
      - hit, miss, merge, replay, victim way, PLRU bits and issued commands against a reference tag model,
        back-to-back same-set and same-line traffic, full MSHR and write-back buffer, masks changed and
        emptied, fills, ECC re-runs, draining write hits and misses, later write-throughs merged into a
-       waiting entry, walker slots under traffic with their write-backs, filters, replays and unit lock
+       waiting entry, walker slots under traffic with their write-backs, filters, replays and unit lock,
+       walker slots over fully dirty sets while draining writes wait for entries (the writes must be given
+       entries that the waiting slot still lacks)
    * - ``unit-mshr``
      - ``idl_mshr``
      - merges, full-line writes without fetch, fetch held behind a write-back entry, downstream errors, all
@@ -194,6 +196,10 @@ again and travels with a move. The unit testbench of the data array uses the sam
    * - ``walk_refused_busy``
      - walk starts refused on a busy slice, with OP 0, during a sequence and out of service, walks of two
        slices at once
+   * - ``atomic_ecc_lock_walk``
+     - AtomicLoad ADD to clean lines, half with an uncorrectable word that the atomic does not touch, issued
+       in the walker's set order during clean-and-invalidate walks from eight start offsets: responses,
+       poison-free write-backs, memory after each walk and the final image
    * - ``perf_drain_under_traffic``
      - the reconfiguration target on the reduced build, with the drain budget scaled by sets per slice plus
        2,000 cycles

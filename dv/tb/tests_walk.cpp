@@ -6,6 +6,7 @@
 #include <string>
 #include <vector>
 
+#include "ecc_hook.h"
 #include "idl_regs.h"
 #include "regs.h"
 #include "tests.h"
@@ -220,6 +221,28 @@ void range_case(Sim& sim, int op, const char* name) {
   sim.check_final_image(0);
 }
 
+// AtomicLoad ADD of eight bytes at the start of a line, its result registered in the model at acceptance
+TxnP atomic_load_add(Sim& sim, int port, int id, uint64_t line) {
+  const uint64_t addr = line * kLineBytes;
+  TxnP x = sim.write(port, id, addr, 0, 3, kIncr, 0, sim.rng, 0);
+  x->atop = 0x20;
+  x->atomic_returns = true;
+  const int lane = static_cast<int>(addr % kBusBytes);
+  for (int i = 0; i < 8; i++) x->wstrb[0] |= 1u << (lane + i);
+  uint64_t original = 0, operand = 0;
+  for (int i = 0; i < 8; i++) {
+    uint8_t byte;
+    if (!sim.model.settled_value(addr + i, &byte)) fail("atomic: ambiguous model value of line %#llx", (unsigned long long)line);
+    x->atomic_expect.push_back(byte);
+    original |= static_cast<uint64_t>(byte) << (8 * i);
+    operand |= static_cast<uint64_t>(x->wdata[0][lane + i]) << (8 * i);
+  }
+  const uint64_t sum = original + operand;
+  for (int i = 0; i < 8; i++) x->atomic_written.push_back({addr + i, static_cast<uint8_t>(sum >> (8 * i))});
+  x->atomic_model = true;
+  return x;
+}
+
 }  // namespace
 
 // clean by address range, without and with traffic
@@ -408,6 +431,87 @@ IDL_TEST(walk_refused_busy, 505, false) {
   sim.wait_irq(IDL_IRQ_RECONFIG_DONE, 200000, "RECONFIG_DONE of the move back");
   sim.check_home_table("at the end");
   sim.check_final_image(3);
+}
+
+// DR-16: atomics to clean lines, half of them with an uncorrectable word that they do not touch, while a
+// clean-and-invalidate walk passes their sets. The atomics follow the walker's set order at its slot rate,
+// from a start offset swept over rounds so that some of them meet their set's slot during their ECC lock.
+// A slot that passed on such a lock would write back the bad word (refused by the memory model as poison)
+// or invalidate a line that the atomic then updates (lost at the readback of the final image).
+IDL_TEST(atomic_ecc_lock_walk, 506, false) {
+  begin(sim);
+  constexpr int kSlice = 6;
+  const int sets = sim.opt.sets;
+  const int groups = sets >= 4 ? sets / 4 : 1;
+  const std::vector<uint64_t> lines = spread_in_slice(sim, kSlice, sets, kWalkLines);
+  WalkSpec walk;
+  walk.op = IDL_WALK_OP_CLEAN_INV;
+  walk.filter = IDL_WALK_FILTER_ALL;
+  walk.slice = kSlice;
+  walk.steal = 1;
+
+  // walker order of the normal-set slots: each group's four members, then its reserve row
+  std::vector<int> order;
+  for (int g = 0; g < groups; g++) {
+    for (int m = 0; m < 4 && m * groups + g < sets; m++) order.push_back(m * groups + g);
+  }
+
+  // the slot rate of an undisturbed walk over clean lines
+  make_clean(sim, lines);
+  uint64_t t0 = sim.now;
+  sim.start_walk(walk);
+  sim.wait_walk_done(kSlice, kWalkLimit);
+  const double slot_cycles = static_cast<double>(sim.now - t0) / static_cast<double>(sets + groups);
+
+  const int offsets[] = {-24, -16, -12, -10, -8, -6, -4, -2, 0, 2, 4, 8, 16};
+  size_t written_total = 0, kept_total = 0;
+  int round = 0;
+  for (int offset : offsets) {
+    // every line clean in way 0 of its set, the odd sets with word 5 uncorrectable
+    make_clean(sim, lines);
+    for (int set = 1; set < sets; set += 2) inject_error(kSlice, set, 0, 5, 9, 50);
+
+    std::vector<TxnP> atomics;
+    t0 = sim.now;
+    sim.start_walk(walk);
+    const uint64_t walk_start = sim.now;
+    for (size_t i = 0; i < order.size(); i++) {
+      const int slot = static_cast<int>(i) + static_cast<int>(i) / 4;  // a reserve slot after each group
+      const int64_t due = static_cast<int64_t>(walk_start) + offset + static_cast<int64_t>(slot * slot_cycles);
+      while (static_cast<int64_t>(sim.now) < due) sim.step();
+      const int set = order[i];
+      atomics.push_back(atomic_load_add(sim, static_cast<int>(i % kPorts), 16 + set % 16, lines[static_cast<size_t>(set)]));
+      sim.submit(atomics.back());
+    }
+    sim.wait_walk_done(kSlice, kWalkLimit);
+    sim.wait_until([&] { return std::all_of(atomics.begin(), atomics.end(), [](const TxnP& x) { return x->done; }); },
+                   40000, "atomics of the round");
+    quiesce(sim);
+
+    // a line written by the walk was updated by its atomic before its slot; the others keep the update
+    const std::map<uint64_t, int> written = memory_writes_since(sim, t0);
+    size_t by_walk = 0;
+    for (uint64_t line : lines) {
+      auto it = written.find(line);
+      if (it != written.end() && it->second > 1) fail("round %d: line %#llx written %d times", round, (unsigned long long)line, it->second);
+      by_walk += it != written.end();
+    }
+    printf("round %d, offset %d: %zu of %zu atomics ahead of their slot\n", round, offset, by_walk, lines.size());
+    written_total += by_walk;
+    kept_total += lines.size() - by_walk;
+
+    // empty the slice for the next round; memory then holds every atomic's result
+    const uint64_t flush = sim.now;
+    sim.start_walk(walk);
+    sim.wait_walk_done(kSlice, kWalkLimit);
+    quiesce(sim);
+    if (sim.check_memory_latest(lines, flush, "after the round") != lines.size()) fail("round %d: harness: lines written meanwhile", round);
+    round++;
+  }
+  if (written_total == 0 || kept_total == 0) {
+    fail("harness: the sweep never crossed the walker (%zu atomics ahead of their slot, %zu behind)", written_total, kept_total);
+  }
+  sim.check_final_image(4);
 }
 
 }  // namespace idl

@@ -1,7 +1,7 @@
 module idl_tag_pipe_walk
   import idl_pkg::*;
 #(
-    parameter  int unsigned SETS = 1024,
+    parameter int unsigned SETS = 1024,
     localparam int unsigned SetW = $clog2(SETS),
     localparam int unsigned TagW = LINE_ADDR_W - SetW,
     localparam int unsigned WaysW = NUM_WAYS * (TagW + 2),
@@ -18,41 +18,41 @@ module idl_tag_pipe_walk
     input logic       [NUM_BUCKETS-1:0] walk_buckets,
 
     // stage 3: the row's tags and the miss entries of the set
-    input logic         [WaysW-1:0] s3_ways,
-    input logic         [ SetW-1:0] s3_set,
-    input walk_filter_e            s3_filter,
+    input logic         [       WaysW-1:0] s3_ways,
+    input logic         [        SetW-1:0] s3_set,
+    input walk_filter_e                    s3_filter,
     // the flags of each entry are read, not the line's tag
     /* verilator lint_off UNUSEDSIGNAL */
     input mshr_status_t [MSHR_ENTRIES-1:0] mshr_status,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [MSHR_ENTRIES-1:0] install_flag,
+    input logic         [MSHR_ENTRIES-1:0] install_flag,
 
     // stage 4: the forwarded row and the slot's outcome
     // the tags were filtered at stage 3
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic       [WaysW-1:0] s4_ways,
+    input logic [      WaysW-1:0] s4_ways,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic       [ SetW-1:0] s4_set,
-    input logic                  s4_walk,
-    input logic                  s4_rsv_row,
-    input logic                  s4_pass,
-    input logic                  s4_replay,
-    input logic       [WBB_IDX_W:0] wbb_room,
+    input logic [       SetW-1:0] s4_set,
+    input logic                   s4_walk,
+    input logic                   s4_rsv_row,
+    input logic                   s4_pass,
+    input logic                   s4_replay,
+    input logic [    WBB_IDX_W:0] wbb_room,
     input logic [BankCreditW-1:0] bank_credit[DA_BANKS],
 
     // other ops at stage 4: a write-back entry taken, or a replay while entries are held
     input logic request_take,
     input logic request_replay,
 
-    output way_mask_t                            covered,
-    output way_mask_t                            evict,
-    output logic      [EvictCountW-1:0]          evict_count,
-    output logic      [DA_BANKS-1:0][EvictCountW-1:0] evict_bank,
-    output logic                                 room_ok,
-    output logic                                 mshr_busy,
-    output logic      [WBB_IDX_W:0]              need,
-    output logic      [WBB_IDX_W:0]              held,
-    output logic      [WBB_IDX_W:0]              held_new,
+    output way_mask_t                                    covered,
+    output way_mask_t                                    evict,
+    output logic      [EvictCountW-1:0]                  evict_count,
+    output logic      [   DA_BANKS-1:0][EvictCountW-1:0] evict_bank,
+    output logic                                         room_ok,
+    output logic                                         mshr_busy,
+    output logic      [    WBB_IDX_W:0]                  need,
+    output logic      [    WBB_IDX_W:0]                  held,
+    output logic      [    WBB_IDX_W:0]                  held_new,
 
     // the set in stage 4 belongs to the group under the walk unit lock
     output logic unit_locked
@@ -114,7 +114,7 @@ module idl_tag_pipe_walk
     evict_bank  = '0;
     for (int w = 0; w < NUM_WAYS; w++) begin
       covered[w] = s4_tags[w].valid && s4_filter_hit[w] && !s4_rsv_row;
-      evict[w] = covered[w] && s4_tags[w].dirty;
+      evict[w]   = covered[w] && s4_tags[w].dirty;
       evict_count += EvictCountW'(evict[w]);
       evict_bank[w%DA_BANKS] += EvictCountW'(evict[w]);
     end

@@ -5,7 +5,7 @@ The architecture was reviewed against the requirements by working concrete cases
 failing case that the review showed, its severity, the change made, and the run or test that covers it. Rows
 DR-1 to DR-12 come from the review of the first plan, rows SR-1 to SR-5 from the review of the bucket handoff,
 rows SR-6 and SR-7 from later changes to the slice, and rows DR-13 to DR-28 from the review of the register
-map, usage policy, sequencer, walks, hold queues and atomics. Row DR-29 settles a case that a test needed,
+map, usage policy, sequencer, walks, hold queues and atomics. Rows DR-29 and DR-31 settle cases that tests needed,
 and row DR-30 comes from the analysis of a failing test. ``make model`` runs the Murphi models, and each fix
 in them has a constant that reproduces its counterexample when turned off. Tests named as planned are directed
 top-level tests that are not yet in the suite. A fix that the RTL does not carry yet is listed among the known
@@ -179,7 +179,7 @@ issues of the README.
        slot and to the oldest such request in turn. The slice's own write-throughs need about 0.125 of the
        0.85 lines per cycle that the memory port takes from it, so the drain stays near 22,500 cycles.
      - ``reconfig_under_traffic`` and ``perf_drain_under_traffic`` (completion bound on every transaction),
-       ``unit-tag_pipe`` walker phase with draining writes waiting for entries
+       ``unit-tag_pipe`` (walker slots and draining writes waiting for entries)
    * - DR-14
      - A power-up returns bucket b first, and after the flip eight ports keep writing one line of b. Every
        lookup sees HELD and joins the hold queue, which drains into the new slice at most one request per
@@ -215,9 +215,9 @@ issues of the README.
      - high
      - Specification changed. A walker slot also replays while an atomic waiting for its ECC result locks a
        line of its set.
-     - planned ``atomic_ecc_lock_walk`` (atomics to clean lines with and without an uncorrectable word while a
-       clean-and-invalidate walk passes their set, memory image and responses checked), ``unit-tag_pipe``
-       walker phase with atomic locks
+     - ``atomic_ecc_lock_walk`` (atomics to clean lines with and without an uncorrectable word while a
+       clean-and-invalidate walk passes their set, memory image and responses checked), planned
+       ``unit-tag_pipe`` walker phase with atomic locks
    * - DR-17
      - Firmware starts a clean walk of slice 5 at a STEAL of 15, then writes ``CMD`` to power slice 5 down,
        or the policy picks it. The power-down is not refused, because a firmware walk is not a sequence, but
@@ -359,3 +359,12 @@ issues of the README.
        another line. The memory port does not do this yet.
      - ``dr6_hold_departure_count``, ``sr3_hold_bound_in_crossbar`` and ``access_after_flip`` (completion bound
        on every transaction), all known failures until the memory port changes
+   * - DR-31
+     - Firmware writes ``WALK_CTRL`` and reads ``SLICE_SERVICE`` at once to see the walk running. The write
+       passes a register stage in the register block and one in the controller before the walk is owned, and
+       the read samples in its setup phase, so the read finds the bit clear. No latency was stated, and
+       firmware that polls the bit for the end of the walk takes the clear bit for a finished walk.
+     - low
+     - Specification changed. An accepted walk shows in ``SLICE_SERVICE`` from the third cycle after the
+       access phase of its write until it finishes.
+     - ``walk_clean_range`` and ``walk_clean_inv_range``, which read the bit with its setup phase in that cycle

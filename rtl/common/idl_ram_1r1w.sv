@@ -221,8 +221,13 @@ module idl_ram_1r1w #(
     end
 
     always_ff @(posedge clk) begin
+      // a depth that is not a power of two leaves addresses past the end
       if (powered && ren) begin
-        rdata <= fresh[raddr] ? store[raddr] : noise;
+        if (32'(raddr) < DEPTH) begin
+          rdata <= fresh[raddr] ? store[raddr] : noise;
+        end else begin
+          rdata <= noise;
+        end
       end
     end
 

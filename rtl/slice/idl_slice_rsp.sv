@@ -84,7 +84,7 @@ module idl_slice_rsp
   assign mshr_slot = SlotW'(MshrBase) + SlotW'(mshr_rsp.rsp.rsp.port);
   assign read_push = da_rsp.valid && read_free_any;
   assign ack_push = ack_valid && ack_free_any;
-  assign mshr_rsp.ready = !occupied[mshr_slot];
+  assign mshr_rsp.ready = (32'(mshr_slot) < Slots) ? !occupied[mshr_slot] : 1'b0;
   assign mshr_push = mshr_rsp.valid && mshr_rsp.ready;
 
   always_comb begin

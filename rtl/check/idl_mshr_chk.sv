@@ -22,6 +22,9 @@ module idl_mshr_chk
     input logic [ENTRIES-1:0] has_read,
     input logic [ENTRIES-1:0] fetch_issued,
     input logic [ENTRIES-1:0] arrived,
+    input logic [ENTRIES-1:0] reopened,
+    input logic               present_read,
+    input mshr_idx_t          present_idx,
 
     input logic      mem_rsp_valid,
     input mshr_idx_t mem_rsp_idx,
@@ -85,10 +88,16 @@ module idl_mshr_chk
   free_count_exact :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(free_count) == $countones(free_vec));
 
-  // an atomic opens its own entry and never joins one
+  // an atomic opens its own entry, or joins a reopened one before any read
   atomic_allocates :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_valid && cmd.req.op == LREQ_ATOMIC |-> cmd.alloc);
+      cmd_valid && cmd.req.op == LREQ_ATOMIC && !cmd.alloc |-> reopened[cmd.idx] &&
+      !has_read[cmd.idx]);
+
+  // a round that took no target frees its entry instead of presenting a fill
+  present_has_targets :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      present_read |-> target_count[present_idx] != '0);
 
   // merge rule
   merge_entry_open :
@@ -193,6 +202,9 @@ bind idl_mshr idl_mshr_chk #(
     .has_read     (has_read),
     .fetch_issued (fetch_issued),
     .arrived      (arrived),
+    .reopened     (reopened),
+    .present_read (present_read),
+    .present_idx  (present_idx),
     .mem_rsp_valid(mem_rsp_if.valid),
     .mem_rsp_idx  (mem_rsp_if.rsp.mshr),
     .fill_valid   (fill_if.valid),

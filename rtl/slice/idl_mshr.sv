@@ -17,6 +17,17 @@ module idl_mshr
     output logic [RETIRE_COUNT_W-1:0] fill_writes,
     input  logic                      fill_retry,
 
+    // An entry whose fill left the line out reopens for the requests that waited in the
+    // replay table, and takes them as further targets. A refused one closes the round.
+    // slots past the file's own entries are never named
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [(1<<MSHR_IDX_W)-1:0] batch_open,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [(1<<MSHR_IDX_W)-1:0] batch_ready,
+    output logic [(1<<MSHR_IDX_W)-1:0] batch_drop,
+    input  logic                       batch_close,
+    input  mshr_idx_t                  batch_close_idx,
+
     input line_status_t [WBB_ENTRIES-1:0] wbb_status,
 
     idl_mem_req_if.src mem_req_if[NUM_MEM_PORTS],
@@ -38,6 +49,8 @@ module idl_mshr
   localparam int unsigned RamAddrW = $clog2(ENTRIES);
   localparam int unsigned OverlayW = LINE_W + LINE_BYTES;
   localparam int unsigned ArbIdxW = (ENTRIES > 1) ? $clog2(ENTRIES) : 1;
+  localparam int unsigned DoneDepth = 1 << RamAddrW;
+  localparam int unsigned BatchSlots = 1 << MSHR_IDX_W;
 
   typedef enum logic [2:0] {
     ENT_FREE    = 3'd0,
@@ -105,6 +118,10 @@ module idl_mshr
   logic [ENTRIES-1:0] atomic_high;
   logic [ENTRIES-1:0] compute_busy;
   logic [ENTRIES-1:0] applied;
+  logic [ENTRIES-1:0] reopened;
+  logic [ENTRIES-1:0] round_written;
+  logic [ENTRIES-1:0] last_installed;
+  logic [ENTRIES-1:0] reopen_ok;
 
   logic [ENTRIES-1:0] free_vec;
   logic [ENTRIES-1:0] alloc_sel;
@@ -118,6 +135,10 @@ module idl_mshr
   logic [ENTRIES-1:0] done_sel;
   logic [ENTRIES-1:0] retry_sel;
   logic [ENTRIES-1:0] release_sel;
+  logic [ENTRIES-1:0] answer_release;
+  logic [ENTRIES-1:0] empty_release;
+  logic [ENTRIES-1:0] reopen_sel;
+  logic [ENTRIES-1:0] close_sel;
   logic [ENTRIES-1:0] compute_pick;
   logic [ENTRIES-1:0] result_sel;
 
@@ -141,11 +162,21 @@ module idl_mshr
     end
   end
 
+  // an answer and empty rounds can free entries in one cycle
+  logic [MSHR_IDX_W:0] release_count;
+
+  always_comb begin
+    release_count = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      release_count += (MSHR_IDX_W + 1)'(release_sel[i]);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       free_count <= (MSHR_IDX_W + 1)'(ENTRIES);
     end else begin
-      free_count <= free_count - (MSHR_IDX_W + 1)'(|alloc_sel) + (MSHR_IDX_W + 1)'(|release_sel);
+      free_count <= free_count - (MSHR_IDX_W + 1)'(|alloc_sel) + release_count;
     end
   end
 
@@ -169,6 +200,9 @@ module idl_mshr
   overlay_t overlay_rdata;
   overlay_t overlay_base;
   overlay_t overlay_next;
+  logic fold_write;
+  overlay_t fold_row;
+  mshr_idx_t answer_idx;
 
   assign rmw_read = cmd_if.valid && !cmd_if.cmd.alloc && cmd_is_write;
 
@@ -245,9 +279,9 @@ module idl_mshr
       .ren    (rmw_read || final_read),
       .raddr  (RamAddrW'(rmw_read ? cmd_if.cmd.idx : final_idx)),
       .rdata  (overlay_rdata),
-      .wen    (m2_valid),
-      .waddr  (RamAddrW'(m2_idx)),
-      .wdata  (overlay_next)
+      .wen    (m2_valid || fold_write),
+      .waddr  (RamAddrW'(fold_write ? answer_idx : m2_idx)),
+      .wdata  (fold_write ? fold_row : overlay_next)
   );
 
   idl_ram_1r1w #(
@@ -302,8 +336,8 @@ module idl_mshr
       .ren    (compute_read),
       .raddr  (RamAddrW'(compute_idx)),
       .rdata  (operand_rdata),
-      .wen    (cmd_if.valid && cmd_if.cmd.alloc && cmd_is_atomic),
-      .waddr  (RamAddrW'(alloc_idx)),
+      .wen    (cmd_if.valid && cmd_is_atomic),
+      .waddr  (RamAddrW'(cmd_idx)),
       .wdata  (operand_wdata)
   );
 
@@ -353,11 +387,13 @@ module idl_mshr
       .out_old_line(atomic_old_line)
   );
 
+  logic result_high;
+
   assign result_idx = compute_stage_idx[ATOMIC_LATENCY];
-  assign result_wdata.mask = atomic_high[result_idx] ? atomic_mask[LINE_BYTES-1:HalfBytes]
-                                                     : atomic_mask[HalfBytes-1:0];
-  assign result_wdata.data = atomic_high[result_idx] ? atomic_line[LINE_W-1:HalfW]
-                                                     : atomic_line[HalfW-1:0];
+  assign result_high = (32'(result_idx) < ENTRIES) ? atomic_high[result_idx] : 1'b0;
+  assign result_wdata.mask = result_high ? atomic_mask[LINE_BYTES-1:HalfBytes]
+                                         : atomic_mask[HalfBytes-1:0];
+  assign result_wdata.data = result_high ? atomic_line[LINE_W-1:HalfW] : atomic_line[HalfW-1:0];
 
   always_comb begin
     result_sel = '0;
@@ -380,8 +416,8 @@ module idl_mshr
 
   always_ff @(posedge clk) begin
     if (final_read) begin
-      applied_q <= applied[final_idx];
-      high_q <= atomic_high[final_idx];
+      applied_q <= (32'(final_idx) < ENTRIES) ? applied[final_idx] : 1'b0;
+      high_q <= (32'(final_idx) < ENTRIES) ? atomic_high[final_idx] : 1'b0;
     end
   end
 
@@ -445,8 +481,8 @@ module idl_mshr
 
   always_ff @(posedge clk) begin
     check_idx  <= mshr_idx_t'(fetch_grant_idx);
-    check_line <= entry_line[fetch_grant_idx];
-    check_port <= entry_port[fetch_grant_idx];
+    check_line <= (32'(fetch_grant_idx) < ENTRIES) ? entry_line[fetch_grant_idx] : '0;
+    check_port <= (32'(fetch_grant_idx) < ENTRIES) ? entry_port[fetch_grant_idx] : '0;
   end
 
   always_comb begin
@@ -501,14 +537,21 @@ module idl_mshr
   logic [RETIRE_COUNT_W-1:0] fill_writes_reg;
   logic capture_dirty;
 
-  assign capture_dirty = (|overlay_rdata.mask) || (applied_q && (|result_rdata.mask));
+  // a reopened round writes the line through again only if it took a write
+  logic capture_written;
+
+  assign capture_written = (32'(capture_idx) < ENTRIES) ? round_written[capture_idx] : 1'b0;
+  assign capture_dirty = capture_written &&
+      ((|overlay_rdata.mask) || (applied_q && (|result_rdata.mask)));
 
   always_comb begin
     capture_writes = '0;
-    for (int k = 0; k < MSHR_TARGETS; k++) begin
-      if ((CountW'(k) < target_count[capture_idx]) &&
-          (targets[capture_idx][k].is_write || targets[capture_idx][k].is_atomic)) begin
-        capture_writes += RETIRE_COUNT_W'(1);
+    if (32'(capture_idx) < ENTRIES) begin
+      for (int k = 0; k < MSHR_TARGETS; k++) begin
+        if ((CountW'(k) < target_count[capture_idx]) &&
+            (targets[capture_idx][k].is_write || targets[capture_idx][k].is_atomic)) begin
+          capture_writes += RETIRE_COUNT_W'(1);
+        end
       end
     end
   end
@@ -557,15 +600,17 @@ module idl_mshr
     end
     if (present_capture) begin
       fill_reg.idx <= capture_idx;
-      fill_reg.line <= entry_line[capture_idx];
-      fill_reg.part <= entry_part[capture_idx];
-      fill_reg.bucket <= entry_bucket[capture_idx];
       fill_reg.dirty <= capture_dirty;
-      fill_reg.error <= fill_error[capture_idx];
       fill_reg.mask <= overlay_rdata.mask;
       fill_reg.data <= new_rdata;
-      fill_install_reg <= entry_install[capture_idx];
       fill_writes_reg <= capture_writes;
+      if (32'(capture_idx) < ENTRIES) begin
+        fill_reg.line <= entry_line[capture_idx];
+        fill_reg.part <= entry_part[capture_idx];
+        fill_reg.bucket <= entry_bucket[capture_idx];
+        fill_reg.error <= fill_error[capture_idx];
+        fill_install_reg <= entry_install[capture_idx];
+      end
     end
   end
 
@@ -589,6 +634,8 @@ module idl_mshr
     done_sel[fill_if.done_idx] = fill_if.done_valid;
     retry_sel = '0;
     retry_sel[fill_if.done_idx] = fill_retry;
+    close_sel = '0;
+    close_sel[batch_close_idx] = batch_close;
   end
 
   // answers, one target per cycle in arrival order
@@ -597,7 +644,6 @@ module idl_mshr
   logic answer_advance;
   logic answer_finish;
   answer_state_e answer_state;
-  mshr_idx_t answer_idx;
   logic [TargetW-1:0] answer_target;
   logic [CountW-1:0] answer_count;
   target_t [MSHR_TARGETS-1:0] answer_targets;
@@ -609,14 +655,19 @@ module idl_mshr
   logic [HalfW-1:0] answer_old;
   logic done_retire_writes;
   logic head_retire_writes;
+  logic head_has_read;
+  logic head_fold;
+  logic fold_pending;
 
-  // one slot per entry, so the queue can never be full
+  // At least one slot per entry, so the queue can never be full. The depth is a power
+  // of two so that no pointer value lies past the end of the queue.
   /* verilator lint_off PINCONNECTEMPTY */
-  assign done_retire_writes = fill_if.done_installed || !entry_dirty[fill_if.done_idx];
+  assign done_retire_writes = fill_if.done_installed ||
+      ((32'(fill_if.done_idx) < ENTRIES) ? !entry_dirty[fill_if.done_idx] : 1'b1);
 
   idl_fifo #(
       .WIDTH(MSHR_IDX_W + 1),
-      .DEPTH(ENTRIES)
+      .DEPTH(DoneDepth)
   ) u_done_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -633,15 +684,32 @@ module idl_mshr
   assign answer_current = answer_targets[answer_target];
   assign answer_advance = (answer_state == ANS_WALK) && (answer_current.is_write || rsp_if.ready);
   assign answer_finish = answer_advance && (CountW'(answer_target) == answer_count - 1'b1);
+  assign head_has_read = (32'(answer_head) < ENTRIES) ? has_read[answer_head] : 1'b0;
+  assign head_fold = (32'(answer_head) < ENTRIES) ? applied[answer_head] : 1'b0;
   assign answer_take = !done_empty && (answer_state == ANS_IDLE || answer_finish) &&
-      (final_slot || !has_read[answer_head]);
-  assign answer_read = answer_take && has_read[answer_head];
+      (final_slot || !head_has_read) &&
+      !(head_fold && cmd_if.valid && cmd_if.cmd.alloc);
+  assign answer_read = answer_take && head_has_read;
+
+  // The changed line of an atomic is folded into the buffer while its answers are read, so a
+  // reopened round starts from the line as the atomic left it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fold_pending <= 1'b0;
+    end else begin
+      fold_pending <= answer_take && head_fold;
+    end
+  end
+
+  assign fold_write = fold_pending && (answer_state == ANS_DATA);
+  assign fold_row.mask = '1;
+  assign fold_row.data = new_rdata;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       answer_state <= ANS_IDLE;
     end else if (answer_take) begin
-      answer_state <= has_read[answer_head] ? ANS_DATA : ANS_WALK;
+      answer_state <= head_has_read ? ANS_DATA : ANS_WALK;
     end else if (answer_state == ANS_DATA) begin
       answer_state <= ANS_WALK;
     end else if (answer_finish) begin
@@ -653,11 +721,13 @@ module idl_mshr
     if (answer_take) begin
       answer_idx <= answer_head;
       answer_target <= '0;
-      answer_count <= target_count[answer_head];
-      answer_targets <= targets[answer_head];
-      answer_bucket <= entry_bucket[answer_head];
-      answer_error <= fill_error[answer_head];
       answer_retire_writes <= head_retire_writes;
+      if (32'(answer_head) < ENTRIES) begin
+        answer_count <= target_count[answer_head];
+        answer_targets <= targets[answer_head];
+        answer_bucket <= entry_bucket[answer_head];
+        answer_error <= fill_error[answer_head];
+      end
     end else if (answer_advance) begin
       answer_target <= answer_target + 1'b1;
     end
@@ -667,10 +737,19 @@ module idl_mshr
     end
   end
 
+  logic answer_reopen;
+
+  assign answer_reopen = (32'(answer_idx) < ENTRIES) ? reopen_ok[answer_idx] : 1'b0;
+
   always_comb begin
-    release_sel = '0;
-    release_sel[answer_idx] = answer_finish;
+    answer_release = '0;
+    answer_release[answer_idx] = answer_finish && !answer_reopen;
+    reopen_sel = '0;
+    reopen_sel[answer_idx] = answer_finish && answer_reopen;
   end
+
+  assign release_sel = answer_release | empty_release;
+  assign batch_drop = BatchSlots'(release_sel);
 
   // an atomic answers with the line as it was, and retires here unless its write-through does
   assign rsp_if.valid = (answer_state == ANS_WALK) && !answer_current.is_write;
@@ -716,7 +795,13 @@ module idl_mshr
         marked[i] <= 1'b1;
       end
     end
-    assign complete = arrived[i] || (mask_full[i] && !fetch_issued[i]);
+    assign complete = reopened[i] ?
+        (!batch_open[i] || close_sel[i] || (target_count[i] == CountW'(MSHR_TARGETS))) :
+        (arrived[i] || (mask_full[i] && !fetch_issued[i]));
+    assign reopen_ok[i] = batch_open[i] && !last_installed[i];
+    assign empty_release[i] = (state[i] == ENT_SETTLE) && (settle[i] == '0) && reopened[i] &&
+        (target_count[i] == '0);
+    assign batch_ready[i] = (state[i] == ENT_GATHER) && reopened[i];
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -732,6 +817,17 @@ module idl_mshr
         has_atomic[i] <= 1'b0;
         compute_busy[i] <= 1'b0;
         applied[i] <= 1'b0;
+        reopened[i] <= 1'b0;
+        round_written[i] <= 1'b0;
+        last_installed[i] <= 1'b0;
+      end else if (reopen_sel[i]) begin
+        state[i] <= ENT_GATHER;
+        target_count[i] <= '0;
+        has_read[i] <= 1'b0;
+        has_atomic[i] <= 1'b0;
+        applied[i] <= 1'b0;
+        reopened[i] <= 1'b1;
+        round_written[i] <= 1'b0;
       end else if (alloc_sel[i]) begin
         state[i] <= ENT_GATHER;
         target_count[i] <= CountW'(1);
@@ -744,6 +840,9 @@ module idl_mshr
         has_atomic[i] <= cmd_is_atomic;
         compute_busy[i] <= 1'b0;
         applied[i] <= 1'b0;
+        reopened[i] <= 1'b0;
+        round_written[i] <= 1'b1;
+        last_installed[i] <= 1'b0;
       end else begin
         if (compute_pick[i]) begin
           compute_busy[i] <= 1'b1;
@@ -757,6 +856,15 @@ module idl_mshr
           if (!cmd_is_write) begin
             has_read[i] <= 1'b1;
           end
+          if (cmd_is_write || cmd_is_atomic) begin
+            round_written[i] <= 1'b1;
+          end
+          if (cmd_is_atomic) begin
+            has_atomic[i] <= 1'b1;
+          end
+        end
+        if (done_sel[i]) begin
+          last_installed[i] <= fill_if.done_installed;
         end
         if (full_sel[i]) begin
           mask_full[i] <= 1'b1;
@@ -783,7 +891,9 @@ module idl_mshr
           // merges that the pipe decided before the merge flags dropped still
           // land in this window, so the buffer is read only after it
           ENT_SETTLE: begin
-            if (settle[i] == '0) begin
+            if (empty_release[i]) begin
+              state[i] <= ENT_FREE;
+            end else if (settle[i] == '0) begin
               state[i] <= (has_atomic[i] && !applied[i] && !fill_error[i]) ? ENT_COMPUTE : ENT_READY;
             end else begin
               settle[i] <= settle[i] - 1'b1;
@@ -834,6 +944,9 @@ module idl_mshr
         entry_install[i] <= cmd_if.cmd.install;
         atomic_high[i] <= cmd_if.cmd.req.atomic.offset[OFFSET_W-1];
       end
+      if (merge_sel[i] && cmd_is_atomic) begin
+        atomic_high[i] <= cmd_if.cmd.req.atomic.offset[OFFSET_W-1];
+      end
       if (alloc_sel[i] || merge_sel[i]) begin
         targets[i][alloc_sel[i]?'0 : TargetW'(target_count[i])] <= '{
             is_write: cmd_is_write,
@@ -855,6 +968,10 @@ module idl_mshr
 
   for (genvar i = ENTRIES; i < MSHR_ENTRIES; i++) begin : g_unused
     assign cmd_if.status[i] = '0;
+  end
+
+  for (genvar i = ENTRIES; i < BatchSlots; i++) begin : g_unused_batch
+    assign batch_ready[i] = 1'b0;
   end
 
 endmodule

@@ -120,6 +120,11 @@ module idl_slice
   logic [NUM_EVENTS-1:0] pipe_events;
   logic [RETIRE_COUNT_W-1:0] fill_writes;
   logic fill_retry;
+  logic [(1<<MSHR_IDX_W)-1:0] batch_open;
+  logic [(1<<MSHR_IDX_W)-1:0] batch_ready;
+  logic [(1<<MSHR_IDX_W)-1:0] batch_drop;
+  logic batch_close;
+  mshr_idx_t batch_close_idx;
   logic pipe_busy;
   line_addr_t walk_base;
   line_addr_t walk_limit;
@@ -138,6 +143,11 @@ module idl_slice
       .fill               (fill_link.pipe),
       .fill_writes        (fill_writes),
       .fill_retry         (fill_retry),
+      .batch_open         (batch_open),
+      .batch_ready        (batch_ready),
+      .batch_drop         (batch_drop),
+      .batch_close        (batch_close),
+      .batch_close_idx    (batch_close_idx),
       .walk               (walk_slot.pipe),
       .da_cmd             (da_cmd.pipe),
       .da_merge           (da_merge.pipe),
@@ -181,6 +191,11 @@ module idl_slice
       .fill_install (fill_install),
       .fill_writes  (fill_writes),
       .fill_retry   (fill_retry),
+      .batch_open   (batch_open),
+      .batch_ready  (batch_ready),
+      .batch_drop   (batch_drop),
+      .batch_close  (batch_close),
+      .batch_close_idx(batch_close_idx),
       .wbb_status   (wbb_alloc.status),
       .mem_req_if   (mshr_mem),
       .mem_rsp_if   (fill_rsp.dst),

@@ -35,6 +35,13 @@ module idl_tag_pipe
     input  logic [RETIRE_COUNT_W-1:0] fill_writes,
     output logic                      fill_retry,
 
+    // requests that wait for a miss entry whose fill left the line out
+    output logic [(1<<MSHR_IDX_W)-1:0] batch_open,
+    input  logic [(1<<MSHR_IDX_W)-1:0] batch_ready,
+    input  logic [(1<<MSHR_IDX_W)-1:0] batch_drop,
+    output logic                       batch_close,
+    output mshr_idx_t                  batch_close_idx,
+
     // write acknowledgements into the response arbiter
     output logic       ack_valid,
     output slice_rsp_t ack,
@@ -211,6 +218,8 @@ module idl_tag_pipe
   logic [TableCountW-1:0] table_count;
   logic table_empty;
   logic table_search_hit;
+  logic table_requeue_member;
+  mshr_idx_t table_requeue_batch;
   pipe_decision_t s4_dec;
   tag_row_t s4_new_row;
 
@@ -236,6 +245,14 @@ module idl_tag_pipe
       .requeue_idx      (s4_op.replay_idx),
       .release_entry    (s4_valid && s4_dec.pass && (s4_op.src == PSRC_REPLAY)),
       .release_idx      (s4_op.replay_idx),
+      .requeue_member   (table_requeue_member),
+      .requeue_batch    (table_requeue_batch),
+      .batch_mark       (s4_valid && (s4_op.src == PSRC_FILL) && s4_dec.fill_done &&
+                         !s4_dec.fill_installed),
+      .batch_mark_idx   (s4_op.fill_idx),
+      .batch_drop       (batch_drop),
+      .batch_ready      (batch_ready),
+      .batch_open       (batch_open),
       .issue_valid      (table_issue_valid),
       .issue_req        (table_issue_req),
       .issue_idx        (table_issue_idx),
@@ -243,6 +260,19 @@ module idl_tag_pipe
       .count            (table_count),
       .empty            (table_empty)
   );
+
+  // A batch member that is refused closes its entry's round, and waits for the next one.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      batch_close <= 1'b0;
+    end else begin
+      batch_close <= s4_valid && s4_dec.replay && (s4_op.src == PSRC_REPLAY) && table_requeue_member;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    batch_close_idx <= table_requeue_batch;
+  end
 
   // lock table
   logic lock_search_hit;
@@ -643,6 +673,7 @@ module idl_tag_pipe
       .mshr_idx(s4_mshr_idx),
       .mshr_read_ok(s4_mshr_read_ok),
       .mshr_write_ok(s4_mshr_write_ok),
+      .batch_member((s4_op.src == PSRC_REPLAY) && table_requeue_member),
       .wbb_match(s4_wbb_match),
       .locked_ways(lock_ways),
       .waiting_ways(lock_waiting),

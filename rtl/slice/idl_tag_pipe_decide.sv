@@ -24,6 +24,7 @@ module idl_tag_pipe_decide
     input mshr_idx_t mshr_idx,
     input logic mshr_read_ok,
     input logic mshr_write_ok,
+    input logic batch_member,
     input logic wbb_match,
     input way_mask_t locked_ways,
     input way_mask_t waiting_ways,
@@ -139,8 +140,16 @@ module idl_tag_pipe_decide
         if (order_block || s5_block) begin
           decision.replay = 1'b1;
         end else if (mshr_match && is_atomic) begin
-          // an atomic never joins a miss entry and waits for it to finish
-          decision.replay = 1'b1;
+          // An atomic joins only a reopened entry that waited for it and has no read yet, and
+          // otherwise waits for the entry to finish.
+          if (batch_member && mshr_write_ok) begin
+            decision.pass = 1'b1;
+            decision.mshr_valid = 1'b1;
+            decision.mshr_idx = mshr_idx;
+            decision.event_miss = 1'b1;
+          end else begin
+            decision.replay = 1'b1;
+          end
         end else if (mshr_match) begin
           if (is_read ? mshr_read_ok : (mshr_write_ok && ack_credit_ok)) begin
             decision.pass = 1'b1;

@@ -5,7 +5,8 @@ module idl_tag_pipe_replay
     parameter int unsigned ENTRIES = 8,
     parameter int unsigned DELAY = 4,
     localparam int unsigned IdxW = REPLAY_IDX_W,
-    localparam int unsigned CountW = $clog2(ENTRIES + 1)
+    localparam int unsigned CountW = $clog2(ENTRIES + 1),
+    localparam int unsigned BatchSlots = 1 << MSHR_IDX_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,6 +24,16 @@ module idl_tag_pipe_replay
     input logic      [IdxW-1:0] requeue_idx,
     input logic                 release_entry,
     input logic      [IdxW-1:0] release_idx,
+    output logic                requeue_member,
+    output mshr_idx_t           requeue_batch,
+
+    // batches: the entries of a line that wait when a fill leaves the line out, named by
+    // the fill's miss entry, which takes them as further targets once it reopens
+    input  logic                  batch_mark,
+    input  mshr_idx_t             batch_mark_idx,
+    input  logic [BatchSlots-1:0] batch_drop,
+    input  logic [BatchSlots-1:0] batch_ready,
+    output logic [BatchSlots-1:0] batch_open,
 
     // stage 1 issue
     output logic                   issue_valid,
@@ -37,6 +48,9 @@ module idl_tag_pipe_replay
 
   logic [ENTRIES-1:0] valid;
   logic [ENTRIES-1:0] pending;
+  logic [ENTRIES-1:0] batch;
+  mshr_idx_t batch_idx[ENTRIES];
+  logic [ENTRIES-1:0] batch_held;
   logic [DelayW-1:0] cooldown[ENTRIES];
   line_req_t entry_req[ENTRIES];
 
@@ -60,6 +74,21 @@ module idl_tag_pipe_replay
     end
   end
 
+  assign requeue_member = batch[requeue_idx];
+  assign requeue_batch = batch_idx[requeue_idx];
+
+  // a batch member waits until its entry is open for it, so it is not refused by an entry
+  // that is still answering
+  always_comb begin
+    batch_open = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      batch_held[i] = batch[i] && !batch_ready[batch_idx[i]];
+      if (valid[i] && batch[i]) begin
+        batch_open[batch_idx[i]] = 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     search_hit = 1'b0;
     for (int i = 0; i < ENTRIES; i++) begin
@@ -72,7 +101,7 @@ module idl_tag_pipe_replay
   // an entry issues only when no older entry of its line is left
   always_comb begin
     for (int j = 0; j < ENTRIES; j++) begin
-      eligible[j] = valid[j] && pending[j] && (cooldown[j] == '0);
+      eligible[j] = valid[j] && pending[j] && (cooldown[j] == '0) && !batch_held[j];
       for (int i = 0; i < ENTRIES; i++) begin
         if (valid[i] && older[i][j] && same[i][j]) begin
           eligible[j] = 1'b0;
@@ -174,6 +203,30 @@ module idl_tag_pipe_replay
   always_ff @(posedge clk) begin
     if (insert && free_any) begin
       entry_req[free_idx] <= insert_req;
+    end
+  end
+
+  // batch membership, left when the entry passes stage 4 or its miss entry frees
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      batch <= '0;
+    end else begin
+      for (int j = 0; j < ENTRIES; j++) begin
+        if ((release_entry && (release_idx == IdxW'(j))) || (insert && free_any && (free_idx == IdxW'(j))) ||
+            (batch[j] && batch_drop[batch_idx[j]])) begin
+          batch[j] <= 1'b0;
+        end else if (batch_mark && insert_match[j]) begin
+          batch[j] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < ENTRIES; j++) begin
+      if (batch_mark && insert_match[j]) begin
+        batch_idx[j] <= batch_mark_idx;
+      end
     end
   end
 

@@ -23,6 +23,11 @@ module tb_mshr;
   int cov_retry;
   logic retire_valid;
   bucket_t retire_bucket;
+  logic [(1<<MSHR_IDX_W)-1:0] batch_open;
+  logic [(1<<MSHR_IDX_W)-1:0] batch_ready;
+  logic [(1<<MSHR_IDX_W)-1:0] batch_drop;
+  logic batch_close;
+  mshr_idx_t batch_close_idx;
 
   logic [NUM_MEM_PORTS-1:0] req_valid;
   mem_req_t req_payload[NUM_MEM_PORTS];
@@ -39,6 +44,11 @@ module tb_mshr;
       .fill_install (fill_install),
       .fill_writes  (fill_writes),
       .fill_retry   (fill_retry),
+      .batch_open   (batch_open),
+      .batch_ready  (batch_ready),
+      .batch_drop   (batch_drop),
+      .batch_close  (batch_close),
+      .batch_close_idx(batch_close_idx),
       .wbb_status   (wbb_status),
       .mem_req_if   (mem_req_if),
       .mem_rsp_if   (mem_rsp_if),
@@ -155,6 +165,19 @@ module tb_mshr;
   bit m_done[Entries];
   bit m_draining[Entries];
   longint m_drain_cycle[Entries];
+  bit m_reopened[Entries];
+  bit m_round_written[Entries];
+  bit m_last_installed[Entries];
+  int m_rounds[Entries];
+
+  // batches: the entry of batch_pool is held open while batch_hold is set
+  int batch_pool;
+  bit batch_hold;
+  bit close_request;
+  int cov_reopen;
+  int cov_empty_round;
+  int cov_batch_close;
+  int cov_atomic_batch;
   int cov_written_through;
   longint m_alloc_cycle[Entries];
   int m_wbb_wait[Entries];
@@ -446,7 +469,8 @@ module tb_mshr;
     if (bypass && hit != bypass_entry) begin
       return 1'b0;
     end
-    if (hit >= 0 && op.op == LREQ_ATOMIC) begin
+    if (hit >= 0 && op.op == LREQ_ATOMIC && !(m_reopened[hit] && !m_presented[hit] &&
+        cmd_if.status[hit].write_merge_ok)) begin
       return 1'b0;
     end
     if (hit >= 0) begin
@@ -508,6 +532,10 @@ module tb_mshr;
       m_accepted[idx] = 1'b0;
       m_done[idx] = 1'b0;
       m_draining[idx] = 1'b0;
+      m_reopened[idx] = 1'b0;
+      m_round_written[idx] = 1'b1;
+      m_last_installed[idx] = 1'b0;
+      m_rounds[idx] = 0;
       m_alloc_cycle[idx] = cycle;
       m_wbb_wait[idx] = 0;
       if (m_full_alloc[idx]) begin
@@ -517,9 +545,18 @@ module tb_mshr;
       check(m_live[idx] && m_pool[idx] == op.pool, "merge into an entry of another line");
       check(!m_presented[idx], "merge after the fill was presented");
       check(m_count[idx] < MSHR_TARGETS, "merge beyond the target slots");
-      check(!t.is_atomic, "atomic merged into an entry");
+      check(!t.is_atomic || (m_reopened[idx] && !m_has_read[idx]),
+            "atomic merged into an entry that is not a reopened one without reads");
+      if (t.is_atomic) begin
+        m_atomic[idx] = 1'b1;
+        m_atomic_desc[idx] = op.desc;
+        m_atomic_data[idx] = op.data;
+        m_round_written[idx] = 1'b1;
+        cov_atomic_batch++;
+      end
       if (t.is_write) begin
         check(!m_has_read[idx], "write merged behind a read");
+        m_round_written[idx] = 1'b1;
         cov_write_merge++;
       end else begin
         cov_read_merge++;
@@ -562,9 +599,33 @@ module tb_mshr;
 
   // Write targets of a fill that was written through retire in the write-back buffer,
   // so the entry still walks them, unseen, before it frees.
+  // An entry whose fill left the line out reopens if its batch is open when it finishes,
+  // and keeps its buffer for the next round.
+  task automatic reopen_entry(input int idx);
+    // the buffer keeps the line as the atomic left it
+    if (m_atomic[idx] && !m_mem_error[idx]) begin
+      m_ov_data[idx] = after_atomic(idx, overlay(m_mem_data[idx], m_ov_data[idx], m_ov_mask[idx]));
+      m_ov_mask[idx] = '1;
+    end
+    m_atomic[idx] = 1'b0;
+    m_count[idx] = 0;
+    m_has_read[idx] = 1'b0;
+    m_presented[idx] = 1'b0;
+    m_accepted[idx] = 1'b0;
+    m_done[idx] = 1'b0;
+    m_draining[idx] = 1'b0;
+    m_reopened[idx] = 1'b1;
+    m_round_written[idx] = 1'b0;
+    m_rounds[idx]++;
+    last_progress = cycle;
+    cov_reopen++;
+  endtask
+
   task automatic finish_targets(input int idx);
     if (m_done[idx] && m_draining[idx]) begin
       m_drain_cycle[idx] = cycle;
+    end else if (batch_open[idx] && !m_last_installed[idx]) begin
+      reopen_entry(idx);
     end else begin
       release_entry(idx);
     end
@@ -677,6 +738,8 @@ module tb_mshr;
       fill_if.ready <= 1'b0;
       rsp_if.ready <= 1'b0;
       req_ready <= '0;
+      batch_open <= '0;
+      batch_close <= 1'b0;
     end else begin
       reset_applied = 1'b0;
 
@@ -744,9 +807,9 @@ module tb_mshr;
             check(fill_if.fill.bucket == bucket_t'(m_pool[idx]), "fill bucket");
             check(fill_if.fill.part == m_part[idx], "fill partition");
             check(fill_if.fill.mask == m_ov_mask[idx], "fill mask");
-            check(fill_if.fill.dirty == ((|m_ov_mask[idx]) || (!m_mem_error[idx] &&
-                  atomic_writes(idx, overlay(m_mem_data[idx], m_ov_data[idx], m_ov_mask[idx])))),
-                  "fill dirty");
+            check(fill_if.fill.dirty == (m_round_written[idx] && ((|m_ov_mask[idx]) ||
+                  (!m_mem_error[idx] && atomic_writes(idx, overlay(m_mem_data[idx], m_ov_data[idx],
+                  m_ov_mask[idx]))))), "fill dirty");
             check(fill_if.fill.error == (m_arrived[idx] && m_mem_error[idx]), "fill error");
             check(fill_install == m_install[idx], "fill install flag");
             begin
@@ -787,8 +850,10 @@ module tb_mshr;
         idx = int'(fill_if.done_idx);
         check(m_accepted[idx] && !m_done[idx], "done model");
         m_done[idx] = 1'b1;
-        if (!fill_if.done_installed && ((|m_ov_mask[idx]) || (!m_mem_error[idx] &&
-            atomic_writes(idx, overlay(m_mem_data[idx], m_ov_data[idx], m_ov_mask[idx]))))) begin
+        m_last_installed[idx] = fill_if.done_installed;
+        if (!fill_if.done_installed && m_round_written[idx] && ((|m_ov_mask[idx]) ||
+            (!m_mem_error[idx] && atomic_writes(idx, overlay(m_mem_data[idx], m_ov_data[idx],
+            m_ov_mask[idx]))))) begin
           cov_written_through++;
           if (m_atomic[idx]) begin
             cov_atomic_through++;
@@ -929,6 +994,18 @@ module tb_mshr;
       fill_if.done_idx <= mshr_idx_t'($urandom);
       fill_if.done_installed <= 1'b0;
       fill_retry <= 1'b0;
+      batch_open <= '0;
+      if (batch_hold && batch_pool >= 0 && live_entry_of(batch_pool) >= 0) begin
+        batch_open[live_entry_of(batch_pool)] <= 1'b1;
+      end
+      batch_close <= 1'b0;
+      batch_close_idx <= mshr_idx_t'($urandom);
+      if (close_request && batch_pool >= 0 && live_entry_of(batch_pool) >= 0) begin
+        batch_close <= 1'b1;
+        batch_close_idx <= mshr_idx_t'(live_entry_of(batch_pool));
+        cov_batch_close++;
+      end
+      close_request = 1'b0;
       if (done_q.size() > 0 && done_q[0].due <= cycle && chance(10)) begin
         fill_retry <= 1'b1;
         fill_if.done_idx <= mshr_idx_t'(done_q[0].idx);
@@ -936,7 +1013,8 @@ module tb_mshr;
       end else if (done_q.size() > 0 && done_q[0].due <= cycle) begin
         fill_if.done_valid <= 1'b1;
         fill_if.done_idx <= mshr_idx_t'(done_q[0].idx);
-        fill_if.done_installed <= chance(50);
+        // the pipe leaves out the lines of a batch
+        fill_if.done_installed <= (m_pool[done_q[0].idx] == batch_pool) ? 1'b0 : chance(50);
         void'(done_q.pop_front());
       end
 
@@ -955,6 +1033,19 @@ module tb_mshr;
       int live;
       live = 0;
       for (int i = 0; i < Entries; i++) begin
+        // a reopened round that took no target frees the entry
+        if (m_live[i] && m_reopened[i] && m_count[i] == 0 && !cmd_if.status[i].valid) begin
+          release_entry(i);
+          cov_empty_round++;
+        end
+        check(!batch_drop[i] || cmd_if.status[i].valid, "batch dropped for a free entry");
+        // a written-through round walks its writes unseen, then may reopen
+        if (m_live[i] && m_draining[i] && m_targets[i].size() == 0 &&
+            cmd_if.status[i].read_merge_ok) begin
+          reopen_entry(i);
+        end
+        check(!batch_ready[i] || (m_live[i] && m_reopened[i] && !m_presented[i]),
+              "batch ready on an entry that does not gather a reopened round");
         if (m_live[i] && m_draining[i] && m_targets[i].size() == 0) begin
           if (!cmd_if.status[i].valid) begin
             release_entry(i);
@@ -1074,8 +1165,39 @@ module tb_mshr;
 
   int free_wbb;
 
+  task automatic wait_rounds(input int pool, input int rounds, input string phase);
+    longint start;
+    start = cycle;
+    while (live_entry_of(pool) < 0 || m_rounds[live_entry_of(pool)] < rounds ||
+           m_presented[live_entry_of(pool)]) begin
+      @(posedge clk);
+      if (cycle - start > Watchdog) begin
+        $error("watchdog: %s never reopened", phase);
+        errors++;
+        $finish;
+      end
+    end
+  endtask
+
+  task automatic wait_targets(input int pool, input int count, input string phase);
+    longint start;
+    start = cycle;
+    while (live_entry_of(pool) < 0 || m_count[live_entry_of(pool)] < count) begin
+      @(posedge clk);
+      if (cycle - start > Watchdog) begin
+        $error("watchdog: %s never took its targets", phase);
+        errors++;
+        $finish;
+      end
+    end
+    repeat (3) @(posedge clk);
+  endtask
+
   initial begin
     checks = 0;
+    batch_pool = -1;
+    batch_hold = 1'b0;
+    close_request = 1'b0;
     errors = 0;
     cycle = 0;
     last_progress = 0;
@@ -1164,6 +1286,70 @@ module tb_mshr;
     end
     mem_error_percent = 5;
 
+    // A fill that left its line out reopens for the requests that waited, takes a write
+    // and a read in its next round, and writes the line through again.
+    wbb_add_percent = 0;
+    mem_error_percent = 0;
+    batch_pool = 20;
+    batch_hold = 1'b1;
+    begin
+      pipe_op_m op;
+      op = make_op(20, LREQ_READ, '0);
+      op.install = 1'b0;
+      directed_q.push_back(op);
+      directed_q.push_back(make_op(20, LREQ_READ, '0));
+    end
+    wait_rounds(20, 1, "batch with a write");
+    directed_q.push_back(make_op(20, LREQ_WRITE, 64'h0000_00ff_0000_ff00));
+    directed_q.push_back(make_op(20, LREQ_READ, '0));
+    wait_targets(20, 2, "batch with a write");
+    batch_hold = 1'b0;
+    wait_idle("batch with a write");
+
+    // a refused member closes the round, and a round that took nothing frees the entry
+    batch_pool = 21;
+    batch_hold = 1'b1;
+    begin
+      pipe_op_m op;
+      op = make_op(21, LREQ_WRITE, 64'h00ff_0000);
+      op.install = 1'b0;
+      directed_q.push_back(op);
+    end
+    wait_rounds(21, 1, "closed batch");
+    directed_q.push_back(make_op(21, LREQ_READ, '0));
+    wait_targets(21, 1, "closed batch");
+    close_request = 1'b1;
+    wait_rounds(21, 2, "closed batch");
+    repeat (5) @(posedge clk);
+    close_request = 1'b1;
+    wait_idle("closed batch");
+    batch_hold = 1'b0;
+
+    // an atomic round reopens with the changed line, and a waiting atomic and read join it
+    batch_pool = 22;
+    batch_hold = 1'b1;
+    begin
+      pipe_op_m op;
+      op = make_op(22, LREQ_ATOMIC, '0);
+      op.install = 1'b0;
+      directed_q.push_back(op);
+      directed_q.push_back(make_op(22, LREQ_READ, '0));
+    end
+    wait_rounds(22, 1, "atomic batch");
+    directed_q.push_back(make_op(22, LREQ_WRITE, 64'h00ff_00ff));
+    directed_q.push_back(make_op(22, LREQ_ATOMIC, '0));
+    directed_q.push_back(make_op(22, LREQ_READ, '0));
+    wait_targets(22, 3, "atomic batch");
+    close_request = 1'b1;
+    wait_rounds(22, 2, "atomic batch");
+    directed_q.push_back(make_op(22, LREQ_READ, '0));
+    wait_targets(22, 1, "atomic batch");
+    batch_hold = 1'b0;
+    wait_idle("atomic batch");
+    batch_pool = -1;
+    wbb_add_percent = 10;
+    mem_error_percent = 5;
+
     // atomics to different lines back to back
     for (int k = 0; k < 8; k++) begin
       directed_q.push_back(make_op(10 + k, LREQ_ATOMIC, '0));
@@ -1250,6 +1436,10 @@ module tb_mshr;
     $display("cover: atomics %0d, reads behind an atomic %0d, written through %0d, failed %0d",
              cov_atomic, cov_atomic_read_after, cov_atomic_through, cov_atomic_error);
     check(cov_retry > 0, "cover: fill presented again");
+    check(cov_reopen >= 5 && cov_empty_round > 0 && cov_batch_close >= 3 && cov_atomic_batch > 0,
+          "cover: reopened rounds, an empty round and closed rounds");
+    $display("cover: reopened rounds %0d, empty rounds %0d, closed rounds %0d, atomics joined %0d",
+             cov_reopen, cov_empty_round, cov_batch_close, cov_atomic_batch);
     $display("cover: back-to-back write merges %0d, written through %0d", cov_back_to_back,
              cov_written_through);
     if (errors == 0) begin

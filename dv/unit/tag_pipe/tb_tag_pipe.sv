@@ -49,6 +49,12 @@ module tb_tag_pipe;
       .fill               (fill_if.pipe),
       .fill_writes        (fill_writes),
       .fill_retry         (fill_retry),
+      // no miss entry reopens here, so batch members never wait and every batch is dropped
+      .batch_open         (),
+      .batch_ready        ('1),
+      .batch_drop         ('1),
+      .batch_close        (),
+      .batch_close_idx    (),
       .walk               (walk_if.pipe),
       .da_cmd             (da_if.pipe),
       .da_merge           (merge_if.pipe),

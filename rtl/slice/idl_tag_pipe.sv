@@ -261,19 +261,6 @@ module idl_tag_pipe
       .empty            (table_empty)
   );
 
-  // A batch member that is refused closes its entry's round, and waits for the next one.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      batch_close <= 1'b0;
-    end else begin
-      batch_close <= s4_valid && s4_dec.replay && (s4_op.src == PSRC_REPLAY) && table_requeue_member;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    batch_close_idx <= table_requeue_batch;
-  end
-
   // lock table
   logic lock_search_hit;
   way_mask_t lock_ways;
@@ -698,6 +685,22 @@ module idl_tag_pipe
   );
 
   assign s4_new_row = tag_row_t'(s4_new_row_bits);
+
+  // A batch member that its entry refuses closes the round and waits for the next one. One that
+  // replays on a same-line op ahead of it tries again in the same round, because new requests to a
+  // hot line pass through the pipe all the time and would otherwise end every round after one target.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      batch_close <= 1'b0;
+    end else begin
+      batch_close <= s4_valid && s4_dec.replay && (s4_op.src == PSRC_REPLAY) && table_requeue_member &&
+          !s4_order_block && !s4_s5_block;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    batch_close_idx <= table_requeue_batch;
+  end
 
   // credits
   always_ff @(posedge clk) begin

@@ -346,8 +346,13 @@ module idl_tag_pipe_decide
           row_out.plru = choice.plru;
         end else begin
           decision.fill_done = 1'b1;
+          // Rounds of a reopened entry write the line through again, so each one merges into the
+          // line's waiting write-through where it can, because the memory port takes the writes of one
+          // line a round trip apart.
           if (op.fill_error ? (op.req.mask != '0) : op.fill_dirty) begin
             decision.wbb_valid = 1'b1;
+            decision.wbb_merge = wbb_merge_ok;
+            decision.wbb_merge_idx = wbb_merge_idx;
             decision.wbb_data_valid = 1'b1;
             decision.wbb_line = op.req.line;
             decision.wbb_strobe = op.fill_error ? op.req.mask : '1;

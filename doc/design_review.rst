@@ -245,8 +245,8 @@ the known issues of the README.
        ordering point, so the AtomicStore's B could leave OKAY before the error is known.
      - medium
      - Specification changed. The B of an AtomicStore also waits for the slice's read of the line.
-     - ``ecc_atomic`` (known failure until atomics reach the atomic unit) with an AtomicStore into a dirty
-       line whose own word is uncorrectable, ``unit-data_array``
+     - ``ecc_atomic`` with an AtomicStore into a dirty line whose own word is uncorrectable,
+       ``unit-data_array``
    * - DR-20
      - ``REMAP_PERIOD`` is 0x80000000 and uniform traffic runs at 3.4 lines per cycle. Each slice counts about
        4.6 x 10^8 accesses, which fits, but the total of 7.3 x 10^9 wraps in the 32-bit ``USAGE_TOTAL`` to
@@ -333,6 +333,9 @@ the known issues of the README.
      - medium
      - Specification changed. A fill that does not install also completes, as further targets, the requests
        to its line that wait in the replay table when it arrives, so a hot line costs one round trip per
-       batch of waiting requests.
-     - planned ``drain_hot_line_reads`` (eight ports reading and atomically updating one line of a draining
-       bucket, completion bound on every transaction), ``unit-mshr``
+       batch of waiting requests. The miss entry reopens once it has answered and takes them in rounds of
+       up to four targets in arrival order, from the buffer that earlier rounds left. A request that cannot
+       join, such as a write behind a read, closes the round and leads the next one.
+     - ``drain_hot_line_reads`` (eight ports reading one line of a draining bucket, completion bound on
+       every read), ``drain_hot_line_atomics`` (the same with atomic updates), ``unit-mshr`` (reopened rounds with reads, a write and an
+       atomic after an atomic's round, a round closed by a refused request, a round that takes nothing)

@@ -56,7 +56,9 @@ watchdog.
      - merges, full-line writes without fetch, fetch held behind a write-back entry, downstream errors, all
        entries busy, answers and retirements in order, atomics computed in the fill buffer against the atomic
        model (old line answered, changed line filled and read by merged reads, written through when not
-       installed, SLVERR on a failed fetch)
+       installed, SLVERR on a failed fetch), entries reopened for waiting requests after a fill that left
+       the line out (reads, writes and an atomic on the buffer an atomic round left, a round closed by a
+       refused request, an empty round freeing its entry)
    * - ``unit-wbb``
      - ``idl_wbb``
      - per-port order, a stalled port not blocking the others, data from the allocation and from the array,
@@ -186,6 +188,11 @@ again and travels with a move. The unit testbench of the data array uses the sam
        walker slots against a full write-back buffer (the reserve-row part needs reserve storage)
    * - ``sr5_busy_line_drain``
      - eight ports writing one line every 20 cycles through a power-down and power-up
+   * - ``drain_hot_line_reads``, ``drain_hot_line_atomics``
+     - eight ports keeping seven reads of one line outstanding each, in the second test with an AtomicLoad to
+       each port's own word now and then, into the first 1,200 cycles of a power-down walk with memory
+       answering in 300 cycles: completion bound on every transaction, read data and atomic results against
+       the reference model
    * - ``reset_mid_power_down``, ``reset_mid_power_up``
      - global reset at each step of a power sequence, with an access in the first cycle after it
    * - ``walk_clean_range``, ``walk_clean_inv_range``, ``walk_bucket_mask``, ``walk_whole_slice``

@@ -534,7 +534,8 @@ IDL_TEST(ecc_single_merge, 207, false) {
 }
 
 // DR-7 atomics: on a clean line an atomic meeting an uncorrectable word works on memory's good copy; on a
-// dirty line one that touches such a word gets SLVERR and changes nothing, and one that does not is performed
+// dirty line one that touches such a word gets SLVERR and changes nothing, also on the B of an AtomicStore
+// (DR-19), and one that does not is performed
 IDL_TEST(ecc_atomic, 208, false) {
   ecc_start(sim);
   for (auto& m : sim.mems) m.allow_poison = true;
@@ -560,6 +561,20 @@ IDL_TEST(ecc_atomic, 208, false) {
   wait_written(sim, touched, 1, "dirty line after a refused atomic");
   if (!sim.mems[mem_port_of(touched)].poisoned(touched)) fail("write-back of line %#llx without AWUSER poison", (unsigned long long)touched);
   check_memory(sim, touched, 1u << 3, "dirty line after a refused atomic");
+
+  // DR-19: an AtomicStore, which returns no data, waits for the line's read too, so its B carries the SLVERR
+  const uint64_t stored = install(sim, 7, 26, true);
+  inject_error(7, 26, 0, 4, 7, 8);
+  reads0 = memory_reads(sim);
+  atomic_add(sim, 6, 7, stored * kLineBytes + 32, false, 3, true);
+  settle(sim);
+  check_eq(memory_reads(sim) - reads0, 0, "memory reads of an AtomicStore on a dirty line");
+  run_txn(sim, line_read(sim, 7, 8, stored, true));
+  settle(sim);
+  push_out(sim, stored);
+  wait_written(sim, stored, 1, "dirty line after a refused AtomicStore");
+  if (!sim.mems[mem_port_of(stored)].poisoned(stored)) fail("write-back of line %#llx without AWUSER poison", (unsigned long long)stored);
+  check_memory(sim, stored, 1u << 4, "dirty line after a refused AtomicStore");
 
   const uint64_t apart = install(sim, 6, 25, true);
   inject_error(6, 25, 0, 3, 7, 8);

@@ -1363,5 +1363,92 @@ IDL_TEST(dr3_atomic_drain, 425, false) {
   sim.check_final_image(3);
 }
 
+namespace {
+
+// Eight ports keep seven reads of one line outstanding each, and with atomics an AtomicLoad ADD to their own
+// word now and then, while the line's bucket drains for a power-down walk and memory answers in 300 cycles.
+void hot_line_drain(Sim& sim, int slice, uint64_t from, bool atomics_on, int image_seed) {
+  constexpr size_t kReadsPerPort = 7;
+  constexpr int kAtomicPeriod = 97;
+  constexpr int kHotCycles = 1200;
+  for (auto& m : sim.mems) {
+    m.min_latency = m.max_latency = 300;
+    m.ready_percent = 100;
+  }
+  const uint64_t x = slice_pool(sim, 1u << slice, 1, from).front();
+  finish_txn(sim, sim.read(0, 0, x * kLineBytes, 1, 5));
+
+  struct PortLoad {
+    std::vector<TxnP> reads;
+    TxnP atomic;
+  };
+  std::vector<PortLoad> load(kPorts);
+  bool on = true;
+  int reads = 0, atomics = 0;
+  sim.per_cycle = [&] {
+    for (int p = 0; p < kPorts; p++) {
+      PortLoad& port = load[p];
+      port.reads.erase(std::remove_if(port.reads.begin(), port.reads.end(), [](const TxnP& t) { return t->done; }),
+                       port.reads.end());
+      if (port.atomic && port.atomic->done) port.atomic = nullptr;
+      if (!on) continue;
+      if (port.reads.size() < kReadsPerPort && (sim.now + p) % 3 == 0) {
+        TxnP r = sim.read(p, p, x * kLineBytes, 1, 5);
+        sim.submit(r);
+        port.reads.push_back(r);
+        reads++;
+      }
+      if (atomics_on && !port.atomic && (sim.now + 11 * p) % kAtomicPeriod == 0) {
+        std::vector<std::pair<uint64_t, uint8_t>> bytes;
+        port.atomic = atomic_add(sim, p, 8 + p, x * kLineBytes + 8 * p, true, &bytes);
+        port.atomic->atomic_model = true;
+        port.atomic->atomic_written = bytes;
+        sim.submit(port.atomic);
+        atomics++;
+      }
+    }
+  };
+  // The traffic stops during the walk, and the bucket table is checked once the requests have completed,
+  // because a held bucket whose requests still leave its hold queue at the end of the sequence is the case
+  // of DR-14, which is not what this test is about.
+  sim.run(2000);
+  const uint32_t service = sim.in_service();
+  sim.power_down(slice);
+  sim.run(kHotCycles);
+  on = false;
+  sim.wait_until([&] {
+    for (const PortLoad& port : load) if (!port.reads.empty() || port.atomic) return false;
+    return true;
+  }, 20000, "the hot line's transactions");
+  sim.per_cycle = nullptr;
+  wait_sequence(sim, kSequenceLimit, "power-down under one hot line");
+  check_after_power_down(sim, slice, service, "power-down under one hot line");
+  quiesce(sim);
+  if (reads < 500 || (atomics_on && atomics < 16)) fail("harness: only %d reads and %d atomics issued", reads, atomics);
+  const size_t checked = sim.check_memory_latest({x}, sim.now, "hot line after the drain");
+  if (checked != 1) fail("harness: the hot line not checked");
+  power_up_and_check(sim, slice, "power-up after the hot line");
+  for (auto& m : sim.mems) {
+    m.min_latency = 150;
+    m.max_latency = 300;
+  }
+  sim.check_final_image(image_seed);
+}
+
+}  // namespace
+
+// DR-28: reads of one hot line through a power-down walk. A fill that does not install serves the requests
+// waiting in the replay table as further targets, so every read completes within the bound.
+IDL_TEST(drain_hot_line_reads, 426, false) {
+  begin(sim);
+  hot_line_drain(sim, 6, kMoveLines + 0x700000, false, 4);
+}
+
+// DR-28 with atomics: the same reads, and an AtomicLoad ADD from each port to its own word of the line now
+// and then; every transaction completes within the bound and memory holds every atomic's result.
+IDL_TEST(drain_hot_line_atomics, 427, false) {
+  begin(sim);
+  hot_line_drain(sim, 7, kMoveLines + 0x780000, true, 5);
+}
 
 }  // namespace idl

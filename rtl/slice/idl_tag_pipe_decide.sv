@@ -24,6 +24,7 @@ module idl_tag_pipe_decide
     input mshr_idx_t mshr_idx,
     input logic mshr_read_ok,
     input logic mshr_write_ok,
+    input logic batch_member,
     input logic wbb_match,
     input way_mask_t locked_ways,
     input way_mask_t waiting_ways,
@@ -139,8 +140,16 @@ module idl_tag_pipe_decide
         if (order_block || s5_block) begin
           decision.replay = 1'b1;
         end else if (mshr_match && is_atomic) begin
-          // an atomic never joins a miss entry and waits for it to finish
-          decision.replay = 1'b1;
+          // An atomic joins only a reopened entry that waited for it and has no read yet, and
+          // otherwise waits for the entry to finish.
+          if (batch_member && mshr_write_ok) begin
+            decision.pass = 1'b1;
+            decision.mshr_valid = 1'b1;
+            decision.mshr_idx = mshr_idx;
+            decision.event_miss = 1'b1;
+          end else begin
+            decision.replay = 1'b1;
+          end
         end else if (mshr_match) begin
           if (is_read ? mshr_read_ok : (mshr_write_ok && ack_credit_ok)) begin
             decision.pass = 1'b1;
@@ -337,8 +346,13 @@ module idl_tag_pipe_decide
           row_out.plru = choice.plru;
         end else begin
           decision.fill_done = 1'b1;
+          // Rounds of a reopened entry write the line through again, so each one merges into the
+          // line's waiting write-through where it can, because the memory port takes the writes of one
+          // line a round trip apart.
           if (op.fill_error ? (op.req.mask != '0) : op.fill_dirty) begin
             decision.wbb_valid = 1'b1;
+            decision.wbb_merge = wbb_merge_ok;
+            decision.wbb_merge_idx = wbb_merge_idx;
             decision.wbb_data_valid = 1'b1;
             decision.wbb_line = op.req.line;
             decision.wbb_strobe = op.fill_error ? op.req.mask : '1;

@@ -5,3 +5,4 @@ rtl/check/idl_slice_memmux_chk.sv
 rtl/check/idl_tag_pipe_replay_chk.sv
 rtl/check/idl_tag_pipe_lock_chk.sv
 rtl/check/idl_slice_chk.sv
+rtl/check/idl_rsv_store_chk.sv

@@ -1,0 +1,667 @@
+module tb_rsv_store;
+  import idl_pkg::*;
+  import idl_rsv_store_pkg::*;
+
+  localparam int unsigned Sets = 16;
+  localparam int unsigned SetW = $clog2(Sets);
+  localparam int unsigned Groups = Sets / GROUP_SETS;
+  localparam int unsigned Entries = RSV_ROW_ENTRIES;
+  localparam int unsigned Tags = 24;
+  localparam int unsigned Cycles = 60000;
+
+  logic clk;
+  logic rst_n;
+
+  logic read_en;
+  set_idx_t read_set;
+  line_addr_t s3_line;
+  line_addr_t s3_lines[Entries];
+  logic s4_valid;
+  rsv_request_t s4_request;
+  rsv_plan_t s4_plan;
+  logic s4_commit;
+  logic s5_hold;
+  logic s5_write;
+  line_addr_t s5_lines[Entries];
+  set_idx_t s5_sets[Entries];
+  way_t s5_ways[Entries];
+
+  idl_rsv_store #(
+      .SETS(Sets)
+  ) dut (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .powered   (1'b1),
+      .read_en   (read_en),
+      .read_set  (read_set),
+      .s3_line   (s3_line),
+      .s3_lines  (s3_lines),
+      .s4_valid  (s4_valid),
+      .s4_request(s4_request),
+      .s4_plan   (s4_plan),
+      .s4_commit (s4_commit),
+      .s5_hold   (s5_hold),
+      .s5_write  (s5_write),
+      .s5_lines  (s5_lines),
+      .s5_sets   (s5_sets),
+      .s5_ways   (s5_ways)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  int checks;
+  int errors;
+  longint cycle;
+
+  function automatic void check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  function automatic bit chance(int percent);
+    return int'($urandom % 100) < percent;
+  endfunction
+
+  // reference model of both storages
+  typedef struct {
+    bit valid;
+    bit dirty;
+    int tag;
+  } way_m;
+
+  typedef struct {
+    bit valid;
+    bit dirty;
+    int member;
+    int tag;
+  } entry_m;
+
+  way_m normal[Sets][NUM_WAYS];
+  entry_m reserve[Groups][Entries];
+  bit tree[Groups][Entries-1];
+
+  function automatic int set_of(line_addr_t line);
+    return int'(line[SetW-1:0]);
+  endfunction
+
+  function automatic int tag_of(line_addr_t line);
+    return int'(line[LINE_ADDR_W-1:SetW]);
+  endfunction
+
+  function automatic int group_of(int set);
+    return set % Groups;
+  endfunction
+
+  function automatic int member_of(int set);
+    return set / Groups;
+  endfunction
+
+  function automatic line_addr_t make_line(int tag, int set);
+    return LINE_ADDR_W'(tag) * LINE_ADDR_W'(Sets) + LINE_ADDR_W'(set);
+  endfunction
+
+  // placing a line makes its entry most recently used: every node on its path points away
+  function automatic void tree_touch(int group, int entry);
+    int node;
+    node = 0;
+    for (int level = 3; level >= 0; level--) begin
+      int side;
+      side = (entry >> level) & 1;
+      tree[group][node] = (side == 0);
+      node = 2 * node + 1 + side;
+    end
+  endfunction
+
+  function automatic int tree_victim(int group);
+    int node;
+    int entry;
+    node = 0;
+    entry = 0;
+    for (int level = 3; level >= 0; level--) begin
+      int side;
+      side = int'(tree[group][node]);
+      entry = entry * 2 + side;
+      node = 2 * node + 1 + side;
+    end
+    return entry;
+  endfunction
+
+  function automatic int normal_way(line_addr_t line);
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (normal[set_of(line)][w].valid && normal[set_of(line)][w].tag == tag_of(line)) begin
+        return w;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int reserve_entry(line_addr_t line);
+    int g;
+    g = group_of(set_of(line));
+    for (int e = 0; e < Entries; e++) begin
+      if (reserve[g][e].valid && reserve[g][e].member == member_of(set_of(line)) &&
+          reserve[g][e].tag == tag_of(line)) begin
+        return e;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic void model_clear();
+    for (int s = 0; s < Sets; s++) begin
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        normal[s][w] = '{default: 0};
+      end
+    end
+    for (int g = 0; g < Groups; g++) begin
+      for (int e = 0; e < Entries; e++) begin
+        reserve[g][e] = '{default: 0};
+      end
+      for (int n = 0; n < Entries - 1; n++) begin
+        tree[g][n] = 1'b0;
+      end
+    end
+  endfunction
+
+  // ops in flight, stage 1 to stage 5
+  typedef struct {
+    bit valid;
+    rsv_op_e op;
+    line_addr_t line;
+    bit write;
+    bit walk_invalidate;
+    rsv_mask_t walk_covered;
+  } op_m;
+
+  op_m stage[1:5];
+
+  // knobs of the running phase
+  bit enable;
+  int locked_group;
+  int issue_percent;
+  int install_percent;
+  int walk_percent;
+  int narrow_mask_percent;
+  int empty_mask_percent;
+
+  // outcome of the op in stage 5 as the model sees it
+  bit model_s5_write;
+  int model_s5_group;
+  rsv_mask_t model_s5_evict;
+  line_addr_t model_s5_evict_line[Entries];
+
+  // coverage
+  int cov_direct;
+  int cov_indirect_stay;
+  int cov_to_invalid;
+  int cov_swap;
+  int cov_swap_dirty;
+  int cov_place_free;
+  int cov_place_evict;
+  int cov_place_evict_dirty;
+  int cov_off_leave;
+  int cov_lock_replay;
+  int cov_stale_replay;
+  int cov_walk_evict;
+  int cov_miss;
+
+  function automatic int first_free(int group);
+    for (int e = 0; e < Entries; e++) begin
+      if (!reserve[group][e].valid) begin
+        return e;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic bit line_in_flight(line_addr_t line);
+    for (int s = 1; s <= 4; s++) begin
+      if (stage[s].valid && stage[s].op == RSV_OP_INSTALL && stage[s].line == line) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // new op at stage 1
+  function automatic op_m new_op();
+    op_m op;
+    int set;
+    op = '{default: 0};
+    if (!chance(issue_percent)) begin
+      return op;
+    end
+    set = int'($urandom % Sets);
+    op.valid = 1'b1;
+    op.line = make_line(int'($urandom % Tags), set);
+    if (chance(walk_percent)) begin
+      op.op = RSV_OP_WALK;
+      op.line = LINE_ADDR_W'(group_of(set));
+      op.walk_invalidate = chance(50);
+      op.walk_covered = chance(50) ? '1 : rsv_mask_t'($urandom);
+    end else if (chance(install_percent)) begin
+      // a fill waits while the op ahead can write its group
+      if ((normal_way(op.line) >= 0) || (reserve_entry(op.line) >= 0) || line_in_flight(op.line) ||
+          (stage[1].valid && group_of(set_of(stage[1].line)) == group_of(set))) begin
+        op.valid = 1'b0;
+      end else begin
+        op.op = RSV_OP_INSTALL;
+      end
+    end else begin
+      op.op = RSV_OP_LOOKUP;
+      op.write = chance(40);
+    end
+    return op;
+  endfunction
+
+  function automatic int op_group(op_m op);
+    return (op.op == RSV_OP_WALK || op.op == RSV_OP_INIT) ? int'(op.line) % Groups :
+        group_of(set_of(op.line));
+  endfunction
+
+  // normal-side facts the tag pipe would give, and the expected plan
+  way_mask_t allowed;
+  int victim_way;
+
+  function automatic void normal_choice(line_addr_t line, bit fill);
+    int set;
+    way_mask_t valid_allowed;
+    set = set_of(line);
+    allowed = '0;
+    if (!fill && chance(empty_mask_percent)) begin
+      allowed = '0;
+    end else if (chance(narrow_mask_percent)) begin
+      allowed[$urandom%NUM_WAYS] = 1'b1;
+      allowed[$urandom%NUM_WAYS] = 1'b1;
+    end else begin
+      allowed = '1;
+    end
+    victim_way = -1;
+    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+      if (allowed[w] && !normal[set][w].valid) begin
+        victim_way = w;
+      end
+    end
+    if (victim_way < 0 && allowed != '0) begin
+      do begin
+        victim_way = int'($urandom % NUM_WAYS);
+      end while (!allowed[victim_way]);
+    end
+  endfunction
+
+  function automatic rsv_request_t make_request(op_m op);
+    rsv_request_t r;
+    int set;
+    r = '0;
+    r.op = op.valid ? op.op : RSV_OP_NONE;
+    r.enable = enable;
+    r.unit_locked = op.valid && (op_group(op) == locked_group);
+    r.write = op.write;
+    r.walk_invalidate = op.walk_invalidate;
+    r.walk_covered = op.walk_covered;
+    if (op.valid && (op.op == RSV_OP_LOOKUP || op.op == RSV_OP_INSTALL)) begin
+      set = set_of(op.line);
+      normal_choice(op.line, op.op == RSV_OP_INSTALL);
+      r.normal_hit = (normal_way(op.line) >= 0);
+      r.alloc_ok = (allowed != '0);
+      r.victim_ok = (victim_way >= 0);
+      if (victim_way >= 0) begin
+        r.victim_valid = normal[set][victim_way].valid;
+        r.victim_dirty = normal[set][victim_way].dirty;
+        r.victim_line = make_line(normal[set][victim_way].tag, set);
+      end
+    end
+    return r;
+  endfunction
+
+  function automatic set_idx_t location_set(int group, int entry);
+    return set_idx_t'((entry / 4) * Groups + group);
+  endfunction
+
+  // compares the plan with the model, then applies a committed op to the model
+  function automatic bit check_and_apply(op_m op, rsv_request_t r, rsv_plan_t p, bit stale);
+    int set;
+    int g;
+    int member;
+    int hit_entry;
+    bit expect_replay;
+    bit commit;
+    g = op_group(op);
+    expect_replay = 1'b0;
+    model_s5_evict = '0;
+    unique case (op.op)
+      RSV_OP_LOOKUP: begin
+        set = set_of(op.line);
+        member = member_of(set);
+        hit_entry = reserve_entry(op.line);
+        check(!(r.normal_hit && hit_entry >= 0), "model holds a line twice");
+        // behind a row write the compare is a cycle old, and the op replays
+        if (!stale) begin
+          check(p.indirect_hit == (!r.normal_hit && hit_entry >= 0), "indirect hit");
+        end
+        if (r.normal_hit) begin
+          cov_direct++;
+        end else if (hit_entry < 0) begin
+          cov_miss++;
+        end
+        if (stale) begin
+          expect_replay = 1'b1;
+          cov_stale_replay++;
+        end else if (hit_entry >= 0 && !r.normal_hit) begin
+          bit may_move;
+          check(p.entry == rsv_entry_t'(hit_entry), "hit entry");
+          check(p.entry_dirty == reserve[g][hit_entry].dirty, "hit entry dirty");
+          check(p.entry_set == location_set(g, hit_entry), "hit location set");
+          check(p.entry_way == way_t'(NUM_WAYS + hit_entry % 4), "hit location way");
+          may_move = r.alloc_ok && r.victim_ok && (!r.victim_valid || r.enable);
+          if (may_move && r.unit_locked) begin
+            expect_replay = 1'b1;
+            cov_lock_replay++;
+          end else if (may_move && !r.victim_valid) begin
+            check(p.move == RSV_MOVE_TO_INVALID, "move into an invalid way");
+          end else if (may_move) begin
+            check(p.move == RSV_MOVE_SWAP, "swap with the victim");
+          end else begin
+            check(p.move == RSV_MOVE_NONE, "indirect hit stays");
+          end
+        end else begin
+          check(p.move == RSV_MOVE_NONE, "no move without an indirect hit");
+        end
+      end
+      RSV_OP_INSTALL: begin
+        set = set_of(op.line);
+        if (stale) begin
+          expect_replay = 1'b1;
+        end else if (r.victim_valid && r.enable) begin
+          if (r.unit_locked) begin
+            expect_replay = 1'b1;
+            cov_lock_replay++;
+          end else begin
+            int target;
+            target = first_free(g);
+            if (target < 0) begin
+              target = tree_victim(g);
+            end
+            check(p.move == RSV_MOVE_PLACE, "victim placed");
+            check(p.entry == rsv_entry_t'(target), "placed entry");
+            check(p.entry_set == location_set(g, target), "placed location set");
+            check(p.evict_valid == reserve[g][target].valid, "placement evicts");
+            check(p.evict_dirty == (reserve[g][target].valid && reserve[g][target].dirty),
+                  "evicted entry dirty");
+            if (reserve[g][target].valid) begin
+              check(p.evict_line == make_line(
+                    reserve[g][target].tag, reserve[g][target].member * Groups + g),
+                    "evicted line");
+            end
+          end
+        end else begin
+          check(p.move == RSV_MOVE_NONE, "victim leaves the cache");
+        end
+      end
+      RSV_OP_WALK: begin
+        if (stale) begin
+          expect_replay = 1'b1;
+        end else begin
+          for (int e = 0; e < Entries; e++) begin
+            bit evict;
+            evict = op.walk_covered[e] && reserve[g][e].valid && reserve[g][e].dirty;
+            check(p.walk_evict[e] == evict, "walker write-back of an entry");
+            model_s5_evict[e] = evict;
+            model_s5_evict_line[e] = make_line(reserve[g][e].tag, reserve[g][e].member * Groups + g);
+          end
+        end
+      end
+      default: begin
+      end
+    endcase
+    check(p.replay == expect_replay, $sformatf("replay (op %s)", op.op.name()));
+
+    // the rest of the pipe may replay the op too
+    commit = !p.replay && chance(90);
+    if (!commit) begin
+      model_s5_evict = '0;
+      return 1'b0;
+    end
+
+    unique case (op.op)
+      RSV_OP_LOOKUP: begin
+        int w;
+        set = set_of(op.line);
+        w = normal_way(op.line);
+        hit_entry = reserve_entry(op.line);
+        if (w >= 0) begin
+          normal[set][w].dirty |= op.write;
+        end else if (hit_entry >= 0) begin
+          bit dirty;
+          dirty = reserve[g][hit_entry].dirty || op.write;
+          if (p.move == RSV_MOVE_TO_INVALID) begin
+            reserve[g][hit_entry] = '{default: 0};
+            normal[set][victim_way] = '{valid: 1'b1, dirty: dirty, tag: tag_of(op.line)};
+            cov_to_invalid++;
+          end else if (p.move == RSV_MOVE_SWAP) begin
+            cov_swap_dirty += int'(normal[set][victim_way].dirty);
+            reserve[g][hit_entry] = '{valid: 1'b1, dirty: normal[set][victim_way].dirty,
+                                      member: member_of(set), tag: normal[set][victim_way].tag};
+            tree_touch(g, hit_entry);
+            normal[set][victim_way] = '{valid: 1'b1, dirty: dirty, tag: tag_of(op.line)};
+            cov_swap++;
+          end else begin
+            reserve[g][hit_entry].dirty = dirty;
+            cov_indirect_stay++;
+          end
+        end
+      end
+      RSV_OP_INSTALL: begin
+        set = set_of(op.line);
+        if (p.move == RSV_MOVE_PLACE) begin
+          int target;
+          target = int'(p.entry);
+          if (reserve[g][target].valid) begin
+            cov_place_evict++;
+            cov_place_evict_dirty += int'(reserve[g][target].dirty);
+          end else begin
+            cov_place_free++;
+          end
+          reserve[g][target] = '{valid: 1'b1, dirty: normal[set][victim_way].dirty,
+                                 member: member_of(set), tag: normal[set][victim_way].tag};
+          tree_touch(g, target);
+        end else if (r.victim_valid) begin
+          cov_off_leave++;
+        end
+        normal[set][victim_way] = '{valid: 1'b1, dirty: op.write, tag: tag_of(op.line)};
+      end
+      RSV_OP_WALK: begin
+        for (int e = 0; e < Entries; e++) begin
+          if (op.walk_covered[e] && reserve[g][e].valid) begin
+            cov_walk_evict += int'(reserve[g][e].dirty);
+            reserve[g][e].dirty = 1'b0;
+            if (op.walk_invalidate) begin
+              reserve[g][e].valid = 1'b0;
+            end
+          end
+        end
+      end
+      RSV_OP_INIT: begin
+        for (int e = 0; e < Entries; e++) begin
+          reserve[g][e] = '{default: 0};
+        end
+        for (int n = 0; n < Entries - 1; n++) begin
+          tree[g][n] = 1'b0;
+        end
+      end
+      default: begin
+      end
+    endcase
+    return p.row_write;
+  endfunction
+
+  // drive on the falling edge, sample the plan before the rising edge
+  rsv_request_t request;
+  bit stale;
+  bit wrote;
+  bit prev_evict_check;
+  rsv_mask_t prev_evict;
+  line_addr_t prev_evict_line[Entries];
+
+  task automatic run_cycles(int count);
+    repeat (count) begin
+      @(negedge clk);
+      cycle++;
+
+      // write-back lines of the walker slot that entered stage 5
+      if (prev_evict_check) begin
+        for (int e = 0; e < Entries; e++) begin
+          if (prev_evict[e]) begin
+            check(s5_lines[e] == prev_evict_line[e], "walker write-back line at stage 5");
+          end
+          check(s5_sets[e] == location_set(model_s5_group, e), "entry location set at stage 5");
+          check(s5_ways[e] == way_t'(NUM_WAYS + e % 4), "entry location way at stage 5");
+        end
+      end
+
+      stage[1] = new_op();
+      read_en = stage[1].valid;
+      read_set = stage[1].valid ? set_idx_t'(stage[1].line[SetW-1:0]) : '0;
+      s3_line = stage[3].line;
+      request = make_request(stage[4]);
+      s4_valid = stage[4].valid;
+      s4_request = request;
+      s5_hold = 1'b0;
+      #1;
+      stale = model_s5_write && stage[4].valid && (model_s5_group == op_group(stage[4]));
+      wrote = 1'b0;
+      model_s5_evict = '0;
+      if (stage[4].valid) begin
+        wrote = check_and_apply(stage[4], request, s4_plan, stale);
+        s4_commit = wrote || (!s4_plan.replay && !s4_plan.row_write);
+        if (!wrote && s4_plan.row_write && !s4_plan.replay) begin
+          s4_commit = 1'b0;
+        end
+      end else begin
+        s4_commit = 1'b0;
+      end
+      prev_evict_check = wrote && (stage[4].op == RSV_OP_WALK);
+      prev_evict = model_s5_evict;
+      prev_evict_line = model_s5_evict_line;
+      if (wrote) begin
+        model_s5_group = op_group(stage[4]);
+      end
+      model_s5_write = wrote;
+
+      @(posedge clk);
+      for (int s = 5; s > 1; s--) begin
+        stage[s] = stage[s-1];
+      end
+    end
+  endtask
+
+  // a walk of every row, as the tag initialization does
+  task automatic init_rows();
+    for (int g = 0; g < Groups; g++) begin
+      @(negedge clk);
+      read_en = 1'b1;
+      read_set = set_idx_t'(g);
+      s4_valid = 1'b0;
+      s4_commit = 1'b0;
+      @(negedge clk);
+      read_en = 1'b0;
+      @(negedge clk);
+      @(negedge clk);
+      s4_valid = 1'b1;
+      s4_request = '0;
+      s4_request.op = RSV_OP_INIT;
+      s4_commit = 1'b1;
+      #1;
+      check(s4_plan.row_write && !s4_plan.replay, "row initialization");
+      @(negedge clk);
+      s4_valid = 1'b0;
+      s4_commit = 1'b0;
+    end
+    @(negedge clk);
+    @(negedge clk);
+    model_clear();
+  endtask
+
+  task automatic phase(string name, int count);
+    $display("phase %s: enable %0d lock %0d", name, enable, locked_group);
+    run_cycles(count);
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    read_en = 1'b0;
+    read_set = '0;
+    s3_line = '0;
+    s4_valid = 1'b0;
+    s4_request = '0;
+    s4_commit = 1'b0;
+    s5_hold = 1'b0;
+    for (int s = 1; s <= 5; s++) begin
+      stage[s] = '{default: 0};
+    end
+    model_s5_write = 1'b0;
+    prev_evict_check = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    init_rows();
+
+    issue_percent = 70;
+    install_percent = 45;
+    walk_percent = 0;
+    narrow_mask_percent = 80;
+    empty_mask_percent = 5;
+    locked_group = -1;
+
+    enable = 1'b1;
+    phase("fill and swap", Cycles / 4);
+
+    locked_group = 1;
+    phase("walk unit lock on group 1", Cycles / 8);
+    locked_group = -1;
+
+    enable = 1'b0;
+    walk_percent = 3;
+    phase("reserve off under traffic, walker slots", Cycles / 8);
+
+    enable = 1'b1;
+    walk_percent = 1;
+    phase("reserve on again", Cycles / 4);
+
+    issue_percent = 100;
+    narrow_mask_percent = 95;
+    locked_group = 2;
+    phase("back to back", Cycles / 4);
+
+    repeat (8) @(negedge clk);
+    $display("direct %0d miss %0d indirect stay %0d to invalid %0d swap %0d (dirty victim %0d)",
+             cov_direct, cov_miss, cov_indirect_stay, cov_to_invalid, cov_swap, cov_swap_dirty);
+    $display("place free %0d place evict %0d (dirty %0d) leave while off %0d",
+             cov_place_free, cov_place_evict, cov_place_evict_dirty, cov_off_leave);
+    $display("lock replay %0d stale replay %0d walker write-backs %0d",
+             cov_lock_replay, cov_stale_replay, cov_walk_evict);
+    check(cov_direct > 0 && cov_miss > 0, "direct hits and misses seen");
+    check(cov_indirect_stay > 0, "indirect hit that stays seen");
+    check(cov_to_invalid > 0, "indirect hit into an invalid way seen");
+    check(cov_swap > 0 && cov_swap_dirty > 0, "swap with a dirty victim seen");
+    check(cov_place_free > 0, "victim move to a free entry seen");
+    check(cov_place_evict > 0 && cov_place_evict_dirty > 0, "LRU eviction of a dirty entry seen");
+    check(cov_off_leave > 0, "victim leaving while reserve storage is off seen");
+    check(cov_lock_replay > 0, "moves replaying under the walk unit lock seen");
+    check(cov_stale_replay > 0, "replay behind a row write seen");
+    check(cov_walk_evict > 0, "walker write-back seen");
+    if (errors == 0) begin
+      $display("PASS %0d checks", checks);
+    end else begin
+      $display("FAIL %0d of %0d checks", errors, checks);
+      $fatal(1, "tb_rsv_store failed");
+    end
+    $finish;
+  end
+
+endmodule

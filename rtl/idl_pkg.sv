@@ -288,7 +288,8 @@ package idl_pkg;
     DA_MERGE       = 3'd2,
     DA_EVICT       = 3'd3,
     DA_EVICT_WRITE = 3'd4,
-    DA_MOVE        = 3'd5
+    DA_MOVE        = 3'd5,
+    DA_SWAP        = 3'd6
   } da_op_e;
 
   typedef struct packed {

@@ -6,7 +6,7 @@ module idl_data_array_bank_chk (
     input logic d_writes,
     input logic hazard,
     input logic head_cross_source,
-    input logic head_move_dest,
+    input logic head_dest_only,
     input logic xfer_busy,
     input logic xfer_valid,
     input logic xfer_take,
@@ -14,7 +14,11 @@ module idl_data_array_bank_chk (
     input logic peer_xfer_take,
     input logic ram_en,
     input logic ram_we,
-    input logic r_valid
+    input logic r_valid,
+    input logic r_swap_within,
+    input logic e_valid,
+    input logic swap_wait,
+    input logic swap_write
 );
 
   // issue slot
@@ -28,7 +32,19 @@ module idl_data_array_bank_chk (
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> !hazard);
 
   read_reaches_decode :
-  assert property (@(posedge clk) disable iff (!rst_n) ram_en && !ram_we |=> r_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ram_en && !ram_we && !r_swap_within |=> r_valid);
+
+  // swaps own the port until their last write
+  no_issue_during_swap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop |-> !r_swap_within && !e_valid && !swap_wait);
+
+  swap_ends_with_write :
+  assert property (@(posedge clk) disable iff (!rst_n) r_swap_within |=> ##1 e_valid);
+
+  swap_write_when_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) swap_write |-> swap_wait && !d_writes);
 
   // move hand-over
   one_move_in_flight :
@@ -42,7 +58,7 @@ module idl_data_array_bank_chk (
 
   take_when_offered :
   assert property (@(posedge clk) disable iff (!rst_n)
-      peer_xfer_take |-> peer_xfer_valid && pop && head_move_dest);
+      peer_xfer_take |-> peer_xfer_valid && ((pop && head_dest_only) || swap_write));
 
   offer_held :
   assert property (@(posedge clk) disable iff (!rst_n) xfer_valid && !xfer_take |=> xfer_valid);
@@ -57,7 +73,7 @@ bind idl_data_array_bank idl_data_array_bank_chk u_data_array_bank_chk (
     .d_writes         (d_writes),
     .hazard           (hazard),
     .head_cross_source(head_cross_source),
-    .head_move_dest   (head.move_dest),
+    .head_dest_only   (head_dest_only),
     .xfer_busy        (xfer_busy),
     .xfer_valid       (xfer_valid),
     .xfer_take        (xfer_take),
@@ -65,5 +81,9 @@ bind idl_data_array_bank idl_data_array_bank_chk u_data_array_bank_chk (
     .peer_xfer_take   (peer_xfer_take),
     .ram_en           (ram_en),
     .ram_we           (ram_we),
-    .r_valid          (r_valid)
+    .r_valid          (r_valid),
+    .r_swap_within    (r_swap_within),
+    .e_valid          (e_valid),
+    .swap_wait        (swap_wait),
+    .swap_write       (swap_write)
 );

@@ -31,8 +31,8 @@ module idl_data_array_chk
 
   cmd_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_valid |-> (cmd_op <= DA_MOVE) && (32'(cmd_set) < SETS) &&
-      ((cmd_op != DA_MOVE) || (32'(cmd_move_set) < SETS)));
+      cmd_valid |-> (cmd_op <= DA_SWAP) && (32'(cmd_set) < SETS) &&
+      ((cmd_op != DA_MOVE && cmd_op != DA_SWAP) || (32'(cmd_move_set) < SETS)));
 
   // queue entries against credits
   logic [DA_BANKS-1:0][OutstandingW-1:0] outstanding;

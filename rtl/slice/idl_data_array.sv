@@ -43,10 +43,11 @@ module idl_data_array
   logic           [DA_BANKS-1:0] event_pop;
 
   // command split
-  // A move whose ways sit in different banks takes an entry, and a credit, in each bank.
+  // A move or swap whose ways sit in different banks takes an entry, and a credit, in each bank.
   logic                          cmd_cross;
 
-  assign cmd_cross = (cmd_if.cmd.op == DA_MOVE) && (cmd_if.cmd.way[0] != cmd_if.cmd.move_way[0]);
+  assign cmd_cross = ((cmd_if.cmd.op == DA_MOVE) || (cmd_if.cmd.op == DA_SWAP)) &&
+      (cmd_if.cmd.way[0] != cmd_if.cmd.move_way[0]);
 
   always_comb begin
     for (int bank = 0; bank < DA_BANKS; bank++) begin

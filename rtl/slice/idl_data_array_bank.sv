@@ -59,14 +59,15 @@ module idl_data_array_bank
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // the second access of a merge, an evict-write or a move inside the bank
+  // the second access of a merge, an evict-write, or a move or swap inside the bank
   function automatic logic writes_later(da_op_e op, logic between_banks);
-    return (op == DA_MERGE) || (op == DA_EVICT_WRITE) || (op == DA_MOVE && !between_banks);
+    return (op == DA_MERGE) || (op == DA_EVICT_WRITE) ||
+        ((op == DA_MOVE || op == DA_SWAP) && !between_banks);
   endfunction
 
   function automatic line_idx_t later_line(da_op_e op, set_idx_t set, way_t way, set_idx_t move_set,
                                            way_t move_way);
-    return (op == DA_MOVE) ? line_index(move_set, move_way) : line_index(set, way);
+    return (op == DA_MOVE || op == DA_SWAP) ? line_index(move_set, move_way) : line_index(set, way);
   endfunction
 
   // command queue
@@ -116,10 +117,20 @@ module idl_data_array_bank
   logic                       head_checked;
   line_idx_t                  head_line;
 
-  assign head_cross = (head.cmd.op == DA_MOVE) && (head.cmd.way[0] != head.cmd.move_way[0]);
-  assign head_cross_source = head_cross && !head.move_dest;
-  assign head_reads = !head.move_dest && (head.cmd.op != DA_WRITE);
-  assign head_checked = head_reads && (head.cmd.op != DA_MOVE);
+  // A swap between banks is a source and a destination in both banks: each bank reads its own
+  // line, hands it over, and then waits to write the line of the other bank.
+  logic head_swap;
+  logic head_swap_cross;
+  logic head_dest_only;
+
+  assign head_swap = (head.cmd.op == DA_SWAP);
+  assign head_cross = ((head.cmd.op == DA_MOVE) || head_swap) &&
+      (head.cmd.way[0] != head.cmd.move_way[0]);
+  assign head_swap_cross = head_swap && head_cross;
+  assign head_dest_only = head.move_dest && !head_swap;
+  assign head_cross_source = head_cross && !head_dest_only;
+  assign head_reads = !head_dest_only && (head.cmd.op != DA_WRITE);
+  assign head_checked = head_reads && (head.cmd.op != DA_MOVE) && !head_swap;
 
   always_comb begin
     if (head.move_dest) begin
@@ -141,6 +152,18 @@ module idl_data_array_bank
     end
   end
 
+  // swaps
+  // A swap inside the bank reads its second line in the cycle after its first, writes the
+  // first line's codewords over the second in its d stage and the second's over the first one
+  // cycle later. It issues only when no write of the command ahead can take the port meanwhile.
+  logic      r_swap_within;
+  logic      e_valid;
+  line_idx_t e_line;
+  line_ecc_t e_raw;
+  logic      swap_wait;
+  line_idx_t swap_line;
+  logic      swap_write;
+
   // issue
   // The slot two cycles after a read-then-write command belongs to its write. A command that
   // touches the line whose write is still one cycle away waits, so it never reads stale data or
@@ -157,11 +180,15 @@ module idl_data_array_bank
   assign r_write_line = later_line(r_cmd.op, r_cmd.set, r_cmd.way, r_cmd.move_set, r_cmd.move_way);
   assign hazard = r_writes && (r_write_line == head_line);
 
-  assign issue_want = !queue_empty && !d_writes && !hazard &&
-      !(head_cross_source && xfer_busy) && !(head.move_dest && !peer_xfer_valid) &&
+  assign r_swap_within = r_valid && (r_cmd.op == DA_SWAP) && !r_cross;
+  assign swap_write = swap_wait && peer_xfer_valid && !d_writes;
+
+  assign issue_want = !queue_empty && !d_writes && !hazard && !r_swap_within && !e_valid &&
+      !swap_wait && !(head_swap && !head_cross && r_writes) &&
+      !(head_cross_source && xfer_busy) && !(head_dest_only && !peer_xfer_valid) &&
       !(head_checked && !event_room);
   assign pop = issue_want && issue_grant;
-  assign peer_xfer_take = pop && head.move_dest;
+  assign peer_xfer_take = (pop && head_dest_only) || swap_write;
 
   // merge and second-access data
   logic       [ECC_WORDS-1:0] word_full;
@@ -226,13 +253,26 @@ module idl_data_array_bank
       ram_en   = !((d_cmd.op == DA_MERGE) && merge_replay);
       ram_we   = 1'b1;
       ram_addr = later_line(d_cmd.op, d_cmd.set, d_cmd.way, d_cmd.move_set, d_cmd.move_way);
-      if (d_cmd.op == DA_MOVE) begin
+      if (d_cmd.op == DA_MOVE || d_cmd.op == DA_SWAP) begin
         ram_wdata = d_raw;
       end
+    end else if (r_swap_within) begin
+      ram_en   = 1'b1;
+      ram_addr = line_index(r_cmd.move_set, r_cmd.move_way);
+    end else if (e_valid) begin
+      ram_en    = 1'b1;
+      ram_we    = 1'b1;
+      ram_addr  = e_line;
+      ram_wdata = e_raw;
+    end else if (swap_write) begin
+      ram_en    = 1'b1;
+      ram_we    = 1'b1;
+      ram_addr  = swap_line;
+      ram_wdata = peer_xfer_line;
     end else if (pop) begin
       ram_en = 1'b1;
       ram_we = !head_reads;
-      if (head.move_dest) begin
+      if (head_dest_only) begin
         ram_wdata = peer_xfer_line;
       end
     end
@@ -342,8 +382,33 @@ module idl_data_array_bank
   end
 
   always_ff @(posedge clk) begin
-    if (r_valid && r_cmd.op == DA_MOVE && !r_cross) begin
+    if (r_valid && (r_cmd.op == DA_MOVE || r_cmd.op == DA_SWAP) && !r_cross) begin
       d_raw <= read_line;
+    end
+  end
+
+  // the last write of a swap inside the bank, and the wait of a swap between banks
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      e_valid   <= 1'b0;
+      swap_wait <= 1'b0;
+    end else begin
+      e_valid <= d_valid && (d_cmd.op == DA_SWAP) && !d_cross;
+      if (pop && head_swap_cross) begin
+        swap_wait <= 1'b1;
+      end else if (swap_write) begin
+        swap_wait <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (d_valid && (d_cmd.op == DA_SWAP) && !d_cross) begin
+      e_line <= line_index(d_cmd.set, d_cmd.way);
+      e_raw  <= read_line;
+    end
+    if (pop && head_swap_cross) begin
+      swap_line <= head_line;
     end
   end
 
@@ -361,7 +426,7 @@ module idl_data_array_bank
       end else if (xfer_take) begin
         xfer_busy <= 1'b0;
       end
-      if (r_valid && r_cmd.op == DA_MOVE && r_cross) begin
+      if (r_valid && (r_cmd.op == DA_MOVE || r_cmd.op == DA_SWAP) && r_cross) begin
         xfer_valid_q <= 1'b1;
       end else if (xfer_take) begin
         xfer_valid_q <= 1'b0;
@@ -370,7 +435,7 @@ module idl_data_array_bank
   end
 
   always_ff @(posedge clk) begin
-    if (r_valid && r_cmd.op == DA_MOVE && r_cross) begin
+    if (r_valid && (r_cmd.op == DA_MOVE || r_cmd.op == DA_SWAP) && r_cross) begin
       xfer_line_q <= read_line;
     end
   end
@@ -382,8 +447,8 @@ module idl_data_array_bank
   logic r_checked;
   logic d_checked;
 
-  assign r_checked = r_valid && (r_cmd.op != DA_MOVE);
-  assign d_checked = d_valid && (d_cmd.op != DA_MOVE);
+  assign r_checked = r_valid && (r_cmd.op != DA_MOVE) && (r_cmd.op != DA_SWAP);
+  assign d_checked = d_valid && (d_cmd.op != DA_MOVE) && (d_cmd.op != DA_SWAP);
 
   assign wbb_valid = d_valid && (d_cmd.op == DA_EVICT || d_cmd.op == DA_EVICT_WRITE);
   assign wbb_data.idx = d_cmd.wbb;

@@ -229,6 +229,8 @@ module tb_data_array;
   int unsigned seen_wbb_poison;
   int unsigned seen_moves_within;
   int unsigned seen_moves_between;
+  int unsigned seen_swaps_within;
+  int unsigned seen_swaps_between;
   int unsigned seen_same_line_pairs;
   int unsigned seen_held_answers;
   int unsigned seen_bank_waits;
@@ -349,6 +351,31 @@ module tb_data_array;
           model_flips[cmd.move_set][cmd.move_way][word] = model_flips[set][way][word];
         end
       end
+      DA_SWAP: begin
+        line_data_t data;
+        logic [WORDS-1:0] poison;
+        logic [CODE_BITS-1:0] flips[WORDS];
+        if (cmd.way[0] == cmd.move_way[0]) begin
+          seen_swaps_within++;
+        end else begin
+          seen_swaps_between++;
+        end
+        data = model_data[cmd.move_set][cmd.move_way];
+        poison = model_poison[cmd.move_set][cmd.move_way];
+        for (int word = 0; word < WORDS; word++) begin
+          flips[word] = model_flips[cmd.move_set][cmd.move_way][word];
+        end
+        model_data[cmd.move_set][cmd.move_way]   = model_data[set][way];
+        model_poison[cmd.move_set][cmd.move_way] = model_poison[set][way];
+        for (int word = 0; word < WORDS; word++) begin
+          model_flips[cmd.move_set][cmd.move_way][word] = model_flips[set][way][word];
+        end
+        model_data[set][way] = data;
+        model_poison[set][way] = poison;
+        for (int word = 0; word < WORDS; word++) begin
+          model_flips[set][way][word] = flips[word];
+        end
+      end
       default:  check(1'b0, "testbench built an illegal command");
     endcase
   endtask
@@ -359,7 +386,7 @@ module tb_data_array;
     bit between;
     bank = int'(cmd.way[0]);
     other = DA_BANKS - 1 - bank;
-    between = (cmd.op == DA_MOVE) && (cmd.way[0] != cmd.move_way[0]);
+    between = (cmd.op == DA_MOVE || cmd.op == DA_SWAP) && (cmd.way[0] != cmd.move_way[0]);
     cmd_if.valid = 1'b0;
     while (credits[bank] == 0 || (between && credits[other] == 0)) begin
       seen_bank_waits++;
@@ -435,6 +462,14 @@ module tb_data_array;
     return cmd;
   endfunction
 
+  function automatic da_cmd_t make_swap(int set, int way, int move_set, int move_way);
+    da_cmd_t cmd;
+    cmd = make_cmd(DA_SWAP, set, way);
+    cmd.move_set = set_idx_t'(move_set);
+    cmd.move_way = way_t'(move_way);
+    return cmd;
+  endfunction
+
   function automatic da_cmd_t make_move(int set, int way, int move_set, int move_way);
     da_cmd_t cmd;
     cmd = make_cmd(DA_MOVE, set, way);
@@ -472,10 +507,11 @@ module tb_data_array;
     else if (pick < 65) op = DA_MERGE;
     else if (pick < 75) op = DA_EVICT;
     else if (pick < 85) op = DA_EVICT_WRITE;
-    else op = DA_MOVE;
+    else if (pick < 93) op = DA_MOVE;
+    else op = DA_SWAP;
 
     cmd = make_cmd(op, set, way);
-    if (op == DA_MOVE) begin
+    if (op == DA_MOVE || op == DA_SWAP) begin
       slot = $urandom_range(3);
       if ($urandom_range(9) < 4) begin
         cmd.move_set = set_idx_t'(recent_set[slot]);
@@ -807,6 +843,21 @@ module tb_data_array;
     send(make_cmd(DA_READ, 9, 1));
     send(make_cmd(DA_READ, 9, 2));
 
+    // swaps inside a bank and between banks, an error travelling each way, reads right behind
+    quiesce();
+    inject(11, 0, 2, 17, -1);
+    inject(11, 5, 4, 40, 41);
+    send(make_swap(11, 0, 11, 2));
+    send(make_cmd(DA_READ, 11, 2));
+    send(make_cmd(DA_READ, 11, 0));
+    send(make_swap(11, 2, 11, 5));
+    send(make_swap(11, 5, 11, 2));
+    send(make_cmd(DA_READ, 11, 5));
+    send(make_swap(11, 2, 12, 13));
+    send(make_cmd(DA_WRITE, 12, 13));
+    send(make_cmd(DA_READ, 11, 2));
+    send(make_cmd(DA_READ, 12, 13));
+
     // read, merge and read of one line back to back
     send(make_cmd(DA_READ, 10, 10));
     send(make_cmd(DA_MERGE, 10, 10));
@@ -951,6 +1002,7 @@ module tb_data_array;
     check(seen_dirty_poison > 0, "no dirty-line poison seen");
     check(seen_wbb_poison > 0, "no poisoned eviction seen");
     check(seen_moves_within > 0 && seen_moves_between > 0, "moves not covered");
+    check(seen_swaps_within > 0 && seen_swaps_between > 0, "swaps not covered");
     check(seen_same_line_pairs > 0, "no back-to-back commands to one line");
     check(seen_held_answers > 0, "answer backpressure never applied");
     check(seen_event_stalls > 0, "event queue never full");

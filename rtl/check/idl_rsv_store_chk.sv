@@ -35,26 +35,40 @@ module idl_rsv_store_chk
       s4_valid && (s4_request.op == RSV_OP_LOOKUP) && !s4_stale |->
       !(s4_request.normal_hit && s4_hit));
 
-  // fills are admitted only when no op ahead writes their group
+  // fills and re-runs are admitted only when no op ahead writes their group
   install_never_stale :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s4_valid && (s4_request.op == RSV_OP_INSTALL) |-> !s4_stale);
+      s4_valid && ((s4_request.op == RSV_OP_INSTALL) || (s4_request.op == RSV_OP_DROP)) |->
+      !s4_stale);
 
   commit_without_replay :
   assert property (@(posedge clk) disable iff (!rst_n)
       s4_valid && s4_commit |-> !s4_plan.replay);
 
-  // placement takes a free entry while the row has one
+  // placement takes a free entry, and an entry is freed only when none is
   place_in_free_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s4_valid && (s4_plan.move == RSV_MOVE_PLACE) && (s4_free_vec != '0) |->
-      !s4_place_valid && !s4_plan.evict_valid);
+      s4_valid && (s4_plan.move == RSV_MOVE_PLACE) |-> !s4_place_valid && !s4_plan.evict_valid);
+
+  evict_only_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s4_valid && (s4_plan.move == RSV_MOVE_EVICT) |-> (s4_free_vec == '0) && s4_plan.evict_valid);
+
+  // a request never moves a line itself
+  request_moves_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s4_valid && (s4_request.op == RSV_OP_LOOKUP) |-> (s4_plan.move == RSV_MOVE_NONE));
 
   // nothing enters reserve storage while it is off or under the walk unit lock
   no_entry_while_off :
   assert property (@(posedge clk) disable iff (!rst_n)
       s4_valid && ((s4_plan.move == RSV_MOVE_PLACE) || (s4_plan.move == RSV_MOVE_SWAP)) |->
       s4_request.enable && !s4_request.unit_locked && s4_request.victim_valid);
+
+  no_place_over_lock :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s4_valid && (s4_request.op == RSV_OP_INSTALL) && s4_request.place_locked |->
+      (s4_plan.move == RSV_MOVE_NONE));
 
   no_move_under_unit_lock :
   assert property (@(posedge clk) disable iff (!rst_n)

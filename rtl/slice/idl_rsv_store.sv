@@ -229,7 +229,21 @@ module idl_rsv_store
     s4_plan.entry = s4_hit_entry;
 
     unique case (s4_request.op)
+      // a request is served where the line is and only marks it dirty, and a swap op that
+      // follows an indirect hit moves the line into the normal set
       RSV_OP_LOOKUP: begin
+        s4_plan.indirect_hit = s4_hit && !s4_request.normal_hit;
+        s4_plan.entry_dirty = s4_hit_dirty;
+        s4_plan.swap_wanted = s4_plan.indirect_hit && s4_may_move;
+        if (s4_stale) begin
+          s4_plan.replay = 1'b1;
+        end else if (s4_plan.indirect_hit && s4_request.write && !s4_hit_dirty) begin
+          s4_plan.row_write = 1'b1;
+          s4_new_row.entry[s4_hit_entry].dirty = 1'b1;
+        end
+      end
+
+      RSV_OP_SWAP: begin
         s4_plan.indirect_hit = s4_hit && !s4_request.normal_hit;
         s4_plan.entry_dirty = s4_hit_dirty;
         if (s4_stale) begin
@@ -240,36 +254,50 @@ module idl_rsv_store
           end else if (!s4_request.victim_valid) begin
             s4_plan.move = RSV_MOVE_TO_INVALID;
             s4_plan.row_write = 1'b1;
-            s4_new_row.entry[s4_hit_entry].valid = 1'b0;
-            s4_new_row.entry[s4_hit_entry].dirty = 1'b0;
+            s4_new_row.entry[s4_hit_entry] = '0;
           end else begin
             s4_plan.move = RSV_MOVE_SWAP;
             s4_plan.row_write = 1'b1;
             s4_new_row.entry[s4_hit_entry] = s4_victim;
             s4_new_row.plru = rsv_plru_touch(s4_row.plru, s4_hit_entry);
           end
-        end else if (s4_plan.indirect_hit && s4_request.write && !s4_hit_dirty) begin
-          s4_plan.row_write = 1'b1;
-          s4_new_row.entry[s4_hit_entry].dirty = 1'b1;
         end
       end
 
+      // A fill with a valid victim first frees the LRU entry of a full row, then moves the
+      // victim into a free entry, and installs once its way is free. Each step is one data
+      // array command, and the fill is presented again after each.
       RSV_OP_INSTALL: begin
         s4_plan.entry = s4_place_entry;
         if (s4_stale) begin
           s4_plan.replay = 1'b1;
         end else if (s4_request.victim_valid && s4_request.enable) begin
-          if (s4_request.unit_locked) begin
+          if (s4_request.unit_locked || s4_request.place_locked) begin
             s4_plan.replay = 1'b1;
+          end else if (s4_place_tag.valid) begin
+            s4_plan.move = RSV_MOVE_EVICT;
+            s4_plan.row_write = 1'b1;
+            s4_plan.evict_valid = 1'b1;
+            s4_plan.evict_dirty = s4_place_tag.dirty;
+            s4_plan.evict_line = entry_line(s4_place_tag, s4_group);
+            s4_new_row.entry[s4_place_entry] = '0;
           end else begin
             s4_plan.move = RSV_MOVE_PLACE;
             s4_plan.row_write = 1'b1;
-            s4_plan.evict_valid = s4_place_tag.valid;
-            s4_plan.evict_dirty = s4_place_tag.valid && s4_place_tag.dirty;
-            s4_plan.evict_line = entry_line(s4_place_tag, s4_group);
             s4_new_row.entry[s4_place_entry] = s4_victim;
             s4_new_row.plru = rsv_plru_touch(s4_row.plru, s4_place_entry);
           end
+        end
+      end
+
+      // an uncorrectable merge or a write-through takes the line out of its entry
+      RSV_OP_DROP: begin
+        s4_plan.indirect_hit = s4_hit;
+        if (s4_stale) begin
+          s4_plan.replay = 1'b1;
+        end else if (s4_hit) begin
+          s4_plan.row_write = 1'b1;
+          s4_new_row.entry[s4_hit_entry] = '0;
         end
       end
 

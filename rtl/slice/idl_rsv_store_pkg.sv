@@ -13,15 +13,18 @@ package idl_rsv_store_pkg;
     RSV_OP_LOOKUP  = 3'd1,
     RSV_OP_INSTALL = 3'd2,
     RSV_OP_WALK    = 3'd3,
-    RSV_OP_INIT    = 3'd4
+    RSV_OP_INIT    = 3'd4,
+    RSV_OP_SWAP    = 3'd5,
+    RSV_OP_DROP    = 3'd6
   } rsv_op_e;
 
   // line movement between the normal set and the reserve row
-  typedef enum logic [1:0] {
-    RSV_MOVE_NONE       = 2'd0,
-    RSV_MOVE_TO_INVALID = 2'd1,
-    RSV_MOVE_SWAP       = 2'd2,
-    RSV_MOVE_PLACE      = 2'd3
+  typedef enum logic [2:0] {
+    RSV_MOVE_NONE       = 3'd0,
+    RSV_MOVE_TO_INVALID = 3'd1,
+    RSV_MOVE_SWAP       = 3'd2,
+    RSV_MOVE_PLACE      = 3'd3,
+    RSV_MOVE_EVICT      = 3'd4
   } rsv_move_e;
 
   // normal-storage facts of the op in stage 4
@@ -36,6 +39,7 @@ package idl_rsv_store_pkg;
     line_addr_t victim_line;
     logic enable;
     logic unit_locked;
+    logic place_locked;
     logic walk_invalidate;
     rsv_mask_t walk_covered;
   } rsv_request_t;
@@ -48,6 +52,7 @@ package idl_rsv_store_pkg;
     set_idx_t entry_set;
     way_t entry_way;
     logic entry_dirty;
+    logic swap_wanted;
     rsv_move_e move;
     logic evict_valid;
     logic evict_dirty;

@@ -181,6 +181,10 @@ module tb_rsv_store;
 
   op_m stage[1:5];
 
+  // swap ops behind indirect hits, and fills presented again after a reserve step
+  op_m swap_q[$];
+  op_m fill_q[$];
+
   // knobs of the running phase
   bit enable;
   int locked_group;
@@ -189,6 +193,7 @@ module tb_rsv_store;
   int walk_percent;
   int narrow_mask_percent;
   int empty_mask_percent;
+  int drop_percent;
 
   // outcome of the op in stage 5 as the model sees it
   bit model_s5_write;
@@ -210,6 +215,10 @@ module tb_rsv_store;
   int cov_stale_replay;
   int cov_walk_evict;
   int cov_miss;
+  int cov_swap_wanted;
+  int cov_fill_steps;
+  int cov_drop;
+  int cov_place_locked;
 
   function automatic int first_free(int group);
     for (int e = 0; e < Entries; e++) begin
@@ -226,15 +235,52 @@ module tb_rsv_store;
         return 1'b1;
       end
     end
+    foreach (fill_q[i]) begin
+      if (fill_q[i].line == line) begin
+        return 1'b1;
+      end
+    end
     return 1'b0;
   endfunction
 
-  // new op at stage 1
+  function automatic bit group_busy(int group);
+    return stage[1].valid && (op_group(stage[1]) == group);
+  endfunction
+
+  function automatic op_m reserve_line_op();
+    op_m op;
+    int g;
+    int e;
+    op = '{default: 0};
+    g = int'($urandom % Groups);
+    e = int'($urandom % Entries);
+    if (reserve[g][e].valid) begin
+      op.valid = 1'b1;
+      op.op = RSV_OP_DROP;
+      op.line = make_line(reserve[g][e].tag, reserve[g][e].member * Groups + g);
+    end
+    return op;
+  endfunction
+
+  // new op at stage 1: fills presented again and swap ops first, as the pipe ranks them
   function automatic op_m new_op();
     op_m op;
     int set;
     op = '{default: 0};
+    if (fill_q.size() > 0 && chance(60) && !group_busy(group_of(set_of(fill_q[0].line)))) begin
+      return fill_q.pop_front();
+    end
+    if (swap_q.size() > 0 && chance(60)) begin
+      return swap_q.pop_front();
+    end
     if (!chance(issue_percent)) begin
+      return op;
+    end
+    if (chance(drop_percent)) begin
+      op = reserve_line_op();
+      if (op.valid && group_busy(group_of(set_of(op.line)))) begin
+        op.valid = 1'b0;
+      end
       return op;
     end
     set = int'($urandom % Sets);
@@ -248,7 +294,7 @@ module tb_rsv_store;
     end else if (chance(install_percent)) begin
       // a fill waits while the op ahead can write its group
       if ((normal_way(op.line) >= 0) || (reserve_entry(op.line) >= 0) || line_in_flight(op.line) ||
-          (stage[1].valid && group_of(set_of(stage[1].line)) == group_of(set))) begin
+          group_busy(group_of(set))) begin
         op.valid = 1'b0;
       end else begin
         op.op = RSV_OP_INSTALL;
@@ -302,10 +348,11 @@ module tb_rsv_store;
     r.op = op.valid ? op.op : RSV_OP_NONE;
     r.enable = enable;
     r.unit_locked = op.valid && (op_group(op) == locked_group);
+    r.place_locked = chance(5);
     r.write = op.write;
     r.walk_invalidate = op.walk_invalidate;
     r.walk_covered = op.walk_covered;
-    if (op.valid && (op.op == RSV_OP_LOOKUP || op.op == RSV_OP_INSTALL)) begin
+    if (op.valid && (op.op == RSV_OP_LOOKUP || op.op == RSV_OP_INSTALL || op.op == RSV_OP_SWAP)) begin
       set = set_of(op.line);
       normal_choice(op.line, op.op == RSV_OP_INSTALL);
       r.normal_hit = (normal_way(op.line) >= 0);
@@ -336,7 +383,8 @@ module tb_rsv_store;
     expect_replay = 1'b0;
     model_s5_evict = '0;
     unique case (op.op)
-      RSV_OP_LOOKUP: begin
+      RSV_OP_LOOKUP, RSV_OP_SWAP: begin
+        bit may_move;
         set = set_of(op.line);
         member = member_of(set);
         hit_entry = reserve_entry(op.line);
@@ -345,22 +393,26 @@ module tb_rsv_store;
         if (!stale) begin
           check(p.indirect_hit == (!r.normal_hit && hit_entry >= 0), "indirect hit");
         end
-        if (r.normal_hit) begin
-          cov_direct++;
-        end else if (hit_entry < 0) begin
-          cov_miss++;
+        if (op.op == RSV_OP_LOOKUP) begin
+          if (r.normal_hit) begin
+            cov_direct++;
+          end else if (hit_entry < 0) begin
+            cov_miss++;
+          end
         end
+        may_move = r.alloc_ok && r.victim_ok && (!r.victim_valid || r.enable);
         if (stale) begin
           expect_replay = 1'b1;
           cov_stale_replay++;
         end else if (hit_entry >= 0 && !r.normal_hit) begin
-          bit may_move;
           check(p.entry == rsv_entry_t'(hit_entry), "hit entry");
           check(p.entry_dirty == reserve[g][hit_entry].dirty, "hit entry dirty");
           check(p.entry_set == location_set(g, hit_entry), "hit location set");
           check(p.entry_way == way_t'(NUM_WAYS + hit_entry % 4), "hit location way");
-          may_move = r.alloc_ok && r.victim_ok && (!r.victim_valid || r.enable);
-          if (may_move && r.unit_locked) begin
+          if (op.op == RSV_OP_LOOKUP) begin
+            check(p.swap_wanted == may_move, "swap wanted after an indirect hit");
+            check(p.move == RSV_MOVE_NONE, "a request moves nothing");
+          end else if (may_move && r.unit_locked) begin
             expect_replay = 1'b1;
             cov_lock_replay++;
           end else if (may_move && !r.victim_valid) begin
@@ -379,30 +431,36 @@ module tb_rsv_store;
         if (stale) begin
           expect_replay = 1'b1;
         end else if (r.victim_valid && r.enable) begin
-          if (r.unit_locked) begin
+          if (r.unit_locked || r.place_locked) begin
             expect_replay = 1'b1;
-            cov_lock_replay++;
+            cov_lock_replay += int'(r.unit_locked);
+            cov_place_locked += int'(r.place_locked);
           end else begin
             int target;
             target = first_free(g);
-            if (target < 0) begin
+            if (target >= 0) begin
+              check(p.move == RSV_MOVE_PLACE, "victim placed in a free entry");
+              check(!p.evict_valid, "placement into a free entry evicts nothing");
+            end else begin
               target = tree_victim(g);
-            end
-            check(p.move == RSV_MOVE_PLACE, "victim placed");
-            check(p.entry == rsv_entry_t'(target), "placed entry");
-            check(p.entry_set == location_set(g, target), "placed location set");
-            check(p.evict_valid == reserve[g][target].valid, "placement evicts");
-            check(p.evict_dirty == (reserve[g][target].valid && reserve[g][target].dirty),
-                  "evicted entry dirty");
-            if (reserve[g][target].valid) begin
+              check(p.move == RSV_MOVE_EVICT, "LRU entry of a full row freed");
+              check(p.evict_valid, "freeing evicts");
+              check(p.evict_dirty == reserve[g][target].dirty, "evicted entry dirty");
               check(p.evict_line == make_line(
                     reserve[g][target].tag, reserve[g][target].member * Groups + g),
                     "evicted line");
             end
+            check(p.entry == rsv_entry_t'(target), "placed entry");
+            check(p.entry_set == location_set(g, target), "placed location set");
           end
         end else begin
           check(p.move == RSV_MOVE_NONE, "victim leaves the cache");
         end
+      end
+      RSV_OP_DROP: begin
+        hit_entry = reserve_entry(op.line);
+        check(!stale, "re-run admitted behind a write of its group");
+        check(p.indirect_hit == (hit_entry >= 0), "line found for dropping");
       end
       RSV_OP_WALK: begin
         if (stale) begin
@@ -423,7 +481,7 @@ module tb_rsv_store;
     check(p.replay == expect_replay, $sformatf("replay (op %s)", op.op.name()));
 
     // the rest of the pipe may replay the op too
-    commit = !p.replay && chance(90);
+    commit = !p.replay && ((op.op == RSV_OP_DROP) || chance(90));
     if (!commit) begin
       model_s5_evict = '0;
       return 1'b0;
@@ -438,23 +496,39 @@ module tb_rsv_store;
         if (w >= 0) begin
           normal[set][w].dirty |= op.write;
         end else if (hit_entry >= 0) begin
-          bit dirty;
-          dirty = reserve[g][hit_entry].dirty || op.write;
-          if (p.move == RSV_MOVE_TO_INVALID) begin
-            reserve[g][hit_entry] = '{default: 0};
-            normal[set][victim_way] = '{valid: 1'b1, dirty: dirty, tag: tag_of(op.line)};
-            cov_to_invalid++;
-          end else if (p.move == RSV_MOVE_SWAP) begin
-            cov_swap_dirty += int'(normal[set][victim_way].dirty);
-            reserve[g][hit_entry] = '{valid: 1'b1, dirty: normal[set][victim_way].dirty,
-                                      member: member_of(set), tag: normal[set][victim_way].tag};
-            tree_touch(g, hit_entry);
-            normal[set][victim_way] = '{valid: 1'b1, dirty: dirty, tag: tag_of(op.line)};
-            cov_swap++;
-          end else begin
-            reserve[g][hit_entry].dirty = dirty;
-            cov_indirect_stay++;
+          reserve[g][hit_entry].dirty |= op.write;
+          cov_indirect_stay++;
+          if (p.swap_wanted) begin
+            op_m follow;
+            cov_swap_wanted++;
+            follow = '{default: 0};
+            follow.valid = 1'b1;
+            follow.op = RSV_OP_SWAP;
+            follow.line = op.line;
+            if (chance(85)) begin
+              swap_q.push_back(follow);
+            end
           end
+        end
+      end
+      RSV_OP_SWAP: begin
+        set = set_of(op.line);
+        hit_entry = reserve_entry(op.line);
+        if (p.move == RSV_MOVE_TO_INVALID) begin
+          bit dirty;
+          dirty = reserve[g][hit_entry].dirty;
+          reserve[g][hit_entry] = '{default: 0};
+          normal[set][victim_way] = '{valid: 1'b1, dirty: dirty, tag: tag_of(op.line)};
+          cov_to_invalid++;
+        end else if (p.move == RSV_MOVE_SWAP) begin
+          bit dirty;
+          dirty = reserve[g][hit_entry].dirty;
+          cov_swap_dirty += int'(normal[set][victim_way].dirty);
+          reserve[g][hit_entry] = '{valid: 1'b1, dirty: normal[set][victim_way].dirty,
+                                    member: member_of(set), tag: normal[set][victim_way].tag};
+          tree_touch(g, hit_entry);
+          normal[set][victim_way] = '{valid: 1'b1, dirty: dirty, tag: tag_of(op.line)};
+          cov_swap++;
         end
       end
       RSV_OP_INSTALL: begin
@@ -462,19 +536,34 @@ module tb_rsv_store;
         if (p.move == RSV_MOVE_PLACE) begin
           int target;
           target = int'(p.entry);
-          if (reserve[g][target].valid) begin
-            cov_place_evict++;
-            cov_place_evict_dirty += int'(reserve[g][target].dirty);
-          end else begin
-            cov_place_free++;
-          end
+          cov_place_free++;
           reserve[g][target] = '{valid: 1'b1, dirty: normal[set][victim_way].dirty,
                                  member: member_of(set), tag: normal[set][victim_way].tag};
           tree_touch(g, target);
-        end else if (r.victim_valid) begin
-          cov_off_leave++;
+          normal[set][victim_way] = '{default: 0};
+        end else if (p.move == RSV_MOVE_EVICT) begin
+          int target;
+          target = int'(p.entry);
+          cov_place_evict++;
+          cov_place_evict_dirty += int'(reserve[g][target].dirty);
+          reserve[g][target] = '{default: 0};
+        end else begin
+          if (r.victim_valid) begin
+            cov_off_leave++;
+          end
+          normal[set][victim_way] = '{valid: 1'b1, dirty: op.write, tag: tag_of(op.line)};
         end
-        normal[set][victim_way] = '{valid: 1'b1, dirty: op.write, tag: tag_of(op.line)};
+        if (p.move != RSV_MOVE_NONE) begin
+          cov_fill_steps++;
+          fill_q.push_back(op);
+        end
+      end
+      RSV_OP_DROP: begin
+        hit_entry = reserve_entry(op.line);
+        if (hit_entry >= 0) begin
+          reserve[g][hit_entry] = '{default: 0};
+          cov_drop++;
+        end
       end
       RSV_OP_WALK: begin
         for (int e = 0; e < Entries; e++) begin
@@ -616,6 +705,7 @@ module tb_rsv_store;
     walk_percent = 0;
     narrow_mask_percent = 80;
     empty_mask_percent = 5;
+    drop_percent = 2;
     locked_group = -1;
 
     enable = 1'b1;
@@ -645,6 +735,8 @@ module tb_rsv_store;
              cov_place_free, cov_place_evict, cov_place_evict_dirty, cov_off_leave);
     $display("lock replay %0d stale replay %0d walker write-backs %0d",
              cov_lock_replay, cov_stale_replay, cov_walk_evict);
+    $display("swaps wanted %0d fill steps %0d drops %0d locked placements %0d",
+             cov_swap_wanted, cov_fill_steps, cov_drop, cov_place_locked);
     check(cov_direct > 0 && cov_miss > 0, "direct hits and misses seen");
     check(cov_indirect_stay > 0, "indirect hit that stays seen");
     check(cov_to_invalid > 0, "indirect hit into an invalid way seen");
@@ -655,6 +747,8 @@ module tb_rsv_store;
     check(cov_lock_replay > 0, "moves replaying under the walk unit lock seen");
     check(cov_stale_replay > 0, "replay behind a row write seen");
     check(cov_walk_evict > 0, "walker write-back seen");
+    check(cov_swap_wanted > 0 && cov_fill_steps > 0 && cov_drop > 0 && cov_place_locked > 0,
+          "swap ops, fill steps, drops and locked placements seen");
     if (errors == 0) begin
       $display("PASS %0d checks", checks);
     end else begin

@@ -41,7 +41,8 @@ watchdog.
      - ``idl_tag_pipe``
      - hit, miss, merge, replay, victim way, PLRU bits and issued commands against a reference tag model,
        back-to-back same-set and same-line traffic, full MSHR and write-back buffer, masks changed and
-       emptied, fills, ECC re-runs
+       emptied, fills, ECC re-runs, draining write hits and misses, later write-throughs merged into a
+       waiting entry, walker slots under traffic with their write-backs, filters, replays and unit lock
    * - ``unit-mshr``
      - ``idl_mshr``
      - merges, full-line writes without fetch, fetch held behind a write-back entry, downstream errors, all
@@ -49,7 +50,8 @@ watchdog.
    * - ``unit-wbb``
      - ``idl_wbb``
      - per-port order, a stalled port not blocking the others, data from the allocation and from the array,
-       status until the memory port takes an entry
+       status until the memory port takes an entry, later write-throughs merged into the youngest waiting
+       entry of their line after a claim, a draining write laid over the line read from the array
    * - ``unit-data_array``
      - ``idl_data_array``
      - reads, writes, merges, evictions and moves against a reference memory, single-bit correction,
@@ -58,7 +60,9 @@ watchdog.
    * - ``unit-slice``
      - ``idl_slice``
      - the slice's units together: read data, write acknowledgements, retirements, events, clamped outputs
-       while not powered
+       while not powered, walks through the control port with their filters, steal rate and write-back
+       fence, draining writes and reads, a walker slot against a full write-back buffer and a stream of
+       write-throughs, retirement marks, idle
 
 Top-level tests
 ---------------

@@ -244,18 +244,20 @@ package idl_pkg;
   localparam int unsigned USAGE_W = 32;
 
   // slice event pulses, also the order of the per-slice counters
-  typedef enum logic [2:0] {
-    EVT_ACCESS       = 3'd0,
-    EVT_DIRECT_HIT   = 3'd1,
-    EVT_INDIRECT_HIT = 3'd2,
-    EVT_MISS         = 3'd3,
-    EVT_EVICT        = 3'd4,
-    EVT_WRITEBACK    = 3'd5,
-    EVT_ECC_CORR     = 3'd6,
-    EVT_ECC_UNCORR   = 3'd7
+  typedef enum logic [3:0] {
+    EVT_ACCESS       = 4'd0,
+    EVT_DIRECT_HIT   = 4'd1,
+    EVT_INDIRECT_HIT = 4'd2,
+    EVT_MISS         = 4'd3,
+    EVT_EVICT        = 4'd4,
+    EVT_WRITEBACK    = 4'd5,
+    EVT_ECC_CORR     = 4'd6,
+    EVT_ECC_UNCORR   = 4'd7,
+    EVT_SWAP         = 4'd8,
+    EVT_MOVE         = 4'd9
   } slice_event_e;
 
-  localparam int unsigned NUM_EVENTS = 8;
+  localparam int unsigned NUM_EVENTS = 10;
 
 
   // slice internals
@@ -271,7 +273,8 @@ package idl_pkg;
     PSRC_FILL   = 3'd1,
     PSRC_REPLAY = 3'd2,
     PSRC_WALK   = 3'd3,
-    PSRC_NEW    = 3'd4
+    PSRC_NEW    = 3'd4,
+    PSRC_SWAP   = 3'd5
   } pipe_src_e;
 
   // response inside the slice, with what its departure retires

@@ -41,6 +41,9 @@ rtl/front/idl_mem_port_rsp.sv
 rtl/front/idl_mem_port.sv
 rtl/front/idl_regs.sv
 rtl/slice/idl_tag_pipe_pkg.sv
+rtl/slice/idl_rsv_store_pkg.sv
+rtl/slice/idl_rsv_store.sv
+rtl/slice/idl_rsv_store_walk.sv
 rtl/slice/idl_tag_pipe_hazard.sv
 rtl/slice/idl_tag_pipe_replay.sv
 rtl/slice/idl_tag_pipe_lock.sv

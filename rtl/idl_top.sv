@@ -264,7 +264,7 @@ module idl_top
   assign cfg.alloc_mask = part_mask;
   assign cfg.draining = bucket_draining;
   assign cfg.steal_rate = 4'd1;
-  assign cfg.rsv_enable = '0;
+  assign cfg.rsv_enable = '1;
   assign cfg.drain_share_enable = drain_share_enable;
   assign cfg.drain_share = drain_share;
   assign cfg.slice_draining = '0;
@@ -312,7 +312,8 @@ module idl_top
     assign slice_tags_ready[slice] = slice_ctl[slice].tags_ready;
 
     idl_slice #(
-        .SETS(SETS)
+        .SETS (SETS),
+        .SLICE(slice)
     ) u_slice (
         .clk          (clk),
         .rst_n        (rst_n),

@@ -26,3 +26,4 @@ rtl/check/idl_ecc_dec_chk.sv
 rtl/check/idl_data_array_bank_chk.sv
 rtl/check/idl_data_array_chk.sv
 rtl/check/idl_qch_ctrl_chk.sv
+rtl/check/idl_rsv_store_chk.sv

@@ -1,6 +1,7 @@
 rtl/slice/idl_tag_pipe_pkg.sv
 rtl/slice/idl_rsv_store_pkg.sv
 rtl/slice/idl_rsv_store.sv
+rtl/slice/idl_rsv_store_walk.sv
 rtl/slice/idl_tag_pipe_hazard.sv
 rtl/slice/idl_tag_pipe_replay.sv
 rtl/slice/idl_tag_pipe_lock.sv

@@ -35,11 +35,6 @@ module idl_rsv_store_chk
       s4_valid && (s4_request.op == RSV_OP_LOOKUP) && !s4_stale |->
       !(s4_request.normal_hit && s4_hit));
 
-  // fills and re-runs are admitted only when no op ahead writes their group
-  install_never_stale :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s4_valid && ((s4_request.op == RSV_OP_INSTALL) || (s4_request.op == RSV_OP_DROP)) |->
-      !s4_stale);
 
   commit_without_replay :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -171,7 +171,8 @@ module idl_regs
   assign in_event = (paddr >= AddrEvent) && (32'(event_offset) < EventSpan);
   assign part_index = part_offset[2+:$clog2(NUM_PARTITIONS)];
   assign event_slice = EventSliceW'(event_offset >> $clog2(EventSliceSpan));
-  assign event_index = event_offset[2+:$clog2(NUM_EVENTS)];
+  // eight counters fit a slice's window of this map
+  assign event_index = ($clog2(NUM_EVENTS))'(event_offset[4:2]);
 
   // slice inputs
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice

@@ -19,6 +19,8 @@ module idl_rsv_store
     // stage 3: compare, and the lines of the row for the walk filter
     input  line_addr_t s3_line,
     output line_addr_t s3_lines [RSV_ROW_ENTRIES],
+    output set_idx_t   s3_place_set,
+    output way_t       s3_place_way,
 
     // stage 4: outcome, and whether the op passes with it
     input  logic         s4_valid,
@@ -189,6 +191,9 @@ module idl_rsv_store
     end
   end
 
+  assign s3_place_set = entry_set(s3_place_entry, s3_group);
+  assign s3_place_way = entry_way(s3_place_entry);
+
   always_ff @(posedge clk) begin
     s4_set <= s3_set;
     s4_row <= s3_row_fwd;
@@ -198,9 +203,8 @@ module idl_rsv_store
   end
 
   // stage 4: plan
-  // The compare ran a cycle before the op ahead wrote the row. Requests and walker slots
-  // behind a write of their group replay, and fills are admitted only when no op ahead
-  // can write their group.
+  // The compare ran a cycle before the op ahead wrote the row, so an op behind a write of
+  // its group replays. A fill replays only when it would move its victim.
   logic s4_stale;
   logic s4_hit;
   logic s4_may_move;
@@ -227,13 +231,13 @@ module idl_rsv_store
     s4_plan = '0;
     s4_new_row = s4_row;
     s4_plan.entry = s4_hit_entry;
+    s4_plan.entry_dirty = s4_hit_dirty;
 
     unique case (s4_request.op)
       // a request is served where the line is and only marks it dirty, and a swap op that
       // follows an indirect hit moves the line into the normal set
       RSV_OP_LOOKUP: begin
         s4_plan.indirect_hit = s4_hit && !s4_request.normal_hit;
-        s4_plan.entry_dirty = s4_hit_dirty;
         s4_plan.swap_wanted = s4_plan.indirect_hit && s4_may_move;
         if (s4_stale) begin
           s4_plan.replay = 1'b1;
@@ -245,7 +249,6 @@ module idl_rsv_store
 
       RSV_OP_SWAP: begin
         s4_plan.indirect_hit = s4_hit && !s4_request.normal_hit;
-        s4_plan.entry_dirty = s4_hit_dirty;
         if (s4_stale) begin
           s4_plan.replay = 1'b1;
         end else if (s4_plan.indirect_hit && s4_may_move) begin
@@ -269,10 +272,8 @@ module idl_rsv_store
       // array command, and the fill is presented again after each.
       RSV_OP_INSTALL: begin
         s4_plan.entry = s4_place_entry;
-        if (s4_stale) begin
-          s4_plan.replay = 1'b1;
-        end else if (s4_request.victim_valid && s4_request.enable) begin
-          if (s4_request.unit_locked || s4_request.place_locked) begin
+        if (s4_request.victim_valid && s4_request.enable) begin
+          if (s4_stale || s4_request.unit_locked || s4_request.place_locked) begin
             s4_plan.replay = 1'b1;
           end else if (s4_place_tag.valid) begin
             s4_plan.move = RSV_MOVE_EVICT;
@@ -305,9 +306,9 @@ module idl_rsv_store
         if (s4_stale) begin
           s4_plan.replay = 1'b1;
         end else begin
-          s4_plan.row_write = 1'b1;
           for (int e = 0; e < RSV_ROW_ENTRIES; e++) begin
             if (s4_request.walk_covered[e] && s4_row.entry[e].valid) begin
+              s4_plan.row_write = 1'b1;
               s4_plan.walk_evict[e] = s4_row.entry[e].dirty;
               s4_new_row.entry[e].dirty = 1'b0;
               if (s4_request.walk_invalidate) begin

@@ -2,7 +2,8 @@ module idl_slice
   import idl_pkg::*;
 #(
     parameter int unsigned SETS = 1024,
-    parameter int unsigned INPUT_DEPTH = 2
+    parameter int unsigned INPUT_DEPTH = 2,
+    parameter int unsigned SLICE = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -134,6 +135,7 @@ module idl_slice
       .clk                (gated_clk),
       .rst_n              (slice_rst_n),
       .powered            (alive),
+      .rsv_enable         (cfg.rsv_enable[SLICE]),
       .req_in             (pipe_req.dst),
       .fill               (fill_link.pipe),
       .fill_writes        (fill_writes),

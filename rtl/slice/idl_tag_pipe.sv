@@ -1,6 +1,7 @@
 module idl_tag_pipe
   import idl_pkg::*;
   import idl_tag_pipe_pkg::*;
+  import idl_rsv_store_pkg::*;
 #(
     parameter int unsigned SETS = 1024,
     parameter int unsigned REPLAY_ENTRIES = 8,
@@ -8,11 +9,13 @@ module idl_tag_pipe
     parameter int unsigned REPLAY_DELAY = 4,
     parameter int unsigned READ_CREDITS = 8,
     parameter int unsigned ACK_CREDITS = 4,
-    parameter int unsigned NEW_SHARE = 8
+    parameter int unsigned NEW_SHARE = 8,
+    parameter int unsigned SWAP_ENTRIES = 4
 ) (
     input logic clk,
     input logic rst_n,
     input logic powered,
+    input logic rsv_enable,
 
     idl_line_req_if.dst   req_in,
     idl_fill_if.pipe      fill,
@@ -58,7 +61,9 @@ module idl_tag_pipe
   localparam int unsigned AckCreditW = $clog2(ACK_CREDITS + 1);
   localparam int unsigned ShareW = $clog2(NEW_SHARE + 1);
   localparam int unsigned InflightW = 3;
-  localparam int unsigned EvictCountW = $clog2(NUM_WAYS + 1);
+  localparam int unsigned EvictCountW = $clog2(RSV_ROW_ENTRIES + 1);
+  localparam int unsigned WayEvictW = $clog2(NUM_WAYS + 1);
+  localparam int unsigned SwapCountW = $clog2(SWAP_ENTRIES + 1);
   localparam int unsigned WalkBubbles = 4;
 
   typedef struct packed {
@@ -116,7 +121,7 @@ module idl_tag_pipe
   /* verilator lint_on UNUSEDSIGNAL */
   tag_row_t s5_row;
   logic s5_first;
-  way_mask_t s5_evict_mask;
+  rsv_mask_t s5_evict_mask;
   logic [EvictCountW-1:0] s5_evict_count;
   logic s5_hold;
 
@@ -211,6 +216,7 @@ module idl_tag_pipe
 
   logic grant_ecc;
   logic grant_fill;
+  logic grant_swap;
   logic grant_table;
   logic grant_walk;
   logic grant_new;
@@ -239,7 +245,10 @@ module idl_tag_pipe
       .empty            (table_empty)
   );
 
-  // lock table
+  // lock table, also asked about the reserve location of a fill's victim
+  set_idx_t s3_place_set;
+  way_t s3_place_way;
+  logic s3_place_locked;
   logic lock_search_hit;
   way_mask_t lock_ways;
   way_mask_t s3_lock_ways;
@@ -263,8 +272,11 @@ module idl_tag_pipe
       .empty            (lock_empty),
       .alloc            (s4_valid && s4_dec.lock_alloc),
       .alloc_line       (s4_op.req.line),
-      .alloc_set        (s4_set),
+      .alloc_set        (s4_dec.da_set_valid ? s4_dec.da_set : s4_set),
       .alloc_way        (s4_dec.da_way),
+      .place_set        (s3_place_set),
+      .place_way        (s3_place_way),
+      .place_locked     (s3_place_locked),
       .merge_valid      (da_merge.valid),
       .merge_line       (da_merge.done.req.line),
       .merge_set        (da_merge.done.set),
@@ -275,6 +287,58 @@ module idl_tag_pipe
       .release_entry    (s4_valid && s4_dec.lock_release),
       .release_idx      (s4_op.lock_idx)
   );
+
+  // swap ops behind indirect hits
+  typedef struct packed {
+    line_addr_t line;
+    part_t part;
+    bucket_t bucket;
+  } swap_entry_t;
+
+  swap_entry_t swap_head;
+  swap_entry_t swap_push_data;
+  logic swap_push;
+  logic swap_empty;
+  // room is judged from the count and the push in stage 5
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic swap_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [SwapCountW-1:0] swap_count;
+  logic swap_room;
+
+  assign swap_push = s5_valid && (s5_dec.swap_push || s5_dec.swap_requeue);
+  assign swap_push_data = '{line: s5_op.req.line, part: s5_op.req.part, bucket: s5_op.req.bucket};
+  assign swap_room = ((SwapCountW + 1)'(swap_count) + (SwapCountW + 1)'(swap_push) +
+                      (SwapCountW + 1)'(s2_valid && (s2_op.src == PSRC_SWAP)) +
+                      (SwapCountW + 1)'(s3_valid && (s3_op.src == PSRC_SWAP)) +
+                      (SwapCountW + 1)'(s4_valid && (s4_op.src == PSRC_SWAP))) <
+      (SwapCountW + 1)'(SWAP_ENTRIES);
+
+  idl_fifo #(
+      .WIDTH($bits(swap_entry_t)),
+      .DEPTH(SWAP_ENTRIES)
+  ) u_swap_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (swap_push),
+      .push_data(swap_push_data),
+      .full     (swap_full),
+      .pop      (grant_swap),
+      .pop_data (swap_head),
+      .empty    (swap_empty),
+      .count    (swap_count)
+  );
+
+  // fellow group of a set
+  // a build of four sets or fewer has one group
+  localparam int unsigned GroupW = (SetW > 2) ? SetW - 2 : 1;
+
+  // only the group bits are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [GroupW-1:0] group_of(set_idx_t set);
+    return (SetW > 2) ? GroupW'(set[GroupW-1:0]) : '0;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // stage 1: admission and arbitration
   logic ecc_ok;
@@ -295,14 +359,21 @@ module idl_tag_pipe
       (s5_valid && (s5_op.req.line == fill.fill.line));
 
   // A fill chooses its victim at stage 3, so it enters only when the op ahead of it
-  // cannot write the same set at stage 5 while the fill is at stage 4.
+  // cannot write the same set at stage 5 while the fill is at stage 4. A fill whose reserve
+  // row was written meanwhile is sent back. An ECC re-run that drops a reserve entry cannot
+  // be sent back, so it waits while the op ahead is in its group.
+  logic ecc_group_busy;
+
   assign fill_set_busy = s2_valid && (s2_set == set_idx_t'(fill.fill.line[SetW-1:0]));
+  assign ecc_group_busy = s2_valid && (ecc_head.way >= WAY_W'(NUM_WAYS)) &&
+      (group_of(s2_set) == group_of(set_idx_t'(ecc_head.req.line)));
 
   // ECC re-runs and fills never replay, so they enter only when every op ahead of
   // them could take its share of the write-back buffer, MSHRs and bank queues.
   // While one waits, the lower sources stay out so that the pipe drains for it.
   always_comb begin
-    ecc_ok = !ecc_empty && (mshr_cmd.free_count > (MSHR_IDX_W + 1)'(inflight_s2_s5)) &&
+    ecc_ok = !ecc_empty && !ecc_group_busy &&
+        (mshr_cmd.free_count > (MSHR_IDX_W + 1)'(inflight_s2_s5)) &&
         (wbb_alloc.free_count > (WBB_IDX_W + 1)'(inflight_s2_s5) + evict_extra);
     fill_ok = fill.valid && !fill_line_busy && !fill_set_busy &&
         (wbb_alloc.free_count > (WBB_IDX_W + 1)'(inflight_s2_s5) + evict_extra);
@@ -325,7 +396,10 @@ module idl_tag_pipe
     grant_new = lower_open && new_ok && (new_first || (!table_issue_valid && !walk.valid));
     grant_table = lower_open && !grant_new && table_issue_valid;
     grant_walk = lower_open && !grant_new && !table_issue_valid && walk.valid;
-    issue = grant_ecc || grant_fill || grant_table || grant_walk || grant_new;
+    // swap ops only fill idle slots, so a swap that waits for the walk unit lock never holds
+    // back the walker
+    grant_swap = lower_open && !req_in.valid && !table_issue_valid && !walk.valid && !swap_empty;
+    issue = grant_ecc || grant_fill || grant_swap || grant_table || grant_walk || grant_new;
   end
 
   assign ecc_pop = grant_ecc;
@@ -352,6 +426,12 @@ module idl_tag_pipe
       s1_op.fill_writes = fill_writes;
       s1_op.fill_dirty = fill.fill.dirty;
       s1_op.fill_error = fill.fill.error;
+    end else if (grant_swap) begin
+      s1_op.src = PSRC_SWAP;
+      s1_op.req.op = LREQ_READ;
+      s1_op.req.line = swap_head.line;
+      s1_op.req.part = swap_head.part;
+      s1_op.req.bucket = swap_head.bucket;
     end else if (grant_table) begin
       s1_op.src = PSRC_REPLAY;
       s1_op.req = table_issue_req;
@@ -578,9 +658,17 @@ module idl_tag_pipe
         !(wbb_alloc.valid && !wbb_alloc.merge && (wbb_alloc.alloc.line == s4_op.req.line));
   end
 
+  // A walker slot may still be issuing write-backs at stage 5 while this op is at stages 3
+  // and 4, so an allocation of its line in either cycle counts as a match too.
+  logic s4_wbb_now;
+
+  assign s4_wbb_now = wbb_alloc.valid && !wbb_alloc.merge && (wbb_alloc.alloc.line == s4_op.req.line);
+
   // walker slots: filter, write-backs, admission and the walk unit lock
   way_mask_t s4_walk_covered;
   way_mask_t s4_walk_evict;
+  logic [WayEvictW-1:0] s4_way_evict_count;
+  logic [DA_BANKS-1:0][WayEvictW-1:0] s4_way_evict_bank;
   logic [EvictCountW-1:0] s4_evict_count;
   logic [DA_BANKS-1:0][EvictCountW-1:0] s4_evict_bank;
   logic s4_walk_room_ok;
@@ -615,13 +703,130 @@ module idl_tag_pipe
       .bank_credit    (bank_credit),
       .covered        (s4_walk_covered),
       .evict          (s4_walk_evict),
-      .evict_count    (s4_evict_count),
-      .evict_bank     (s4_evict_bank),
+      .evict_count    (s4_way_evict_count),
+      .evict_bank     (s4_way_evict_bank),
       .room_ok        (s4_walk_room_ok),
       .mshr_busy      (s4_walk_mshr_busy),
       .need           (walk_need),
       .unit_locked    (unit_locked)
   );
+
+  // reserve storage
+  // The reserve row of the set's group is read beside the normal row, and the reserve
+  // unit plans at stage 4 what the op does to it.
+  line_addr_t s3_rsv_lines[RSV_ROW_ENTRIES];
+  logic s4_place_locked;
+  rsv_request_t rsv_request;
+  rsv_plan_t rsv_plan;
+  rsv_mask_t rsv_covered;
+  logic [EvictCountW-1:0] rsv_evict_count;
+  logic [DA_BANKS-1:0][EvictCountW-1:0] rsv_evict_bank;
+  logic rsv_room_ok;
+  // the write strobe is for the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic rsv_s5_write;
+  /* verilator lint_on UNUSEDSIGNAL */
+  line_addr_t rsv_s5_lines[RSV_ROW_ENTRIES];
+  set_idx_t rsv_s5_sets[RSV_ROW_ENTRIES];
+  way_t rsv_s5_ways[RSV_ROW_ENTRIES];
+  way_t rsv_s4_ways[RSV_ROW_ENTRIES];
+
+  always_ff @(posedge clk) begin
+    s4_place_locked <= s3_place_locked;
+  end
+
+  always_comb begin
+    rsv_request = '0;
+    unique case (s4_op.src)
+      PSRC_NEW, PSRC_REPLAY: begin
+        rsv_request.op = (cfg.draining[s4_op.req.bucket] && (s4_op.req.op == LREQ_WRITE)) ?
+            RSV_OP_DROP : RSV_OP_LOOKUP;
+      end
+      PSRC_SWAP: rsv_request.op = RSV_OP_SWAP;
+      PSRC_FILL: rsv_request.op = RSV_OP_INSTALL;
+      PSRC_ECC: rsv_request.op = (s4_op.ecc_way < WAY_W'(NUM_WAYS)) ? RSV_OP_NONE : RSV_OP_DROP;
+      // every initialization slot clears its group's reserve row as well
+      default: begin
+        if (s4_op.walk.op == WALK_INIT) begin
+          rsv_request.op = RSV_OP_INIT;
+        end else if (s4_op.walk.rsv_row) begin
+          rsv_request.op = RSV_OP_WALK;
+        end
+      end
+    endcase
+    rsv_request.write = (s4_op.req.op != LREQ_READ);
+    rsv_request.normal_hit = (s4_hit_vec != '0);
+    rsv_request.alloc_ok = (cfg.alloc_mask[s4_op.req.part] != '0);
+    rsv_request.victim_ok = (s4_choice.allowed != '0);
+    rsv_request.victim_valid = s4_choice.valid;
+    rsv_request.victim_dirty = s4_choice.dirty;
+    rsv_request.victim_line = s4_choice.line;
+    rsv_request.enable = rsv_enable;
+    rsv_request.unit_locked = unit_locked;
+    rsv_request.place_locked = s4_place_locked;
+    rsv_request.walk_invalidate = (s4_op.walk.op != WALK_CLEAN);
+    rsv_request.walk_covered = rsv_covered;
+  end
+
+  idl_rsv_store #(
+      .SETS(SETS)
+  ) u_rsv (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .powered     (powered),
+      .read_en     (issue),
+      .read_set    (s1_set),
+      .s3_line     (s3_op.req.line),
+      .s3_lines    (s3_rsv_lines),
+      .s3_place_set(s3_place_set),
+      .s3_place_way(s3_place_way),
+      .s4_valid    (s4_valid),
+      .s4_request  (rsv_request),
+      .s4_plan     (rsv_plan),
+      .s4_commit   (s4_dec.rsv_commit),
+      .s5_hold     (s5_hold),
+      .s5_write    (rsv_s5_write),
+      .s5_lines    (rsv_s5_lines),
+      .s5_sets     (rsv_s5_sets),
+      .s5_ways     (rsv_s5_ways)
+  );
+
+  always_comb begin
+    for (int e = 0; e < RSV_ROW_ENTRIES; e++) begin
+      rsv_s4_ways[e] = way_t'(NUM_WAYS) + way_t'(e % NUM_RSV_WAYS);
+    end
+  end
+
+  idl_rsv_store_walk u_rsv_walk (
+      .clk         (clk),
+      .walk_base   (walk_base),
+      .walk_limit  (walk_limit),
+      .walk_buckets(walk_buckets),
+      .s3_lines    (s3_rsv_lines),
+      .s3_filter   (s3_op.walk.filter),
+      .s3_disable  (s3_op.walk.op == WALK_RSV_DISABLE),
+      .s4_evict    (rsv_plan.walk_evict),
+      .s4_ways     (rsv_s4_ways),
+      .wbb_room    (wbb_room),
+      .bank_credit (bank_credit),
+      .covered     (rsv_covered),
+      .evict_count (rsv_evict_count),
+      .evict_bank  (rsv_evict_bank),
+      .room_ok     (rsv_room_ok)
+  );
+
+  // write-backs of a walker slot, from its normal ways or its reserve row
+  always_comb begin
+    if (s4_op.walk.rsv_row) begin
+      s4_evict_count = rsv_evict_count;
+      s4_evict_bank  = rsv_evict_bank;
+    end else begin
+      s4_evict_count = EvictCountW'(s4_way_evict_count);
+      for (int b = 0; b < DA_BANKS; b++) begin
+        s4_evict_bank[b] = EvictCountW'(s4_way_evict_bank[b]);
+      end
+    end
+  end
 
   idl_tag_pipe_decide #(
       .SETS(SETS)
@@ -638,11 +843,15 @@ module idl_tag_pipe
       .mshr_idx(s4_mshr_idx),
       .mshr_read_ok(s4_mshr_read_ok),
       .mshr_write_ok(s4_mshr_write_ok),
-      .wbb_match(s4_wbb_match),
+      .wbb_match(s4_wbb_match || s4_wbb_fresh || s4_wbb_now),
       .locked_ways(lock_ways),
       .waiting_ways(lock_waiting),
       .lock_full(lock_full),
       .walk_covered(s4_walk_covered),
+      .rsv(rsv_plan),
+      .rsv_walk_room_ok(rsv_room_ok),
+      .rsv_walk_busy(!lock_empty),
+      .swap_room(swap_room),
       .walk_evict(s4_walk_evict),
       .walk_room_ok(s4_walk_room_ok),
       .walk_set_busy((lock_ways != '0) || s4_walk_mshr_busy || s4_walk_stale),
@@ -675,6 +884,8 @@ module idl_tag_pipe
       for (int b = 0; b < DA_BANKS; b++) begin
         bank_credit[b] <= bank_credit[b] + BankCreditW'(da_cmd.credit[b]) -
             BankCreditW'(s4_valid && s4_dec.take_bank_credit && (s4_dec.da_way[0] == 1'(b))) -
+            BankCreditW'(s4_valid && s4_dec.take_move_credit && (s4_dec.da_move_way[0] == 1'(b)) &&
+                         (s4_dec.da_way[0] != s4_dec.da_move_way[0])) -
             ((s4_valid && s4_walk && s4_dec.pass) ? BankCreditW'(s4_evict_bank[b]) : '0);
       end
       read_credit <= read_credit + ReadCreditW'(read_credit_return) -
@@ -684,8 +895,8 @@ module idl_tag_pipe
     end
   end
 
-  way_mask_t s5_evict_next;
-  way_mask_t s5_evict_pick;
+  rsv_mask_t s5_evict_next;
+  rsv_mask_t s5_evict_pick;
   logic [EvictCountW-1:0] s4_pass_evicts;
 
   assign s5_evict_pick = s5_evict_mask & ~(s5_evict_mask - 1'b1);
@@ -721,15 +932,23 @@ module idl_tag_pipe
 
   // line of the walker write-back in stage 5
   line_addr_t s5_evict_line;
+  set_idx_t s5_evict_set;
   way_t s5_evict_way;
 
   always_comb begin
     s5_evict_line = '0;
+    s5_evict_set  = s5_set;
     s5_evict_way  = '0;
-    for (int w = 0; w < NUM_WAYS; w++) begin
-      if (s5_evict_pick[w]) begin
-        s5_evict_line = LINE_ADDR_W'({s5_row.way[w].tag, s5_set[SetW-1:0]});
-        s5_evict_way  = WAY_W'(w);
+    for (int e = 0; e < RSV_ROW_ENTRIES; e++) begin
+      if (s5_evict_pick[e]) begin
+        if (s5_op.walk.rsv_row) begin
+          s5_evict_line = rsv_s5_lines[e];
+          s5_evict_set  = rsv_s5_sets[e];
+          s5_evict_way  = rsv_s5_ways[e];
+        end else if (e < NUM_WAYS) begin
+          s5_evict_line = LINE_ADDR_W'({s5_row.way[e].tag, s5_set[SetW-1:0]});
+          s5_evict_way  = WAY_W'(e);
+        end
       end
     end
   end
@@ -743,13 +962,16 @@ module idl_tag_pipe
     da_cmd.valid = s5_valid && s5_dec.da_valid;
     da_cmd.cmd = '0;
     da_cmd.cmd.op = s5_dec.da_op;
-    da_cmd.cmd.set = s5_set;
+    da_cmd.cmd.set = s5_dec.da_set_valid ? s5_dec.da_set : s5_set;
     da_cmd.cmd.way = s5_dec.da_way;
+    da_cmd.cmd.move_set = s5_dec.da_move_set;
+    da_cmd.cmd.move_way = s5_dec.da_move_way;
     da_cmd.cmd.line_clean = s5_dec.da_line_clean;
     da_cmd.cmd.wbb = wbb_alloc.alloc_idx;
     da_cmd.cmd.evict_line = s5_dec.victim_line;
     da_cmd.cmd.req = s5_op.req;
     if (walk_evicting) begin
+      da_cmd.cmd.set = s5_evict_set;
       da_cmd.cmd.way = s5_evict_way;
       da_cmd.cmd.evict_line = s5_evict_line;
     end
@@ -794,6 +1016,9 @@ module idl_tag_pipe
     event_pulse[EVT_DIRECT_HIT] = s5_valid && s5_dec.event_hit;
     event_pulse[EVT_MISS] = s5_valid && s5_dec.event_miss;
     event_pulse[EVT_EVICT] = s5_valid && s5_dec.event_evict;
+    event_pulse[EVT_INDIRECT_HIT] = s5_valid && s5_dec.event_indirect;
+    event_pulse[EVT_SWAP] = s5_valid && s5_dec.event_swap;
+    event_pulse[EVT_MOVE] = s5_valid && s5_dec.event_move;
   end
 
   always_ff @(posedge clk) begin
@@ -831,6 +1056,7 @@ module idl_tag_pipe
   end
 
   assign busy = s2_valid || s3_valid || s4_valid || s5_valid || !table_empty || !ecc_empty ||
+      !swap_empty ||
       !lock_empty || !credits_home;
 
 endmodule

@@ -1,6 +1,7 @@
 module idl_tag_pipe_decide
   import idl_pkg::*;
   import idl_tag_pipe_pkg::*;
+  import idl_rsv_store_pkg::*;
 #(
     parameter  int unsigned SETS = 1024,
     localparam int unsigned SetW = $clog2(SETS),
@@ -34,6 +35,16 @@ module idl_tag_pipe_decide
     input way_mask_t walk_evict,
     input logic      walk_room_ok,
     input logic      walk_set_busy,
+
+    // reserve storage: the plan of its row, a reserve-row walker slot's admission, and room
+    // for a swap op
+    // the entry number and row write are for the reserve unit itself
+    /* verilator lint_off UNUSEDSIGNAL */
+    input rsv_plan_t rsv,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic      rsv_walk_room_ok,
+    input logic      rsv_walk_busy,
+    input logic      swap_room,
 
     // configuration
     input way_mask_t alloc_mask,
@@ -108,6 +119,15 @@ module idl_tag_pipe_decide
 
   assign hit_dirty = dirty_bits[hit_way];
 
+  // an indirect hit is served where the line sits, from either bank
+  logic rsv_bank;
+  logic move_banks_ok;
+  logic rsv_through;
+
+  assign rsv_bank = rsv.entry_way[0];
+  assign move_banks_ok = bank_credit_ok[choice.way[0]] && bank_credit_ok[rsv_bank];
+  assign rsv_through = rsv.entry_dirty && !full_write;
+
   // a draining write to a dirty line sends the whole line, so the array supplies the rest
   assign through_array = hit_dirty && !full_write;
 
@@ -134,7 +154,7 @@ module idl_tag_pipe_decide
 
       // new requests and replays
       is_request: begin
-        if (order_block || s5_block) begin
+        if (order_block || s5_block || rsv.replay) begin
           decision.replay = 1'b1;
         end else if (mshr_match) begin
           if (is_read ? mshr_read_ok : (mshr_write_ok && ack_credit_ok)) begin
@@ -198,6 +218,58 @@ module idl_tag_pipe_decide
               row_out.way[hit_way].dirty = 1'b1;
             end
           end
+        end else if (rsv.indirect_hit && draining && is_write) begin
+          // the reserve entry was dropped by the plan
+          if ((rsv_through && !bank_credit_ok[rsv_bank]) || !wbb_avail || !ack_credit_ok) begin
+            decision.replay = 1'b1;
+          end else begin
+            decision.pass = 1'b1;
+            decision.event_indirect = 1'b1;
+            decision.rsv_commit = 1'b1;
+            decision.wbb_valid = 1'b1;
+            decision.wbb_data_valid = !rsv_through;
+            decision.wbb_overlay = rsv_through;
+            decision.wbb_line = op.req.line;
+            decision.wbb_strobe = op.req.mask;
+            decision.wbb_retire_count = RETIRE_COUNT_W'(1);
+            decision.ack_valid = 1'b1;
+            decision.take_ack_credit = 1'b1;
+            decision.victim_line = op.req.line;
+            if (rsv_through) begin
+              decision.da_valid = 1'b1;
+              decision.da_op = DA_EVICT;
+              decision.da_set_valid = 1'b1;
+              decision.da_set = rsv.entry_set;
+              decision.da_way = rsv.entry_way;
+              decision.take_bank_credit = 1'b1;
+            end
+          end
+        end else if (rsv.indirect_hit) begin
+          if (!bank_credit_ok[rsv_bank] || (is_read ? !read_credit_ok : !ack_credit_ok) ||
+              (!is_read && !full_write && !rsv.entry_dirty && lock_full)) begin
+            decision.replay = 1'b1;
+          end else begin
+            decision.pass = 1'b1;
+            decision.event_indirect = 1'b1;
+            decision.rsv_commit = 1'b1;
+            decision.swap_push = rsv.swap_wanted && swap_room;
+            decision.da_valid = 1'b1;
+            decision.da_set_valid = 1'b1;
+            decision.da_set = rsv.entry_set;
+            decision.da_way = rsv.entry_way;
+            decision.take_bank_credit = 1'b1;
+            if (is_read) begin
+              decision.da_op = DA_READ;
+              decision.take_read_credit = 1'b1;
+            end else begin
+              decision.da_op = full_write ? DA_WRITE : DA_MERGE;
+              decision.da_line_clean = !rsv.entry_dirty;
+              decision.ack_valid = 1'b1;
+              decision.take_ack_credit = 1'b1;
+              decision.ack_retire = full_write || rsv.entry_dirty;
+              decision.lock_alloc = !full_write && !rsv.entry_dirty;
+            end
+          end
         end else if (no_alloc) begin
           if (is_read) begin
             if (wbb_match || !mshr_avail) begin
@@ -238,13 +310,53 @@ module idl_tag_pipe_decide
             decision.wbb_valid;
       end
 
+      // A swap op moves the line of an earlier indirect hit into its normal set. It goes back
+      // to its queue when it cannot run now, and does nothing once the line has left.
+      op.src == PSRC_SWAP: begin
+        decision.pass = 1'b1;
+        decision.line_effect = 1'b1;
+        if (order_block || s5_block || rsv.replay || choice_stale || !move_banks_ok) begin
+          decision.swap_requeue = 1'b1;
+        end else if ((rsv.move == RSV_MOVE_TO_INVALID) || (rsv.move == RSV_MOVE_SWAP)) begin
+          decision.rsv_commit = 1'b1;
+          decision.event_swap = 1'b1;
+          decision.row_write = 1'b1;
+          decision.da_valid = 1'b1;
+          decision.take_bank_credit = 1'b1;
+          decision.take_move_credit = 1'b1;
+          decision.victim_valid = choice.valid;
+          decision.victim_line = choice.line;
+          row_out.way[choice.way].valid = 1'b1;
+          row_out.way[choice.way].dirty = rsv.entry_dirty;
+          row_out.way[choice.way].tag = op_tag;
+          row_out.plru = choice.plru;
+          if (rsv.move == RSV_MOVE_TO_INVALID) begin
+            decision.da_op = DA_MOVE;
+            decision.da_set_valid = 1'b1;
+            decision.da_set = rsv.entry_set;
+            decision.da_way = rsv.entry_way;
+            decision.da_move_set = set_idx_t'(op.req.line[SetW-1:0]);
+            decision.da_move_way = choice.way;
+          end else begin
+            decision.da_op = DA_SWAP;
+            decision.da_way = choice.way;
+            decision.da_move_set = rsv.entry_set;
+            decision.da_move_way = rsv.entry_way;
+          end
+        end
+      end
+
       // a merge that met an uncorrectable word in a clean line runs again as a miss
       op.src == PSRC_ECC: begin
         decision.pass = 1'b1;
         decision.lock_release = 1'b1;
         decision.line_effect = 1'b1;
-        decision.row_write = 1'b1;
-        row_out.way[op.ecc_way].valid = 1'b0;
+        if (op.ecc_way < WAY_W'(NUM_WAYS)) begin
+          decision.row_write = 1'b1;
+          row_out.way[op.ecc_way[WAY_W-1:0]].valid = 1'b0;
+        end else begin
+          decision.rsv_commit = 1'b1;
+        end
         if (no_alloc) begin
           decision.wbb_valid = 1'b1;
           decision.wbb_data_valid = 1'b1;
@@ -260,9 +372,47 @@ module idl_tag_pipe_decide
 
       op.src == PSRC_FILL: begin
         decision.pass = 1'b1;
-        if ((fill_install && choice_stale) || fill_wait_lock) begin
+        if ((fill_install && (choice_stale || rsv.replay)) || fill_wait_lock) begin
           decision.fill_retry  = 1'b1;
           decision.line_effect = 1'b1;
+        end else if (fill_install && (rsv.move == RSV_MOVE_EVICT)) begin
+          // a full reserve row frees its LRU entry, and the fill comes back
+          decision.fill_retry = 1'b1;
+          decision.line_effect = 1'b1;
+          decision.rsv_commit = 1'b1;
+          decision.victim_valid = 1'b1;
+          decision.victim_line = rsv.evict_line;
+          if (rsv.evict_dirty) begin
+            decision.da_valid = 1'b1;
+            decision.da_op = DA_EVICT;
+            decision.da_set_valid = 1'b1;
+            decision.da_set = rsv.entry_set;
+            decision.da_way = rsv.entry_way;
+            decision.take_bank_credit = 1'b1;
+            decision.wbb_valid = 1'b1;
+            decision.wbb_writeback = 1'b1;
+            decision.wbb_line = rsv.evict_line;
+            decision.wbb_strobe = '1;
+          end
+        end else if (fill_install && (rsv.move == RSV_MOVE_PLACE)) begin
+          // the victim moves into a free reserve entry, and the fill comes back for its way
+          decision.fill_retry = 1'b1;
+          decision.line_effect = 1'b1;
+          decision.rsv_commit = 1'b1;
+          decision.row_write = 1'b1;
+          decision.da_valid = 1'b1;
+          decision.da_op = DA_MOVE;
+          decision.da_way = choice.way;
+          decision.da_move_set = rsv.entry_set;
+          decision.da_move_way = rsv.entry_way;
+          decision.take_bank_credit = 1'b1;
+          decision.take_move_credit = 1'b1;
+          decision.victim_valid = 1'b1;
+          decision.victim_line = choice.line;
+          decision.event_evict = 1'b1;
+          decision.event_move = 1'b1;
+          row_out.way[choice.way].valid = 1'b0;
+          row_out.way[choice.way].dirty = 1'b0;
         end else if (fill_install) begin
           decision.fill_done = 1'b1;
           decision.line_effect = 1'b1;
@@ -305,20 +455,34 @@ module idl_tag_pipe_decide
       default: begin
         if (op.walk.op == WALK_INIT) begin
           decision.pass = 1'b1;
+          decision.rsv_commit = 1'b1;
           if (!op.walk.rsv_row) begin
             decision.row_write = 1'b1;
             decision.tag_change = 1'b1;
             row_out = '0;
           end
         end else if (op.walk.rsv_row) begin
-          decision.pass = 1'b1;
+          // A reserve-row slot replays while any line is locked, since a lock may sit on one
+          // of the four sets whose reserve ways the row holds.
+          if (rsv_walk_busy || !rsv_walk_room_ok || rsv.replay) begin
+            decision.replay = 1'b1;
+          end else begin
+            decision.pass = 1'b1;
+            decision.rsv_commit = 1'b1;
+            decision.walk_evict = rsv.walk_evict;
+            decision.da_valid = (rsv.walk_evict != '0);
+            decision.da_op = DA_EVICT;
+            decision.wbb_valid = (rsv.walk_evict != '0);
+            decision.wbb_writeback = 1'b1;
+            decision.wbb_strobe = '1;
+          end
         end else if (walk_set_busy || !walk_room_ok) begin
           decision.replay = 1'b1;
         end else begin
           decision.pass = 1'b1;
           decision.row_write = 1'b1;
           decision.tag_change = 1'b1;
-          decision.walk_evict = walk_evict;
+          decision.walk_evict = RSV_ROW_ENTRIES'(walk_evict);
           decision.da_valid = (walk_evict != '0);
           decision.da_op = DA_EVICT;
           decision.wbb_valid = (walk_evict != '0);

@@ -21,6 +21,11 @@ module idl_tag_pipe_lock
     output logic      full,
     output logic      empty,
 
+    // stage 3 check of the reserve location that a fill would place its victim in
+    input  set_idx_t place_set,
+    input  way_t     place_way,
+    output logic     place_locked,
+
     // stage 4 lock of a clean line under a partial write
     input logic       alloc,
     input line_addr_t alloc_line,
@@ -56,6 +61,7 @@ module idl_tag_pipe_lock
     merge_match = 1'b0;
     merge_idx = '0;
     free_idx = '0;
+    place_locked = 1'b0;
     for (int i = 0; i < ENTRIES; i++) begin
       if (valid[i] && (entry_line[i] == search_line)) begin
         search_hit = 1'b1;
@@ -66,6 +72,9 @@ module idl_tag_pipe_lock
       end
       if (valid[i] && (entry_set[i] == early_set) && (entry_way[i] < WAY_W'(NUM_WAYS))) begin
         early_locked_ways[entry_way[i]] = 1'b1;
+      end
+      if (valid[i] && (entry_set[i] == place_set) && (entry_way[i] == place_way)) begin
+        place_locked = 1'b1;
       end
       if (valid[i] && !waiting_rerun[i] && (entry_line[i] == merge_line) &&
           (entry_set[i] == merge_set) && (entry_way[i] == merge_way)) begin

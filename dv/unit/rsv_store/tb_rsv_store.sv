@@ -16,6 +16,9 @@ module tb_rsv_store;
   set_idx_t read_set;
   line_addr_t s3_line;
   line_addr_t s3_lines[Entries];
+  // the placement location is checked through the plan at stage 4
+  set_idx_t s3_place_set;
+  way_t s3_place_way;
   logic s4_valid;
   rsv_request_t s4_request;
   rsv_plan_t s4_plan;
@@ -36,6 +39,8 @@ module tb_rsv_store;
       .read_set  (read_set),
       .s3_line   (s3_line),
       .s3_lines  (s3_lines),
+      .s3_place_set(s3_place_set),
+      .s3_place_way(s3_place_way),
       .s4_valid  (s4_valid),
       .s4_request(s4_request),
       .s4_plan   (s4_plan),
@@ -219,6 +224,7 @@ module tb_rsv_store;
   int cov_fill_steps;
   int cov_drop;
   int cov_place_locked;
+  int cov_stale_fill;
 
   function automatic int first_free(int group);
     for (int e = 0; e < Entries; e++) begin
@@ -267,7 +273,7 @@ module tb_rsv_store;
     op_m op;
     int set;
     op = '{default: 0};
-    if (fill_q.size() > 0 && chance(60) && !group_busy(group_of(set_of(fill_q[0].line)))) begin
+    if (fill_q.size() > 0 && chance(60)) begin
       return fill_q.pop_front();
     end
     if (swap_q.size() > 0 && chance(60)) begin
@@ -293,8 +299,7 @@ module tb_rsv_store;
       op.walk_covered = chance(50) ? '1 : rsv_mask_t'($urandom);
     end else if (chance(install_percent)) begin
       // a fill waits while the op ahead can write its group
-      if ((normal_way(op.line) >= 0) || (reserve_entry(op.line) >= 0) || line_in_flight(op.line) ||
-          group_busy(group_of(set))) begin
+      if ((normal_way(op.line) >= 0) || (reserve_entry(op.line) >= 0) || line_in_flight(op.line)) begin
         op.valid = 1'b0;
       end else begin
         op.op = RSV_OP_INSTALL;
@@ -428,11 +433,10 @@ module tb_rsv_store;
       end
       RSV_OP_INSTALL: begin
         set = set_of(op.line);
-        if (stale) begin
-          expect_replay = 1'b1;
-        end else if (r.victim_valid && r.enable) begin
-          if (r.unit_locked || r.place_locked) begin
+        if (r.victim_valid && r.enable) begin
+          if (stale || r.unit_locked || r.place_locked) begin
             expect_replay = 1'b1;
+            cov_stale_fill += int'(stale);
             cov_lock_replay += int'(r.unit_locked);
             cov_place_locked += int'(r.place_locked);
           end else begin
@@ -735,8 +739,8 @@ module tb_rsv_store;
              cov_place_free, cov_place_evict, cov_place_evict_dirty, cov_off_leave);
     $display("lock replay %0d stale replay %0d walker write-backs %0d",
              cov_lock_replay, cov_stale_replay, cov_walk_evict);
-    $display("swaps wanted %0d fill steps %0d drops %0d locked placements %0d",
-             cov_swap_wanted, cov_fill_steps, cov_drop, cov_place_locked);
+    $display("swaps wanted %0d fill steps %0d drops %0d locked placements %0d stale fills %0d",
+             cov_swap_wanted, cov_fill_steps, cov_drop, cov_place_locked, cov_stale_fill);
     check(cov_direct > 0 && cov_miss > 0, "direct hits and misses seen");
     check(cov_indirect_stay > 0, "indirect hit that stays seen");
     check(cov_to_invalid > 0, "indirect hit into an invalid way seen");
@@ -747,8 +751,8 @@ module tb_rsv_store;
     check(cov_lock_replay > 0, "moves replaying under the walk unit lock seen");
     check(cov_stale_replay > 0, "replay behind a row write seen");
     check(cov_walk_evict > 0, "walker write-back seen");
-    check(cov_swap_wanted > 0 && cov_fill_steps > 0 && cov_drop > 0 && cov_place_locked > 0,
-          "swap ops, fill steps, drops and locked placements seen");
+    check(cov_swap_wanted > 0 && cov_fill_steps > 0 && cov_drop > 0 && cov_place_locked > 0 &&
+          cov_stale_fill > 0, "swap ops, fill steps, drops, locked and stale placements seen");
     if (errors == 0) begin
       $display("PASS %0d checks", checks);
     end else begin

@@ -45,6 +45,7 @@ module tb_tag_pipe;
       .clk                (clk),
       .rst_n              (rst_n),
       .powered            (1'b1),
+      .rsv_enable         (cfg_if.rsv_enable[0]),
       .req_in             (req_if.dst),
       .fill               (fill_if.pipe),
       .fill_writes        (fill_writes),
@@ -493,6 +494,16 @@ module tb_tag_pipe;
     return 1'b0;
   endfunction
 
+  // any lock, for a reserve-row slot, whose row spans four sets
+  function automatic logic walk_any_locked();
+    foreach (locks[i]) begin
+      if (!locks[i].released || locks[i].release_cycle + 4 > cyc) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // locks of the set made before the slot's stage 4 pass and not yet released
   function automatic logic walk_set_locked(int set, logic strict);
     foreach (locks[i]) begin
@@ -527,10 +538,10 @@ module tb_tag_pipe;
       walk_replayed = walk_cur;
       walk_redo = 1'b1;
       // a replay needs a reason: a locked line, a busy miss entry, or too little room
-      expect_true(!walk_cur.rsv_row, "reserve-row slot replayed");
+      expect_true(!walk_cur.rsv_row || walk_any_locked(), "reserve-row slot replayed without a lock");
       expect_true(!da_if.valid && !wbb_if.valid && !mshr_if.valid && !ack_valid,
                   "replayed walker slot issued commands");
-      if (walk_set_locked(set, 1'b0)) begin
+      if (walk_cur.rsv_row || walk_set_locked(set, 1'b0)) begin
         walk_lock_replays++;
       end else if (cyc - install_cycle[set] <= 2) begin
         // an install into the set right ahead of the slot changed a tag that it filtered
@@ -547,7 +558,7 @@ module tb_tag_pipe;
       end
       return;
     end
-    expect_true(!walk_set_locked(set, 1'b1), $sformatf(
+    expect_true(walk_cur.rsv_row || !walk_set_locked(set, 1'b1), $sformatf(
                 "walker slot of set %0d passed while a line of the set is locked", set));
     walk_passes++;
     for (int w = 0; w < NUM_WAYS; w++) begin

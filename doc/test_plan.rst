@@ -54,7 +54,8 @@ watchdog.
        entry of their line after a claim, a draining write laid over the line read from the array
    * - ``unit-data_array``
      - ``idl_data_array``
-     - reads, writes, merges, evictions and moves against a reference memory, single-bit correction,
+     - reads, writes, merges, evictions, moves and swaps inside and between banks against a reference
+       memory, single-bit correction,
        double-bit detection in clean and dirty merges, poison, credits, the ECC code for every single-bit
        flip
    * - ``unit-slice``
@@ -63,6 +64,13 @@ watchdog.
        while not powered, walks through the control port with their filters, steal rate and write-back
        fence, draining writes and reads, a walker slot against a full write-back buffer and a stream of
        write-throughs, retirement marks, idle
+   * - ``unit-rsv_store``
+     - ``idl_rsv_store``
+     - every reserve-row outcome against a model of the normal sets and reserve rows: direct and indirect
+       hits, swap into an invalid way and with a dirty victim, a line left in reserve storage by an empty
+       mask, victim moves to the lowest free entry, the LRU entry of a full row freed with its write-back,
+       reserve storage switched off and on under traffic, moves and fill steps replaying under the walk unit
+       lock and behind a write of their group, walker slots with filters, drops
 
 Top-level tests
 ---------------
@@ -89,7 +97,8 @@ random state of every flop and RAM. A test listed in ``dv/known_failures.txt`` s
      - global reset in mid-traffic with an access in the first cycle after it, random start state
    * - ``hitclass``, ``hitclass_normal``
      - exact hit class and miss count on serialized traffic, partition masks changed and emptied
-       (``hitclass`` is a known failure until reserve storage is built)
+   * - ``hitclass_reserve_lru``
+     - exact hit class and counters on serialized traffic that overflows reserve rows
    * - ``dr1``, ``dr2``, ``dr3``, ``dr11``, ``dr12``
      - the design review cases of the same names
    * - ``ecc_single``, ``ecc_double_read``, ``ecc_single_merge``
@@ -102,12 +111,17 @@ random state of every flop and RAM. A test listed in ``dv/known_failures.txt`` s
        evicted line
    * - ``busy_line_writes``
      - eight ports writing one line under other traffic, with the completion bound on every transaction
-   * - ``ecc_atomic``, ``ecc_reserve_move``
-     - known failures until the atomic unit and reserve storage are built
+   * - ``ecc_atomic``
+     - known failure until the atomic unit is built
+   * - ``ecc_reserve_move``
+     - errors and poison carried by a line moved into reserve storage and swapped back
    * - ``throughput``
      - sustained-throughput target, full size
    * - ``hit_latency``
-     - unloaded direct-hit latency target, full size
+     - unloaded direct-hit and indirect-hit latency targets, full size
+   * - ``conflict_relief``
+     - conflict-relief target, full size: the same trace with reserve storage off and on, one eighth of the
+       sets under four times the pressure (known failure while RSV_ENABLE is unmapped)
 
 Planned tests
 -------------
@@ -133,8 +147,8 @@ they exercise.
    * - ``power_down_atomic_in_mshr``, ``write_in_flip_cycle``, ``read_after_write_through``,
        ``drain_double_error``, ``deny_then_return``
      - the corner cases of the requirements
-   * - ``reconfig_under_traffic``, ``conflict_relief``
-     - the reconfiguration and conflict-relief targets
+   * - ``reconfig_under_traffic``
+     - the reconfiguration target
 
 Cover points
 ------------

@@ -48,8 +48,8 @@ int plru_victim(uint16_t bits, uint16_t allowed) {
   return base + 2;
 }
 
-// reserve row: binary tree over 16 entries in heap order (node n has children 2n+1 and 2n+2); the
-// specification gives only its size, so the model uses it only to mark that a prediction depended on it
+// reserve row: binary tree over 16 entries in heap order (node n has children 2n+1 and 2n+2), a bit of 0
+// pointing left; placing a line points every node on its path away from it
 static uint16_t rsv_touch(uint16_t bits, int entry) {
   int node = 0;
   for (int level = 3; level >= 0; level--) {

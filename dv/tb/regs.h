@@ -15,6 +15,7 @@ constexpr uint32_t kRegErrAddrHi = IDL_REG_ERR_ADDR_HI;
 constexpr uint32_t kRegErrInfo = IDL_REG_ERR_INFO;
 constexpr uint32_t kRegSliceStatus = IDL_REG_SLICE_STATUS;
 constexpr uint32_t kRegMemportCtrl = IDL_REG_MEMPORT_CTRL;
+constexpr uint32_t kRegRsvEnable = 0x02Cu;
 
 constexpr uint32_t kIrqMemWriteErr = IDL_IRQ_MEM_WRITE_ERR;
 constexpr uint32_t kIrqMemReadErr = IDL_IRQ_MEM_READ_ERR;

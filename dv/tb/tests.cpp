@@ -757,6 +757,32 @@ IDL_TEST(hit_latency, 151, true) {
   }
   printf("hit latency: %llu cycles (target <= 20)\n", (unsigned long long)worst);
   if (worst > 20) fail("read hit latency %llu cycles above the 20-cycle target", (unsigned long long)worst);
+
+  // indirect hits: thirteen lines through a set push the first into its group's reserve row
+  TagModel tags(sim.opt.num_slices, sim.opt.sets, true);
+  uint64_t worst_indirect = 0;
+  for (int k = 0; k < 8; k++) {
+    const int slice = (3 * k + 1) % sim.opt.num_slices;
+    const int set = 40 + 5 * k;
+    const uint64_t from = kBase / kLineBytes + 0x380000;
+    for (int i = 0; i <= kWays; i++) {
+      const uint64_t line = line_in(sim, slice, set, i, from);
+      run_one(sim, sim.read(0, 0, line * kLineBytes, 1, 5));
+      sim.wait_until([&] { for (auto& m : sim.mems) if (!m.idle()) return false; return true; }, 5000, "memory idle");
+      sim.run(60);
+      tags.access(line, false, 0);
+    }
+    const uint64_t first = line_in(sim, slice, set, 0, from);
+    if (!tags.in_reserve(first)) fail("harness: line %#llx not pushed into reserve storage", (unsigned long long)first);
+    TxnP x = run_one(sim, sim.read(k % kPorts, 1, first * kLineBytes, 1, 5));
+    if (tags.access(first, false, 0) != kIndirectHit) fail("harness: model does not predict an indirect hit");
+    worst_indirect = std::max(worst_indirect, x->t_done - x->t_accept);
+    sim.run(60);
+  }
+  printf("indirect hit latency: %llu cycles (target <= 24)\n", (unsigned long long)worst_indirect);
+  if (worst_indirect > 24) {
+    fail("indirect hit latency %llu cycles above the 24-cycle target", (unsigned long long)worst_indirect);
+  }
 }
 
 // DR-11: miss-heavy run of reads and partial writes to fresh lines, downstream outstanding count

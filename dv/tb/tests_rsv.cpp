@@ -1,0 +1,163 @@
+#include <algorithm>
+#include <array>
+#include <cstdio>
+#include <vector>
+
+#include "regs.h"
+#include "tag_model.h"
+#include "tests.h"
+
+namespace idl {
+
+namespace {
+
+constexpr uint64_t kConflictLines = 0x500000000ull / kLineBytes;
+
+// the k-th line at or after from that the reset bucket table puts in the given slice and set
+uint64_t conflict_line(const Sim& sim, int slice, int set, int k) {
+  const uint64_t sets = static_cast<uint64_t>(sim.opt.sets);
+  uint64_t line = (kConflictLines / sets) * sets + static_cast<uint64_t>(set);
+  if (line < kConflictLines) line += sets;
+  for (;; line += sets) {
+    if (static_cast<int>(bucket_of(line) % sim.opt.num_slices) == slice && k-- == 0) return line;
+  }
+}
+
+uint32_t misses_of(Sim& sim, const std::vector<int>& slices) {
+  uint32_t total = 0;
+  for (int s : slices) total += sim.apb_read(reg_event(s, kEvMiss));
+  return total;
+}
+
+// One pass of the trace from a cold cache, with reserve storage on or off in every slice.
+uint32_t conflict_pass(Sim& sim, bool reserve, const std::vector<uint64_t>& trace,
+                       const std::vector<int>& slices) {
+  sim.reset(8);
+  sim.wait_tags_ready();
+  bool refused = false;
+  sim.apb_write(kRegRsvEnable, reserve ? 0xffffu : 0u, 0xf, &refused);
+  if (refused) fail("RSV_ENABLE write answered PSLVERR");
+  const uint32_t before = misses_of(sim, slices);
+  size_t next = 0;
+  sim.per_cycle = [&] {
+    for (int p = 0; p < kPorts && next < trace.size(); p++) {
+      if (sim.masters[p].outstanding() < 16) {
+        sim.submit(sim.read(p, static_cast<int>(next % 16), trace[next] * kLineBytes, 1, 5));
+        next++;
+      }
+    }
+  };
+  sim.wait_until([&] { return next == trace.size(); }, 2000000, "conflict trace issue");
+  sim.per_cycle = nullptr;
+  sim.drain();
+  return misses_of(sim, slices) - before;
+}
+
+bool memory_idle(const Sim& sim) {
+  for (const auto& m : sim.mems) {
+    if (!m.idle()) return false;
+  }
+  return true;
+}
+
+}  // namespace
+
+// Serialized single-port traffic on the four sets of one fellow group in each of two slices, with more
+// lines than the sets and their reserve row hold, so reserve rows overflow and lose their LRU entries.
+// Every access's class and the slice counters are checked against the tag model.
+IDL_TEST(hitclass_reserve_lru, 103, false) {
+  sim.reset(8);
+  sim.wait_tags_ready();
+  Rng r(sim.opt.seed);
+  TagModel tags(sim.opt.num_slices, sim.opt.sets, true);
+  const int groups = sim.opt.sets / kGroupSets;
+  const std::vector<int> slices = {2, 9};
+  std::vector<uint64_t> pool;
+  for (int slice : slices) {
+    for (int member = 0; member < kGroupSets; member++) {
+      const int lines = member == 1 ? 24 : 14;
+      for (int k = 0; k < lines; k++) pool.push_back(conflict_line(sim, slice, member * groups + 5, k));
+    }
+  }
+  std::array<std::array<uint32_t, kEvents>, 16> base{};
+  for (int s : slices) {
+    for (int e = 0; e < kEvents; e++) base[s][e] = sim.apb_read(reg_event(s, e));
+  }
+  static const char* names[] = {"direct hit", "indirect hit", "miss"};
+  for (int i = 0; i < 400; i++) {
+    const uint64_t line = pool[r.range(0, static_cast<int>(pool.size()) - 1)];
+    const bool write = r.percent(40);
+    const int slice = tags.slice_of(line);
+    uint32_t before[3];
+    for (int c = 0; c < 3; c++) before[c] = sim.apb_read(reg_event(slice, kEvDirectHit + c));
+    TxnP x = write ? sim.write(0, 1, line * kLineBytes + 8 * r.range(0, 7), 0, 3, kIncr, 0, r, 100)
+                   : sim.read(0, 2, line * kLineBytes, 1, 5);
+    sim.submit(x);
+    sim.wait_until([&] { return x->done; }, 40000, "access");
+    sim.wait_until([&] { return memory_idle(sim); }, 5000, "memory idle");
+    sim.run(80);
+    const HitClass want = tags.access(line, write, 0);
+    int got = -1;
+    for (int c = 0; c < 3; c++) {
+      const uint32_t v = sim.apb_read(reg_event(slice, kEvDirectHit + c));
+      if (v != before[c]) {
+        if (got >= 0 || v != before[c] + 1) fail("access %d: several class counters moved", i);
+        got = c;
+      }
+    }
+    if (got != static_cast<int>(want)) {
+      fail("access %d (%s line %#llx slice %d set %d): expected %s, counters show %s", i, write ? "write" : "read",
+           (unsigned long long)line, slice, static_cast<int>(line % sim.opt.sets), names[want],
+           got < 0 ? "no class" : names[got]);
+    }
+  }
+  static const char* event_names[] = {"ACCESS", "DIRECT_HIT", "INDIRECT_HIT", "MISS", "EVICT", "WRITEBACK"};
+  for (int s : slices) {
+    for (int e = 0; e <= kEvWriteback; e++) {
+      const uint32_t got = sim.apb_read(reg_event(s, e)) - base[s][e];
+      if (got != tags.count(s, e)) fail("slice %d %s counted %u, model %u", s, event_names[e], got, tags.count(s, e));
+    }
+  }
+  if (!tags.reserve_lru_used()) fail("harness: no reserve row overflowed");
+  sim.check_image_by_readback(0);
+}
+
+// Target 4: in each of four slices, one set of every other fellow group holds four times as many lines,
+// and takes four times as many accesses, as each other set, so one eighth of the sets carry four times
+// the conflict pressure. The same trace runs with reserve storage off and on.
+IDL_TEST(conflict_relief, 181, true) {
+  Rng r(sim.opt.seed);
+  const int groups = sim.opt.sets / kGroupSets;
+  const int used_groups = 8;
+  const int cold_lines = 4;
+  const int hot_lines = 4 * cold_lines;
+  const std::vector<int> slices = {1, 6, 11, 14};
+  std::vector<uint64_t> pool;
+  int hot_sets = 0;
+  int sets = 0;
+  for (int slice : slices) {
+    for (int g = 0; g < used_groups; g++) {
+      for (int member = 0; member < kGroupSets; member++) {
+        const int set = member * groups + g * 3;
+        const bool hot = (g % 2 == 0) && (member == (g / 2) % kGroupSets);
+        const int count = hot ? hot_lines : cold_lines;
+        for (int k = 0; k < count; k++) pool.push_back(conflict_line(sim, slice, set, k));
+        hot_sets += hot ? 1 : 0;
+        sets++;
+      }
+    }
+  }
+  if (hot_sets * 8 != sets) fail("harness: %d hot sets of %d", hot_sets, sets);
+  std::vector<uint64_t> trace;
+  for (int i = 0; i < 12000; i++) trace.push_back(pool[r.range(0, static_cast<int>(pool.size()) - 1)]);
+
+  const uint32_t off = conflict_pass(sim, false, trace, slices);
+  const uint32_t on = conflict_pass(sim, true, trace, slices);
+  const double reduction = off == 0 ? 0.0 : 100.0 * (static_cast<double>(off) - on) / off;
+  printf("conflict relief: %u misses with reserve storage off, %u on, %.1f%% fewer (target >= 15%%)\n", off,
+         on, reduction);
+  if (reduction < 15.0) fail("misses fell %.1f%% with reserve storage, below the 15%% target", reduction);
+  sim.check_image_by_readback(0);
+}
+
+}  // namespace idl

@@ -94,6 +94,8 @@ IDL_TEST(hitclass_reserve_lru, 103, false) {
                    : sim.read(0, 2, line * kLineBytes, 1, 5);
     sim.submit(x);
     sim.wait_until([&] { return x->done; }, 40000, "access");
+    // a write's B can come back before its fetch has reached memory
+    sim.run(50);
     sim.wait_until([&] { return memory_idle(sim); }, 5000, "memory idle");
     sim.run(80);
     const HitClass want = tags.access(line, write, 0);

@@ -253,17 +253,53 @@ monitor, so an exclusive sequence always fails at the master.
 Atomics
 ~~~~~~~
 
-A write with ``awatop`` not zero is an AXI5 atomic. It must have ``awlen`` = 0, lie inside one line and be
-aligned to its size. AtomicStore, AtomicLoad and AtomicSwap take 1, 2, 4 or 8 bytes, aligned to that size.
-AtomicCompare carries a compare value and a swap value of equal size, 2, 4, 8, 16 or 32 bytes together as given
-by ``awsize``. Its address is aligned to half that size and points at the compare value, and the swap value
-fills the other half of the ``awsize``-aligned container. The operation works on the half-size value at the
-address. The operations of AtomicStore and AtomicLoad are ADD, CLR, EOR, SET, SMAX, SMIN, UMAX and UMIN,
-little-endian when ``awatop[3]`` is 0 and big-endian when it is 1. An atomic allocates like a write.
+A write with ``awatop`` not zero is an AXI5 atomic. AtomicStore, AtomicLoad and AtomicSwap take 1, 2, 4 or 8
+bytes, aligned to that size. AtomicCompare carries a compare value and a swap value of equal size, 2, 4, 8, 16
+or 32 bytes together as given by ``awsize``. Its address is aligned to half that size and points at the compare
+value, and the swap value fills the other half of the ``awsize``-aligned container. The operation works on the
+half-size value at the address, and writes the swap value there only when every byte equals the compare value.
+The operations of AtomicStore and AtomicLoad are ADD, CLR, EOR, SET, SMAX, SMIN, UMAX and UMIN, little-endian
+when ``awatop[3]`` is 0 and big-endian when it is 1. An atomic allocates like a write and is ordered like a
+write (same ID in address order, effect at the ordering point of its line).
+
 AtomicLoad, AtomicSwap and AtomicCompare return the original data as one R beat with ``rid`` = ``awid`` and
-``rlast`` set, as well as a B response. An atomic that breaks these rules is answered SLVERR (and, where it
-returns data, with one SLVERR R beat of zero data) and changes nothing. An atomic whose bytes touch an
-uncorrectable word in a dirty line is answered SLVERR and changes nothing.
+``rlast`` set, as well as a B response. As for a read, ``rdata`` carries the aligned 32-byte half of the line
+that holds the address, as the line stood before the atomic. The returned value is in the byte lanes of its
+address, and the other lanes hold the rest of that half. The R beat and B carry the same response, and both
+leave only after the slice has read the line, because the line's ECC result decides the response. The B of
+an AtomicStore also waits for that read.
+
+An atomic must meet every rule below. The block answers one that breaks any of them with SLVERR and changes
+nothing. Where ``awatop`` encodes AtomicLoad, AtomicSwap or AtomicCompare, it also sends one SLVERR R beat of
+zero data. A reserved ``awatop`` encoding gets B only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - rule
+   * - ``awatop``
+     - AtomicStore (``01eooo``), AtomicLoad (``10eooo``), AtomicSwap (``110000``) or AtomicCompare (``110001``)
+   * - ``awlen``
+     - 0, one beat
+   * - ``awsize``
+     - 0 to 3 for AtomicStore, AtomicLoad and AtomicSwap, 1 to 5 for AtomicCompare
+   * - ``awaddr``
+     - aligned to the value size (half the container for AtomicCompare), so the atomic lies inside one line
+   * - ``awburst``
+     - INCR or WRAP, which describe the same beat when ``awlen`` is 0, so the block does not tell them apart
+   * - ``wstrb``
+     - set on every byte of the outbound data (the whole ``awsize`` container)
+
+``awlock`` is ignored on an atomic. An atomic whose bytes touch an uncorrectable word in a dirty line is
+answered SLVERR and changes nothing. A compare value or operand touches the words that hold its own bytes, so
+an AtomicCompare swap value and the rest of the line are not counted. An atomic that meets an uncorrectable
+word anywhere in a clean line is performed on memory's good copy, as for a partial write.
+
+AXI5 forbids a master to reuse the ID of an outstanding atomic, or to issue an atomic with the ID of an
+outstanding transaction. The block does not check it. If it happens, every transaction still completes and B
+responses of the ID keep their address order, but the R beat of the atomic and the R beats of reads with the
+same ID can arrive in either order.
 
 Ordering
 --------
@@ -327,7 +363,7 @@ Errors
      - ``MEM_WRITE_ERR`` logged, no upstream response changes
 
 Every read of the data array checks all eight words of the line: a read hit, the read of a partial write's
-merge and the read of an evicted line. Each such read that finds a corrected word counts once in ``ECC_CORR``
+merge or of an atomic, and the read of an evicted line. Each such read that finds a corrected word counts once in ``ECC_CORR``
 and sets ``IRQ_STATUS.ECC_CORR``. Each that finds an uncorrectable or poisoned word counts once in
 ``ECC_UNCORR``, sets ``IRQ_STATUS.ECC_UNCORR`` and is logged with the address of the line read, TYPE 2 and the
 line's downstream port in ``MEM_PORT``. Single-bit errors are not logged. Corrected data is not written back to
@@ -336,7 +372,7 @@ read beat of such a line gets SLVERR, whichever word it covers. A write into a d
 word is answered OKAY.
 
 The error log (``ERR_ADDR_LO``, ``ERR_ADDR_HI``, ``ERR_INFO``) keeps the first error until ``ERR_INFO.VALID``
-is cleared. Later errors only set their status bits.
+is cleared. Later errors only set their status bits and ``ERR_INFO.OVERFLOW``.
 
 Completion bound
 ----------------
@@ -351,6 +387,14 @@ of the same port and direction that are outstanding when it is accepted, its own
 of cycles in which its port held ``rvalid`` or ``bvalid`` while the master held ready low. Time before the
 slices finish tag initialization after a reset does not count. The same bound holds while buckets move and
 slices power down or up, with the time a request spends in a hold queue included.
+
+Responses of different ports do not wait for each other. Each slice offers a line to the response crossbar
+only for a port that has room for it there, so a port whose R channel is stalled, or that receives lines from
+many slices at once, delays other ports only through the request inputs and tag pipelines that they share.
+For verification the following bound holds. While one port holds ``rready`` low with up to 64 lines
+outstanding, and every other port has at most one line outstanding, a read hit of one line on another port
+completes within 36 cycles of its address handshake. This is the unloaded hit latency target of 20 cycles plus
+one cycle for each port's line ahead of it at the slice input and one for each at the slice output.
 
 Caching behaviour
 -----------------
@@ -392,7 +436,8 @@ flight). The slice counts it in ``EVENT[s][ACCESS]`` and in one of ``DIRECT_HIT`
 ``MISS``. ``EVICT`` counts valid normal victims displaced by an install, whether they move to reserve
 storage or leave the cache. Indirect-hit swaps are not counted. ``WRITEBACK`` counts dirty lines that leave the
 cache by eviction or by a walk. Write-throughs are not counted. On traffic where each transaction starts
-after the previous one completed, these counts are exact and follow the replacement rules above.
+after the previous one completed, these counts are exact and follow the replacement rules above, provided no
+fill meets the ECC lock of the line in its only allowed way (see `Decisions`_).
 
 Reserve storage
 ~~~~~~~~~~~~~~~
@@ -428,7 +473,8 @@ A walk visits every set of one slice, and every reserve row, in the tag pipeline
 cycles (a STEAL of 0 acts as 1). A clean writes every dirty line that its filter covers back to memory and keeps
 it valid and clean. A clean and invalidate also invalidates every covered line. Neither discards dirty data.
 The filter covers the whole slice, the lines from ``WALK_BASE`` to ``WALK_LIMIT`` inclusive (by line address),
-or the lines whose bucket is set in ``WALK_BUCKETS``. A reserve disable walk cleans and invalidates every
+or the lines whose bucket is set in ``WALK_BUCKETS``. A range whose base is above its limit covers no line.
+A reserve disable walk cleans and invalidates every
 reserve row of the slice and touches no normal way. Requests keep flowing during a walk, and a line written after
 its set was visited can be dirty again when the walk ends. A walk ends when its last slot has passed and the
 write-back buffer entries present then have been taken by the memory port, so at its end memory holds, for every
@@ -452,8 +498,9 @@ Idabel-LLC is the controller side of each slice's Q-channel. ``qacceptn`` and ``
 flops. In Q_RUN ``qreqn`` is high. To power a slice down, once it holds no buckets and is idle, the block drives
 ``qreqn`` low. ``qacceptn`` low (Q_STOPPED) means the slice is off. ``qdeny`` high (Q_DENIED) leaves the slice
 powered and empty, and the block raises ``qreqn`` (Q_CONTINUE) and waits for ``qdeny`` low to return to Q_RUN.
-The slice's home buckets are then returned to it (see `Bucket handoff`_). To power up, the block raises ``qreqn`` and waits for ``qacceptn`` high. ``qactive`` is high while the
-slice is powered.
+The slice's home buckets are then returned to it (see `Bucket handoff`_). To power up, the block raises ``qreqn`` and waits for ``qacceptn`` high. ``qactive`` is low in Q_STOPPED
+and high in every other state, so it rises with the exit request. The slice stays in reset until ``qacceptn``
+is seen high again.
 
 Registers
 ---------
@@ -461,7 +508,8 @@ Registers
 The APB port has zero wait states (``pready`` high). Registers are 32 bits, ``pstrb`` is honoured per byte on
 writable registers, an unmapped offset reads zero and answers ``pslverr``, and a write to a read-only register is
 ignored without error. Fields not listed read zero. A command register (``CMD``, ``WALK_CTRL``) acts once per
-write with all four strobes set, and reads zero.
+write with all four strobes set, and reads zero. A build with fewer slices keeps the same map, and the fields
+and registers of the slices it leaves out read zero.
 
 .. list-table::
    :header-rows: 1
@@ -507,11 +555,12 @@ write with all four strobes set, and reads zero.
      - RO, bit 0 W1C
      - 0
      - [0] VALID, [3:1] TYPE (0 memory write, 1 memory read, 2 uncorrectable data), [11:8] SLICE, [13:12]
-       MEM_PORT, [16] OVERFLOW (another error arrived while VALID was set)
+       MEM_PORT, [16] OVERFLOW (another error arrived while VALID was set or in the cycle it was logged,
+       cleared with VALID)
    * - 0x020
      - SLICE_STATUS
      - RO
-     - 0xFFFF0000 once the tags are initialized
+     - 0xFFFFFFFF once the tags are initialized
      - [15:0] slice powered, [31:16] slice tags initialized
    * - 0x024
      - MEMPORT_CTRL
@@ -538,7 +587,8 @@ write with all four strobes set, and reads zero.
      - REMAP_PERIOD
      - RW
      - 0x000186A0
-     - [31:0] cycles per remap period; values below 1,024 act as 1,024
+     - [31:0] cycles per remap period; values below 1,024 act as 1,024 and values above 0x0FFFFFFF act as
+       0x0FFFFFFF, so that ``USAGE_TOTAL`` fits in 32 bits; a write takes effect from the next period
    * - 0x038
      - SEQ_CTRL
      - RW
@@ -628,7 +678,8 @@ write with all four strobes set, and reads zero.
 
 Each cause in ``IRQ_STATUS`` is set by its event whatever ``IRQ_ENABLE`` holds, and ``irq`` is high while any
 bit is set in both. WALK_DONE is set when a firmware walk finishes, RECONFIG_DONE when a power-down, power-up or
-firmware move finishes (a power-down that ends in a Q-channel deny included), MOVE_REJECTED when a firmware move
+firmware move finishes (a power-down that ends in a Q-channel deny finishes when its returned buckets are
+all NORMAL in the slice, and runs as a sequence until then), MOVE_REJECTED when a firmware move
 is rejected and CMD_REFUSED when a power command or a walk start is refused. The sequencer's own walks set
 neither WALK_DONE nor WALK_STATUS.
 
@@ -646,6 +697,10 @@ the least used of them first, ties to the lowest slice number, when more than MI
 and no sequence runs. When some in-service slice has been hot for HYSTERESIS consecutive periods and a slice is
 off, the lowest-numbered slice that is off is powered up, when no sequence runs. A decision starts at most one
 sequence per period. Clearing ENABLE stops new decisions and leaves running sequences to finish.
+A slice out of service at the end of a period has both streaks cleared, and a power-down that ends in a
+Q-channel deny clears the slice's cold streak. When a power-up and a power-down are
+both due, the power-up is started. The decision uses the service state and sequence state of the cycle after
+the period end.
 
 Firmware commands
 -----------------
@@ -653,21 +708,28 @@ Firmware commands
 A write to ``CMD`` starts a power-down or power-up of a slice or moves one bucket. A power-down is refused when
 a sequence runs, when the slice is not in service, or when it is the only slice in service. A power-up is
 refused when a sequence runs or the slice is powered. A refused power command changes nothing and sets
-CMD_REFUSED. A move follows `Firmware moves`_ and sets MOVE_REJECTED when it is rejected. A move also counts as
-a sequence, so it is refused with MOVE_REJECTED while another sequence runs.
+CMD_REFUSED, and so does a ``CMD`` write with an OP of 3. A move follows `Firmware moves`_ and sets
+MOVE_REJECTED when it is rejected. A move also counts as a sequence, so it is refused with MOVE_REJECTED while
+another sequence runs. A ``CMD`` or ``WALK_CTRL`` write that completes in the cycle in which the policy starts a
+sequence is taken after it, and is refused or rejected as if that sequence had already been running.
 
-A write to ``WALK_CTRL`` starts a firmware walk on one slice with the range in ``WALK_BASE`` and ``WALK_LIMIT``
-or the mask in ``WALK_BUCKETS``. It is refused, with its REFUSED bit and CMD_REFUSED, when a walk runs on the
-slice, when a sequence involves the slice, or when the slice is not in service. An OP of 0 is refused the same
-way. Its DONE bit and WALK_DONE are set when the walk has finished, write-back fence included.
+A write to ``WALK_CTRL`` starts a firmware walk on one slice with the range in ``WALK_BASE`` and ``WALK_LIMIT`` or
+the mask in ``WALK_BUCKETS``. It is refused, with its REFUSED bit and CMD_REFUSED, when a walk runs on the slice,
+when a sequence involves the slice, or when the slice is not in service. An OP of 0 or a FILTER of 3 is refused the
+same way. Its DONE bit and WALK_DONE are set when the walk has finished, write-back fence included. A walk takes
+its filter from ``WALK_BASE``, ``WALK_LIMIT`` and ``WALK_BUCKETS`` as they stand when ``WALK_CTRL`` is written, so
+they can be set for a walk of another slice while one runs. A firmware walk is never cut short. A power-down,
+return or move whose walk needs a slice on which a firmware walk runs starts its own walk there only when that walk
+has finished.
 
 Global reset and slice power cycle
 ----------------------------------
 
-While ``rst_n`` is low every port holds its ready and valid outputs low. After reset all state and all cached
-data are gone, every slice is powered and in service, bucket b maps to slice b mod 16 and every partition may
-allocate every way. A transfer offered in the first cycle after reset is accepted and served once the tags are
-initialized.
+While ``rst_n`` is low every port holds its ready and valid outputs low, and ``qreqn`` is high. The power
+controllers must be reset with ``rst_n`` and leave reset in Q_RUN with every slice powered, because the block loses
+the state of a Q-channel handshake in progress. After reset all state and all cached data are gone, every slice is
+powered and in service, bucket b maps to slice b mod 16 and every partition may allocate every way. A transfer
+offered in the first cycle after reset is accepted and served once the tags are initialized.
 
 A slice is powered down only after it holds no bucket and no line, so its power cycle loses no data. While it is
 off it is held in reset, its outputs are idle and its RAM contents are lost. Coming back, it initializes its tags
@@ -699,12 +761,13 @@ b mod 16) with both counts at zero and the mask bit clear.
    * - NORMAL
      - DRAINING
      - step 1 of a power-down of the bucket's slice, the return of a home bucket, or an accepted firmware move
-     - target slice fixed, mask bit set
+     - mask bit set, target slice fixed for a return or a move
    * - DRAINING
      - HELD
      - a walk that covers the bucket has finished in the bucket's slice, including its write-back fence, and a
        hold queue is free
-     - hold queue allocated to the bucket, mask bit stays set
+     - hold queue allocated to the bucket, target of a power-down chosen from ``USAGE_LAST`` of that cycle,
+       mask bit stays set
    * - HELD, not flipped
      - HELD, flipped
      - the in-flight counter is zero
@@ -715,17 +778,20 @@ b mod 16) with both counts at zero and the mask bit clear.
      - hold queue freed
 
 No other transition exists. A bucket never returns from DRAINING to NORMAL without a flip, and a second move
-of a bucket can only start once it is NORMAL again. A lookup that sees HELD, flipped or not, sends the request
-to the hold queue, so a lookup in the flip cycle sees HELD. Up to four buckets are HELD at once. A bucket that
+of a bucket can only start once it is NORMAL again. A lookup that sees HELD before the flip sends the request
+to the hold queue, and a lookup in the flip cycle sees HELD before the flip. After the flip a request to the
+bucket waits at its lookup until the bucket is NORMAL, so steady traffic to the bucket cannot keep its hold
+queue from emptying. Up to four buckets are HELD at once. A bucket that
 finds no free hold queue stays DRAINING, which is safe because a DRAINING bucket never allocates.
 
 Routing
 ~~~~~~~
 
-A request to a NORMAL or DRAINING bucket is sent to the bucket's slice. A request to a HELD bucket is sent to
-the bucket's hold queue, which is a crossbar destination of its own. After the flip the hold queue sends its
-requests in order to the new slice. A slice serves a request according to the mask bit that it reads when the
-request reaches the ordering point, not the state seen at routing.
+A request to a NORMAL or DRAINING bucket is sent to the bucket's slice. A request to a HELD bucket that has not
+flipped is sent to the bucket's hold queue, which is a crossbar destination of its own. After the flip the hold
+queue sends its requests in order to the new slice, and new requests to the bucket wait at their lookup. A
+slice serves a request according to the mask bit that it reads when the request reaches the ordering point,
+not the state seen at routing.
 
 Draining mask
 ~~~~~~~~~~~~~
@@ -801,14 +867,15 @@ an indirect hit, of any bucket, and the move of a normal victim into reserve sto
 unit, no line of a covered bucket is in the group, and none can come back because the mask bit stops every
 install.
 
-A walker slot passes stage 4 only when the write-back buffer can take every dirty line that it writes back,
-and a slot that cannot reserve them replays. A waiting slot collects the entries that free up, and requests
-arriving meanwhile cannot take them, so that a stream of write-throughs to one busy line cannot starve the
-walk. A later write to a line whose write-through still waits in the write-back buffer merges into that entry
-instead of taking another, and a memory request that waits for an older request to its line holds no memory
-tracker while it waits. A slot also replays while a line of its set is locked, by a miss
-entry whose targets are still replaying, by a miss entry waiting for its write-through, or by a partial write
-waiting for its ECC result. A slot writes back every dirty covered line and invalidates every covered line.
+A walker slot passes stage 4 only when the write-back buffer can take every dirty line that it writes back, and a
+slot that cannot reserve them replays. A waiting slot collects the entries that free up. While requests also replay
+for want of an entry, freed entries go to the slot and to the oldest such request in turn, so that neither a stream
+of write-throughs to one busy line nor the walk can starve the other. A later write to a line whose write-through
+still waits in the write-back buffer merges into that entry instead of taking another, and a memory request that
+waits for an older request to its line holds no memory tracker while it waits. A slot also replays while a line of
+its set is locked, by a miss entry whose targets are still replaying, by a miss entry waiting for its
+write-through, or by a partial write or atomic waiting for its ECC result. A slot writes back every dirty covered
+line and invalidates every covered line.
 
 The walk finishes when every write-back buffer entry present at the stage 4 pass of its last slot, whatever
 its cause, has been taken by the memory port. Only then do its buckets count as walked. From that point the
@@ -822,7 +889,9 @@ another slice stays in service, and no bucket move whose old slice or target is 
 as follows.
 
 1. Every bucket of s enters DRAINING and s leaves service, which locks it against firmware moves.
-2. The whole-slice walk of s runs, with its fence.
+2. The whole-slice walk of s runs, with its fence. Its start reaches the slice six cycles after the table
+   first shows the buckets of s DRAINING, so the mask may pass through up to five register stages on its way
+   to the slices. The bucket-mask walk of a return or a move keeps the same distance.
 3. Every miss entry allocated before step 1 retires. The in-flight counters already cover these entries.
 4. Each bucket is held and flipped to the in-service slice with the lowest usage in the last period, ties to
    the lowest slice number.
@@ -866,9 +935,10 @@ drains and errors.
   line is invalidated and the request replays as a miss, ahead of the requests that waited on the lock. It was
   already accepted, so its B response is not repeated.
 * A miss that fetches (read, partial write, atomic) waits while its line is in the write-back buffer.
-* A fill that does not install completes every target from its fill buffer in arrival order. Reads take the
-  buffer's data, writes and atomics are applied to it, and if any write was applied the whole line goes to the
-  write-back buffer as a write-through. The entry keeps its line locked until the memory port has taken it. A
+* A fill that does not install completes every target from its fill buffer in arrival order, and after them,
+  as further targets, the requests to its line that wait in the replay table when the fill arrives. Reads take
+  the buffer's data, writes and atomics are applied to it, and if any write was applied the whole line goes to
+  the write-back buffer as a write-through. The entry keeps its line locked until the memory port has taken it. A
   fill that cannot reserve its write-back buffer entry replays.
 * An install reads its victim for the write-back in the same bank command as it writes the new line, after
   every older command to that way, and the victim's write-back buffer entry is reserved at stage 4.
@@ -891,19 +961,34 @@ These points were left open by the design description and were fixed while the m
 * The ECC lock of a partial write covers the cycles between its stage 4 pass and its ECC result.
 * A walker slot replays while a line of its set is locked. Invalidating a line whose miss entry still replays
   targets would leave those targets without their line.
-* A locked line is never chosen as a victim, and an install whose only allowed victim is locked replays. The
-  pseudo-LRU never picks the most recently used way, but a partition mask with one allowed way can, and an
-  evicted line under an ECC lock would be written back with its uncorrectable word over memory's good copy.
-  The models cannot reach this case at two ways, so the directed test ``ecc_lock_victim`` covers it.
+* A locked line is never chosen as a victim. The pseudo-LRU never picks the most recently used way, but a
+  partition mask with one allowed way can, and an evicted line under an ECC lock would be written back with
+  its uncorrectable word over memory's good copy. A fill whose allowed ways are all locked waits while any of
+  those locks waits for its ECC result, which arrives without help. Once every one of them has an
+  uncorrectable result and waits for its write to run again as a miss, the fill completes from its fill buffer
+  without install, as a fill to a DRAINING bucket does. Waiting longer could deadlock, because that run needs a
+  free miss entry and fills waiting on the locked way can hold every miss entry of the slice. The data stays
+  correct by the rule for fills that do not install. The fill's requests were counted as MISS when they passed
+  the ordering point, the fill counts no EVICT, and the line is not cached afterwards, so its next access
+  misses. The pipeline model reaches the case with a one-way partition mask, and the directed tests
+  ``ecc_lock_victim_address``, ``ecc_lock_victim_fill_early``, ``ecc_lock_victim_fill_late`` and
+  ``ecc_lock_victim_write`` sweep it at the ports.
 * The return after a Q-channel deny is the power-up return without tag initialization. The slice stays out
   of service until its home buckets are back, so firmware cannot move other buckets to it meanwhile.
 * Home buckets return in increasing bucket number.
-* The power-down of a slice waits for bucket moves already in progress that involve the slice. Moves started
-  afterwards are rejected because the slice is out of service.
+* A power-down does not start while a bucket move runs, because a move counts as a sequence. A power command
+  is then refused, and the policy decides again at a later period end. Moves started after the power-down
+  are rejected because the slice is out of service.
 * The target of a held bucket must be in service at the flip. With one sequence at a time this holds when the
   target is chosen at the hold.
 * Step 3 of the power-down adds nothing to the counters' guarantee. It is kept as stated, and the flip rule
   alone keeps the invariants.
+* An atomic miss is applied in its own fill buffer once the line has arrived and before the fill enters the
+  tag pipeline. An installing fill therefore writes the changed line, reads that joined the entry behind the
+  atomic take it, and a fill that does not install writes it through. An atomic never joins a miss entry and
+  replays until the entry of its line is freed, and no write joins an entry that holds an atomic.
+* An atomic that hits a line of a draining bucket writes the line back if it is dirty and invalidates it,
+  then fetches the line without install like a miss.
 
 Model checking
 ~~~~~~~~~~~~~~
@@ -928,21 +1013,24 @@ and each fix has a constant that can be turned off to reproduce its counterexamp
      - 86 s
    * - ``model/slice_pipe.m``
      - 1 set of 2 ways, 3 lines of 2 words, 2 miss entries of 2 targets, 2 write-back buffer entries, a
-       two-cycle data array, 2 requests from 96 start states
+       two-cycle data array, 2 requests from 96 start states with both ways allowed and 12 with way 0 only
      - read returns the latest accepted write, final image holds every accepted write, no install behind the
        walker, every request completes (liveness)
-     - 1,863,301
-     - 59 s
+     - 1,862,833
+     - 92 s (one thread)
 
 The handoff model leaves out atomics, partial writes and ECC, miss merging (a same-line request replays
 instead), the counter update pipeline (counters change at once), crossbar queue depth and a full hold queue,
 more than one fellow group per slice, reserve disable, the usage policy (a bucket moves to the other slice),
 delay of the mask broadcast, and the Q_DENIED to Q_CONTINUE handshake. The third line is only read, to keep the
 state count down, and lets a fill push a line out of the reserve row. The pipeline model leaves out reserve
-storage, atomics, poison in dirty lines, downstream errors, partition masks, more than one set and bank,
-stages 1 to 3 (arbitration enters stage 4 directly and stage 4 sees every older tag write), the steal rate,
-the memory port tracker (a memory access is atomic in same-line order) and the merge of later writes into a
-waiting write-through.
+storage, atomics, poison in dirty lines, downstream errors, partition masks other than one that allows way 0
+only, more than one set and bank, stages 1 to 3 (arbitration enters stage 4 directly and stage 4 sees every
+older tag write), the steal rate, the memory port tracker (a memory access is atomic in same-line order) and
+the merge of later writes into a waiting write-through. With the one-way mask the drain is left out, and a miss
+entry that serves a line outside the model is a line of the same set, which needs way 0 and reads its victim at
+once. An uncorrectable ECC result empties its way at once, and the way stays locked until the write has run
+again.
 
 Counterexamples
 ~~~~~~~~~~~~~~~
@@ -1033,6 +1121,14 @@ rest in ``model/slice_pipe.m``. Each one becomes a directed top-level test under
      - W2 replays until W1's ECC result, W1 replays as a miss, and X ends with W2's data
      - W2 is merged into the line that W1's ECC result then invalidates, W1 is redone on memory's copy, and
        W2 is lost
+   * - ``ecc_lock_victim_fill_late``
+     - a fill gives up on a victim locked for a re-run (``FIX_LOCK_GIVE_UP``)
+     - A partition allows way 0 only, where clean X has an uncorrectable word. The other miss entry serves a
+       line of the same set. Partial write W to X, then a read miss of Y in the set. W's ECC result arrives
+       before Y's fill.
+     - Y's fill completes without install and frees its entry, W runs again as a miss, and every request
+       completes
+     - both fills wait for way 0, W's run as a miss finds no free miss entry, and the slice hangs
    * - ``drain_fill_mask_race``
      - fill checks the mask at install (``FIX_FILL_MASK``)
      - Two reads of uncached X join one miss entry. A drain starts and the walker passes the set before the

@@ -21,22 +21,30 @@ watchdog.
      - what is checked
    * - ``unit-ingress``
      - ``idl_ingress``
-     - INCR, WRAP, narrow, unaligned, FIXED and illegal bursts, atomics answered SLVERR, line split order and
-       masks, R data and order per ID, B per ID, read buffer slot reuse, reset in mid-traffic with an access in
-       the first cycle after it
+     - INCR, WRAP, narrow, unaligned, FIXED and illegal bursts, every rule of the atomic legality table, legal
+       atomics forwarded with their descriptor and container bytes and answered from a slice model that runs
+       the atomic model, line split order and masks, R data and order per ID, B per ID, read buffer slot
+       reuse, reset in mid-traffic with an access in the first cycle after it
    * - ``unit-bucket_map``
      - ``idl_bucket_map``, ``idl_xbar_req``, ``idl_xbar_rsp``
      - every in-flight counter against its own count every cycle (12 increment and 16 decrement sources),
        reset mapping, routing to the slice the table names, order per port and slice pair, no head-of-line
-       blocking between slices, at 16 and 2 slices
+       blocking between slices, at 16 and 2 slices. Random drains, holds and flips under traffic with the
+       hold queues in place: table, mask and hold-bound counts against the model, order per port and
+       bucket, no request at a new slice while one of its bucket is left in another, a full hold queue
+       stalling only ports whose next request is for it, the room that each slice sees per port, a slice's
+       responses to other ports flowing while one port's ready stays low, and the cases ``dr6_hold_departure_count``,
+       ``sr2_mask_until_flip`` and ``sr3_hold_bound_in_crossbar`` at unit level
    * - ``unit-mem_port``
      - ``idl_mem_port``
      - 16 slices by 4 ports of reads and writes with same-line collisions, 150 to 300 cycles of memory
        latency, backpressure on every channel, out-of-order responses and injected errors, same-line order
        downstream, trackers, drain share, error log
    * - ``unit-regs``
-     - ``idl_regs``
-     - every register, reset values, W1C, PSTRB, PSLVERR, counters, first-error log, interrupt
+     - ``idl_regs``, ``idl_regs_status``
+     - every register against a model of the specification: reset values, every writable bit under PSTRB,
+       W1C, PSLVERR on every offset of the 4 KiB space, command strobes and refused encodings, walk status,
+       counters, first-error log and overflow, each interrupt cause asserting and clearing ``irq``
    * - ``unit-tag_pipe``
      - ``idl_tag_pipe``
      - hit, miss, merge, replay, victim way, PLRU bits and issued commands against a reference tag model,
@@ -46,7 +54,9 @@ watchdog.
    * - ``unit-mshr``
      - ``idl_mshr``
      - merges, full-line writes without fetch, fetch held behind a write-back entry, downstream errors, all
-       entries busy, answers and retirements in order
+       entries busy, answers and retirements in order, atomics computed in the fill buffer against the atomic
+       model (old line answered, changed line filled and read by merged reads, written through when not
+       installed, SLVERR on a failed fetch)
    * - ``unit-wbb``
      - ``idl_wbb``
      - per-port order, a stalled port not blocking the others, data from the allocation and from the array,
@@ -54,13 +64,27 @@ watchdog.
        entry of their line after a claim, a draining write laid over the line read from the array
    * - ``unit-data_array``
      - ``idl_data_array``
-     - reads, writes, merges, evictions, moves and swaps inside and between banks against a reference
-       memory, single-bit correction,
-       double-bit detection in clean and dirty merges, poison, credits, the ECC code for every single-bit
-       flip
+     - reads, writes, merges, atomics, evictions, and moves and swaps inside and between banks against a
+       reference memory, single-bit correction, double-bit detection in clean and dirty merges and atomics (replay in a clean line, SLVERR
+       in a dirty line when the atomic's own words are bad, poison kept in the other words), poison, credits,
+       atomics to one line in order, atomics to alternating banks starting every cycle, the ECC code for
+       every single-bit flip
+   * - ``unit-atomic``
+     - ``idl_atomic``
+     - every operation, size, endianness and aligned offset in the line against an integer model written
+       from the AXI5 rules, operands at the carry and sign boundaries, matching and failing compares, a new
+       operation every cycle with results in order at the fixed latency, reset with operations in flight
    * - ``unit-slice``
      - ``idl_slice``
      - the slice's units together: read data, write acknowledgements, retirements, events, clamped outputs
+       while not powered
+   * - ``unit-reconfig``
+     - ``idl_reconfig``
+     - against models of the bucket map (random flip delay, four hold queues), the slices (walks, miss entry
+       marks, idle, tag initialization) and the power controllers (random accept delay and deny): usage
+       counts per period, policy decisions at exact thresholds and ties, step order of every power-down,
+       power-up, return and move, flip targets, accepted and refused commands and walks, Q-channel
+       handshakes, interrupt causes, at 16 and 2 slices
        while not powered, walks through the control port with their filters, steal rate and write-back
        fence, draining writes and reads, a walker slot against a full write-back buffer and a stream of
        write-throughs, retirement marks, idle
@@ -80,19 +104,38 @@ full-size build. Every read's data and response, every write response and the fi
 against the reference model, and every transaction against the completion bound. Every test starts from a
 random state of every flop and RAM. A test listed in ``dv/known_failures.txt`` still runs and is reported.
 
+Each slice's Q-channel is answered by a power controller model that accepts or denies each request after a
+random delay, with the deny rate and the delays set per test. It fails a test when ``qreqn`` rises before the
+request was answered, falls again in Q_EXIT or Q_CONTINUE, when ``qactive`` is low in Q_RUN or high in
+Q_STOPPED (after eight cycles of synchronization), and when a ``BUCKET_TABLE`` readback maps a bucket to a slice
+whose ``qreqn`` has been low for more than four cycles. The reconfiguration and walk tests end by reading every
+written line back, running a clean walk of every slice in service and comparing the downstream image with the
+model. After a walk, memory must hold the latest data of every covered line that was not written since the
+walk started, and serialized reads, counted in ``EVENT[s][MISS]``, must hit after a clean and miss after a
+clean and invalidate.
+Data errors are injected as bit flips in the stored codewords. The testbench module ``idl_tb_ecc_inject``
+(``dv/tb/``) is bound into every data array and exports the DPI function ``idl_inject_error``, which flips bits
+of one line through the ``flip_bits`` function of the bank's RAM model. A flip stays until the line is written
+again and travels with a move. The unit testbench of the data array uses the same module.
+
 .. list-table::
    :header-rows: 1
 
    * - test
      - covers
    * - ``smoke``, ``random``
-     - single accesses, then random traffic from eight ports with backpressure on every channel
+     - single accesses, then random traffic from eight ports with backpressure on every channel, legal and
+       illegal atomics among it
    * - ``bursts``, ``illegal``, ``exclusive``
      - burst shapes, SLVERR cases, exclusive accesses
    * - ``atomics``
-     - every atomic operation (known failure: the atomic unit is not built)
+     - every atomic operation, size and endianness on cached lines, then illegal atomics
    * - ``mem_errors``
      - downstream read and write errors
+   * - ``registers``, ``registers_reconfig``
+     - the register map through the C header: reset values, read-write fields, PSLVERR, the error log, and
+       each interrupt cause asserting and clearing ``irq`` (``registers_reconfig`` takes the controller's
+       causes and is a known failure until the controller is built)
    * - ``reset``, ``rand_init``
      - global reset in mid-traffic with an access in the first cycle after it, random start state
    * - ``hitclass``, ``hitclass_normal``
@@ -106,22 +149,64 @@ random state of every flop and RAM. A test listed in ``dv/known_failures.txt`` s
    * - ``ecc_clean_partial_write``, ``ecc_dirty_partial_write``, ``ecc_dirty_covering_write``,
        ``ecc_evict_poison``
      - writes meeting uncorrectable words in clean and dirty lines, poison on write-back
-   * - ``ecc_lock_victim``, ``ecc_evict_log``
-     - a locked line offered as the only victim of a fill (known failure, see the README), the error log of an
-       evicted line
+   * - ``ecc_lock_victim_address``, ``ecc_lock_victim_fill_early``, ``ecc_lock_victim_fill_late``,
+       ``ecc_lock_victim_write``
+     - a locked line offered as the only victim of a fill, swept in single cycles in four parts that run side
+       by side: the fill waits for the ECC result, then gives up and completes without install
+   * - ``ecc_evict_log``
+     - the error log of an evicted line
+   * - ``rsp_port_isolation``
+     - one port's R channel stalled while lines for it arrive from every slice, the other ports' read hits in
+       the same slices within the port isolation bound
    * - ``busy_line_writes``
      - eight ports writing one line under other traffic, with the completion bound on every transaction
-   * - ``ecc_atomic``
-     - known failure until the atomic unit is built
+   * - ``ecc_atomic``, ``ecc_atomic_credits``
+     - atomics meeting an uncorrectable word in a clean line (performed on memory's copy) and in a dirty line
+       (SLVERR, nothing changed), and more clean-line replays on one slice than it has read credits
    * - ``ecc_reserve_move``
      - errors and poison carried by a line moved into reserve storage and swapped back
    * - ``throughput``
      - sustained-throughput target, full size
    * - ``hit_latency``
      - unloaded direct-hit and indirect-hit latency targets, full size
-   * - ``conflict_relief``
-     - conflict-relief target, full size: the same trace with reserve storage off and on, one eighth of the
-       sets under four times the pressure (known failure while RSV_ENABLE is unmapped)
+   * - ``power_down_up``, ``power_cycle_many``
+     - power-down and power-up under traffic from eight ports, the flip target, sequence status, service,
+       power state and return order, the home rule at the end; repeated across slices with random accept
+       delays and denies and several slices off at once
+   * - ``policy_skew``
+     - usage counters and the policy: cold slices powered down least used first down to MIN_LIVE, then hot
+       hosts bring the off slices back lowest first
+   * - ``fw_move``, ``move_rejected``, ``dr8_move_races_power_down``
+     - firmware moves under traffic, moves to the same slice, of a moving bucket, during another sequence and
+       to a slice out of service or in power-up, refused power commands, a command without all strobes
+   * - ``write_in_flip_cycle``, ``read_after_write_through``, ``access_after_flip``, ``deny_then_return``,
+       ``power_down_atomic_in_mshr``
+     - the corner cases of the requirements on flips, write-throughs, a Q-channel deny and an atomic in a miss
+       entry at the start of a power-down
+   * - ``dr5_walk_fence``, ``dr6_hold_departure_count``, ``sr2_mask_until_flip``, ``sr3_hold_bound_in_crossbar``
+     - the handoff counterexamples: no fetch reaches memory before the walk's write-back, moves in succession
+       with requests in the hold queue, requests delayed behind a backed-up slice input before and after the hold
+   * - ``dr3_atomic_drain``
+     - an atomic and reads merged into one miss entry while the bucket starts draining, and a second atomic
+       to the line that misses without install, checked against the reference model
+   * - ``drain_fill_mask_race``, ``dr3_nonfill_targets``, ``drain_double_error``, ``dr4_walker_wbb_reserve``
+     - the pipeline counterexamples under a drain, a drain over double-bit errors in a clean and a dirty line,
+       walker slots against a full write-back buffer (the reserve-row part needs reserve storage)
+   * - ``sr5_busy_line_drain``
+     - eight ports writing one line every 20 cycles through a power-down and power-up
+   * - ``reset_mid_power_down``, ``reset_mid_power_up``
+     - global reset at each step of a power sequence, with an access in the first cycle after it
+   * - ``walk_clean_range``, ``walk_clean_inv_range``, ``walk_bucket_mask``, ``walk_whole_slice``
+     - walks by range, bucket mask and whole slice, without and with traffic: lines written, WRITEBACK,
+       memory image, hits and misses afterwards, a second walk that writes nothing, the steal rate
+   * - ``walk_refused_busy``
+     - walk starts refused on a busy slice, with OP 0, during a sequence and out of service, walks of two
+       slices at once
+   * - ``perf_drain_under_traffic``
+     - the reconfiguration target on the reduced build, with the drain budget scaled by sets per slice plus
+       2,000 cycles
+   * - ``reconfig_under_traffic``
+     - reconfiguration-under-traffic target, full size, with a slice whose 12 normal ways are all dirty
 
 Planned tests
 -------------
@@ -134,21 +219,127 @@ they exercise.
 
    * - test
      - case
-   * - ``dr4_walker_wbb_reserve``, ``dr5_walk_fence``, ``dr6_hold_departure_count``,
-       ``dr8_move_races_power_down``
-     - walker write-back reservation, the walk's write-back fence, hold-queue departures, firmware moves
-       racing a power-down
-   * - ``sr1_walk_unit_reserve_move``, ``sr2_mask_until_flip``, ``sr3_hold_bound_in_crossbar``,
-       ``sr5_busy_line_drain``
-     - the second review's cases on reserve moves during a walk, the draining mask through HELD, requests
-       bound for a hold queue, and one busy line during a drain
-   * - ``drain_fill_mask_race``, ``dr3_nonfill_targets``, ``dr3_atomic_drain``, ``dr1_replay_reentry_ecc``
-     - the remaining counterexamples of the pipeline model
-   * - ``power_down_atomic_in_mshr``, ``write_in_flip_cycle``, ``read_after_write_through``,
-       ``drain_double_error``, ``deny_then_return``
-     - the corner cases of the requirements
-   * - ``reconfig_under_traffic``
-     - the reconfiguration target
+   * - ``sr1_walk_unit_reserve_move``
+     - the second review's case of a reserve move during a walk
+   * - ``dr1_replay_reentry_ecc``
+     - the remaining counterexample of the pipeline model
+   * - ``conflict_relief``
+     - conflict-relief target, full size: the same trace with reserve storage off and on, one eighth of the
+       sets under four times the pressure
+
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys jobs in ``formal/``. Each job wraps units in a harness whose inputs are
+free apart from the stated assumptions, and the target fails if any proof fails or ends undecided. The proofs
+run at two slices and the full bucket count of 256. The bucket count is a package constant, so it is not
+reduced; instead every request carries only its bucket, port and a tag bit, and the data, mask and address
+fields are held at zero, so that the storage for them drops out of the model. A property of one bucket is
+checked for a watched bucket chosen by a parameter. The bucket map is proven for buckets 0 and 1 (one of
+each home slice) and 255, and the handoff job runs for bucket 1. The per-bucket logic is one generate
+loop, so the other buckets differ only in their index.
+
+Tag-level single placement needs the slices and is not proven. It is covered in simulation by the slice's
+own bound checkers.
+
+Environment of the proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Reset is asserted in the first cycle only.
+* Commands are DRAIN, DRAIN_SLICE or HOLD, name an existing slice, and a HOLD names a DRAINING bucket. Walks
+  are not modelled, so a hold may follow a drain at once.
+* A slice takes requests whenever its ready input allows and retires, per report, at most as many requests
+  of the watched bucket as it took and has not yet retired, in any order. It holds at most 256 requests of
+  the watched bucket. Other buckets retire freely, which the watched bucket's counter never sees.
+* In the bucket map job, which has no crossbar, a routed increment never names a HELD bucket and a hold
+  queue sends only after its bucket has flipped. These are the crossbar's and hold queue's own properties,
+  checked in the other two jobs.
+
+Properties
+~~~~~~~~~~
+
+The checkers are ``rtl/check/idl_handoff_prop.sv`` and ``rtl/check/idl_hold_queue_prop.sv``. Yosys takes a
+clocked property of one expression, so each checker holds a formal form and a concurrent SVA form of every
+property. The concurrent form is bound into the crossbar testbench for every bucket and every hold queue
+(``dv/unit/bucket_map/handoff_props.sv``), so ``make unit-bucket_map`` runs them in the simulator. In
+simulation the checker learns a request's path at the slice input from the crossbar's own record of which
+source loaded its output register; in the proof it reads the tag bit that the harness set from the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - statement
+   * - ``flip_only_when_empty``
+     - at a flip of the bucket, no request of it routed to a slice or sent from its hold queue is unretired
+   * - ``flip_only_when_counter_zero``, ``flip_once_while_held``
+     - the flip happens with a zero counter, while HELD, once per hold
+   * - ``counter_exact``
+     - the in-flight counter equals the reference count of routed and unretired requests from three cycles
+       before, the depth of the counter pipeline
+   * - ``counts_never_negative``
+     - no reference count underflows: no request reaches a slice, leaves a hold queue or retires that was
+       not first taken, so none is duplicated
+   * - ``bound_count_exact``, ``bound_only_while_held``, ``held_owns_queue``
+     - the hold-bound count of the bucket's queue equals the requests between a lookup that saw HELD and the
+       new slice's input; the bucket owns a queue exactly while HELD, and has no such requests otherwise,
+       so a queue is freed only when they are zero
+   * - ``one_slice_at_a_time``
+     - a slice takes a request of the bucket only while no other slice holds one unretired (order per
+       bucket across the move)
+   * - ``arrives_at_mapped_slice``
+     - every request of the bucket is taken by the slice that the table names for the bucket in that cycle;
+       the old slice takes none after the flip
+   * - ``hold_leaves_after_flip``, ``direct_before_flip``
+     - a hold queue sends only after the flip, and no routed request is left in the crossbar after it
+   * - ``traced_leaves_in_order``, ``pop_only_when_stored``, ``stored_within_depth``,
+       ``empty_when_nothing_stored``, ``traced_within_stored``
+     - a traced request, any one chosen at its push, leaves its hold queue unchanged exactly when every
+       request pushed before it has left, so nothing is lost, duplicated or reordered
+   * - ``leaves_only_after_flip``, ``offers_head_after_flip``
+     - a hold queue offers its head only after the flip, and within one cycle of it
+
+The bucket map job states ``counter_exact``, ``flip_with_nothing_in_flight`` and ``held_owns_queue`` of
+the bound checker ``idl_bucket_map_chk`` in the formal form, and that checker runs in every simulation. The
+hold queue job's lemmas read the queue's internals and have no simulation form beyond the checker's
+``queue_count``.
+
+Jobs
+~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - job (``formal/``)
+     - units
+     - properties
+     - engine
+     - result
+   * - ``hold_queue.sby``, task ``prove``
+     - ``idl_hold_queue``
+     - every property of ``idl_hold_queue_prop``, with the queue's count, pointers and the traced request's
+       place in the head register or store as lemmas
+     - k-induction, smtbmc with yices, depth 8
+     - unbounded proof, 4 s
+   * - ``bucket_map.sby``, tasks ``prove_0``, ``prove_1``, ``prove_255``
+     - ``idl_bucket_map``
+     - ``counter_exact`` against the raw events, a flip only with every event of the bucket counted and the
+       count zero, a flip only while HELD, a HELD bucket owning exactly one queue
+     - k-induction, smtbmc with boolector, depth 6
+     - unbounded proof for buckets 0, 1 and 255, about 70 s each
+   * - ``handoff.sby``, task ``bmc_1``
+     - ``idl_bucket_map``, ``idl_xbar_req``, four ``idl_hold_queue``
+     - every property of ``idl_handoff_prop`` and ``idl_hold_queue_prop``
+     - bounded, abc bmc3, 10 cycles from reset
+     - no failure in 10 cycles, 4 to 5 minutes
+
+``make formal`` takes about 8 minutes. The tasks ``bmc_0`` and ``bmc_255`` of the handoff job watch
+buckets 0 and 255 and also pass, in 4 to 6 minutes each, but are left out of the target to keep it within 15
+minutes. The handoff job is bounded. By the pipeline depths, ten cycles from reset reach a flip at cycle 6 followed
+by departures from the hold queue, or a flip at cycle 9 after a request routed to the old slice has retired,
+but not both in one trace, and not the return to NORMAL. Deeper runs took longer than the five minutes
+allowed for one job. Beyond ten cycles the handoff properties are shown only by simulation, and in part by
+the unbounded bucket map and hold queue proofs.
 
 Cover points
 ------------

@@ -1,21 +1,14 @@
 `verilator_config
 
-// bucket in-flight counts and slice usage pulses feed the reconfiguration controller, which is not built yet
+// bucket in-flight counts feed the handoff, which is not built yet
 lint_off -rule PINCONNECTEMPTY -file "*/idl_top.sv" -match "*'inflight_zero'*"
 lint_off -rule PINCONNECTEMPTY -file "*/idl_top.sv" -match "*'inflight'*"
-lint_off -rule PINCONNECTEMPTY -file "*/idl_top.sv" -match "*'usage_access'*"
 
 // package constants of the hold queues, reserve storage and atomic unit, none of which is built yet
 lint_off -rule UNUSEDPARAM -file "*/idl_pkg.sv" -match "*'HOLD_QUEUE_DEPTH'*"
 lint_off -rule UNUSEDPARAM -file "*/idl_pkg.sv" -match "*'RSV_PLRU_W'*"
 lint_off -rule UNUSEDPARAM -file "*/idl_pkg.sv" -match "*'ATOP_NONE'*"
 lint_off -rule UNUSEDPARAM -file "*/idl_pkg.sv" -match "*'ATOP_STORE'*"
-
-// register widths of the reconfiguration controller, which is not built yet
-lint_off -rule UNUSEDPARAM -file "*/idl_pkg.sv" -match "*'PCT_W'*"
-lint_off -rule UNUSEDPARAM -file "*/idl_pkg.sv" -match "*'HYST_W'*"
-lint_off -rule UNUSEDPARAM -file "*/idl_pkg.sv" -match "*'PERIOD_W'*"
-lint_off -rule UNUSEDPARAM -file "*/idl_pkg.sv" -match "*'USAGE_W'*"
 
 // the walker steal rate and the reserve enables are read by the maintenance walks and reserve storage, not built yet
 lint_off -rule UNUSEDSIGNAL -file "*/idl_cfg_if.sv" -match "*'steal_rate'*"
@@ -30,8 +23,3 @@ lint_off -rule UNUSEDSIGNAL -file "*/idl_fill_if.sv" -match "*'done_installed'*"
 // the tag pipe acts on the replay flag of a merge report alone; the array poisons the line itself
 lint_off -rule UNUSEDSIGNAL -file "*/idl_da_merge_if.sv" -match "*'done'*"
 
-// the walk, mark and idle outputs of each slice are read by the reconfiguration controller, which is not built yet
-lint_off -rule UNUSEDSIGNAL -file "*/idl_slice_ctl_if.sv" -match "*'walk_busy'*"
-lint_off -rule UNUSEDSIGNAL -file "*/idl_slice_ctl_if.sv" -match "*'walk_done'*"
-lint_off -rule UNUSEDSIGNAL -file "*/idl_slice_ctl_if.sv" -match "*'mshr_marked_clear'*"
-lint_off -rule UNUSEDSIGNAL -file "*/idl_slice_ctl_if.sv" -match "*'idle'*"

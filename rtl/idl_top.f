@@ -32,6 +32,7 @@ rtl/front/idl_ingress_wr_gather.sv
 rtl/front/idl_ingress_bresp.sv
 rtl/front/idl_ingress.sv
 rtl/front/idl_bucket_map.sv
+rtl/front/idl_hold_queue.sv
 rtl/front/idl_xbar_req.sv
 rtl/front/idl_xbar_rsp.sv
 rtl/front/idl_mem_port_queue.sv
@@ -39,11 +40,13 @@ rtl/front/idl_mem_port_track.sv
 rtl/front/idl_mem_port_chan.sv
 rtl/front/idl_mem_port_rsp.sv
 rtl/front/idl_mem_port.sv
+rtl/front/idl_regs_status.sv
 rtl/front/idl_regs.sv
 rtl/slice/idl_tag_pipe_pkg.sv
 rtl/slice/idl_rsv_store_pkg.sv
 rtl/slice/idl_rsv_store.sv
 rtl/slice/idl_rsv_store_walk.sv
+rtl/slice/idl_tag_pipe_rsv.sv
 rtl/slice/idl_tag_pipe_hazard.sv
 rtl/slice/idl_tag_pipe_replay.sv
 rtl/slice/idl_tag_pipe_lock.sv
@@ -62,5 +65,11 @@ rtl/slice/idl_ecc_enc.sv
 rtl/slice/idl_ecc_dec.sv
 rtl/slice/idl_data_array_bank.sv
 rtl/slice/idl_data_array.sv
+rtl/slice/idl_atomic.sv
 rtl/reconfig/idl_qch_ctrl.sv
+rtl/reconfig/idl_reconfig_usage.sv
+rtl/reconfig/idl_reconfig_target.sv
+rtl/reconfig/idl_reconfig_cmd.sv
+rtl/reconfig/idl_reconfig_seq.sv
+rtl/reconfig/idl_reconfig.sv
 rtl/idl_top.sv

@@ -123,12 +123,15 @@ module idl_top
 );
 
   localparam int unsigned MemReqs = NUM_SLICES * NUM_MEM_PORTS;
+  localparam int unsigned HoldIdxW = $clog2(MAX_HOLD_QUEUES);
 
   // unit connections
   idl_cfg_if cfg ();
   idl_line_req_if port_req[NUM_PORTS] ();
   idl_line_rsp_if port_rsp[NUM_PORTS] ();
+  idl_line_req_if hold_in[MAX_HOLD_QUEUES] ();
   idl_line_req_if hold_req[MAX_HOLD_QUEUES] ();
+  idl_bucket_ctl_if bucket_ctl ();
   idl_line_req_if slice_req[NUM_SLICES] ();
   idl_line_rsp_if slice_rsp[NUM_SLICES] ();
   idl_retire_if slice_retire[NUM_SLICES] ();
@@ -139,14 +142,25 @@ module idl_top
 
   bucket_t [NUM_PORTS-1:0] lookup_bucket;
   slice_idx_t [NUM_PORTS-1:0] lookup_slice;
+  logic [NUM_PORTS-1:0] lookup_held;
+  logic [NUM_PORTS-1:0][HoldIdxW-1:0] lookup_queue;
   logic [NUM_PORTS-1:0] inc_valid;
   bucket_t [NUM_PORTS-1:0] inc_bucket;
-  logic [NUM_BUCKETS-1:0] bucket_draining;
+  logic [NUM_PORTS-1:0] bound_valid;
+  logic [NUM_PORTS-1:0][HoldIdxW-1:0] bound_queue;
+  logic [MAX_HOLD_QUEUES-1:0] hold_depart;
+  logic [MAX_HOLD_QUEUES-1:0] hold_arrive;
+  logic [MAX_HOLD_QUEUES-1:0] hold_empty;
+  logic [MAX_HOLD_QUEUES-1:0] hold_flipped;
+  slice_idx_t [MAX_HOLD_QUEUES-1:0] hold_slice;
   logic [NUM_SLICES-1:0] slice_powered;
-  logic [NUM_SLICES-1:0] slice_tags_ready;
+  logic [NUM_SLICES-1:0] slice_usage_access;
+  logic [NUM_SLICES-1:0] slice_draining;
   way_mask_t part_mask[NUM_PARTITIONS];
   logic drain_share_enable;
   logic [3:0] drain_share;
+  logic [MAX_SLICES-1:0] rsv_enable;
+  idl_reconfig_regs_if reconfig_regs ();
 
   logic mem_write_error;
   logic mem_read_error;
@@ -208,33 +222,41 @@ module idl_top
     );
   end
 
-  // hold queues come with the reconfiguration controller
-  for (genvar hold = 0; hold < MAX_HOLD_QUEUES; hold++) begin : gen_hold
-    assign hold_req[hold].valid = 1'b0;
-    assign hold_req[hold].req = '0;
-  end
-
-  // bucket map and crossbars
+  // bucket map, hold queues and crossbars
   idl_bucket_map #(
       .NUM_SLICES(NUM_SLICES)
   ) u_bucket_map (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .lookup_bucket     (lookup_bucket),
-      .lookup_slice      (lookup_slice),
-      .table_write       (1'b0),
-      .table_write_bucket('0),
-      .table_write_slice ('0),
-      .table_write_state (BKT_NORMAL),
-      .port_inc_valid    (inc_valid),
-      .port_inc_bucket   (inc_bucket),
-      .hold_inc_valid    ('0),
-      .hold_inc_bucket   ('0),
-      .slice_retire      (slice_retire),
-      .draining          (bucket_draining),
-      .inflight_zero     (),
-      .inflight          ()
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ctl            (bucket_ctl),
+      .lookup_bucket  (lookup_bucket),
+      .lookup_slice   (lookup_slice),
+      .lookup_held    (lookup_held),
+      .lookup_queue   (lookup_queue),
+      .port_inc_valid (inc_valid),
+      .port_inc_bucket(inc_bucket),
+      .bound_valid    (bound_valid),
+      .bound_queue    (bound_queue),
+      .hold_depart    (hold_depart),
+      .hold_arrive    (hold_arrive),
+      .hold_empty     (hold_empty),
+      .hold_flipped   (hold_flipped),
+      .hold_slice     (hold_slice),
+      .slice_retire   (slice_retire),
+      .inflight_zero  (),
+      .inflight       ()
   );
+
+  for (genvar hold = 0; hold < MAX_HOLD_QUEUES; hold++) begin : gen_hold
+    idl_hold_queue u_hold_queue (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .push   (hold_in[hold]),
+        .pop    (hold_req[hold]),
+        .flipped(hold_flipped[hold]),
+        .empty  (hold_empty[hold])
+    );
+  end
 
   idl_xbar_req #(
       .NUM_SLICES(NUM_SLICES)
@@ -244,10 +266,17 @@ module idl_top
       .port_req     (port_req),
       .lookup_bucket(lookup_bucket),
       .lookup_slice (lookup_slice),
+      .lookup_held  (lookup_held),
+      .lookup_queue (lookup_queue),
       .inc_valid    (inc_valid),
       .inc_bucket   (inc_bucket),
+      .bound_valid  (bound_valid),
+      .bound_queue  (bound_queue),
+      .hold_in      (hold_in),
       .hold_req     (hold_req),
-      .hold_slice   ('0),
+      .hold_slice   (hold_slice),
+      .hold_depart  (hold_depart),
+      .hold_arrive  (hold_arrive),
       .slice_req    (slice_req)
   );
 
@@ -262,54 +291,34 @@ module idl_top
 
   // configuration broadcast
   assign cfg.alloc_mask = part_mask;
-  assign cfg.draining = bucket_draining;
+  assign cfg.draining = bucket_ctl.draining;
   assign cfg.steal_rate = 4'd1;
-  assign cfg.rsv_enable = '1;
+  assign cfg.rsv_enable = rsv_enable;
   assign cfg.drain_share_enable = drain_share_enable;
   assign cfg.drain_share = drain_share;
-  assign cfg.slice_draining = '0;
+  assign cfg.slice_draining = MAX_SLICES'(slice_draining);
 
-  // slices with their Q-channels
+  // reconfiguration controller with the Q-channels
+  idl_reconfig #(
+      .NUM_SLICES(NUM_SLICES)
+  ) u_reconfig (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .bucket_ctl    (bucket_ctl),
+      .slice_ctl     (slice_ctl),
+      .regs          (reconfig_regs),
+      .usage_access  (slice_usage_access),
+      .powered       (slice_powered),
+      .slice_draining(slice_draining),
+      .qreqn         (qreqn),
+      .qactive       (qactive),
+      .qacceptn      (qacceptn),
+      .qdeny         (qdeny)
+  );
+
+  // slices
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_slice
     idl_mem_req_if slice_mem_req[NUM_MEM_PORTS] ();
-    logic qacceptn_sync;
-    logic qdeny_sync;
-    logic slice_stopped;
-
-    idl_sync #(
-        .WIDTH      (2),
-        .RESET_VALUE(2'b10)
-    ) u_qch_sync (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .async_in({qacceptn[slice], qdeny[slice]}),
-        .sync_out({qacceptn_sync, qdeny_sync})
-    );
-
-    idl_qch_ctrl u_qch (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .stop_req (1'b0),
-        .start_req(1'b0),
-        .stopped  (slice_stopped),
-        .qreqn    (qreqn[slice]),
-        .qactive  (qactive[slice]),
-        .qacceptn (qacceptn_sync),
-        .qdeny    (qdeny_sync)
-    );
-
-    assign slice_powered[slice] = !slice_stopped;
-
-    // slice control, held idle until the reconfiguration controller drives it
-    assign slice_ctl[slice].walk_start = 1'b0;
-    assign slice_ctl[slice].walk_op = WALK_CLEAN;
-    assign slice_ctl[slice].walk_filter = WFILT_ALL;
-    assign slice_ctl[slice].walk_base = '0;
-    assign slice_ctl[slice].walk_limit = '0;
-    assign slice_ctl[slice].walk_buckets = '0;
-    assign slice_ctl[slice].walk_steal = STEAL_W'(1);
-    assign slice_ctl[slice].mshr_mark = 1'b0;
-    assign slice_tags_ready[slice] = slice_ctl[slice].tags_ready;
 
     idl_slice #(
         .SETS (SETS),
@@ -326,7 +335,7 @@ module idl_top
         .cfg          (cfg),
         .events       (slice_events[slice]),
         .ctl          (slice_ctl[slice]),
-        .usage_access ()
+        .usage_access (slice_usage_access[slice])
     );
 
     for (genvar mport = 0; mport < NUM_MEM_PORTS; mport++) begin : gen_mem_req
@@ -406,8 +415,6 @@ module idl_top
       .pslverr           (pslverr),
       .irq               (irq),
       .events            (slice_events),
-      .slice_powered     (slice_powered),
-      .slice_tags_ready  (slice_tags_ready),
       .mem_write_error   (mem_write_error),
       .mem_read_error    (mem_read_error),
       .mem_error_valid   (mem_error_valid),
@@ -415,12 +422,13 @@ module idl_top
       .mem_error_line    (mem_error_line),
       .mem_error_slice   (mem_error_slice),
       .mem_error_port    (mem_error_port),
-      .walk_done         (1'b0),
-      .reconfig_done     (1'b0),
-      .move_rejected     (1'b0),
+      .bucket_slice      (bucket_ctl.slice),
+      .bucket_state      (bucket_ctl.state),
+      .reconfig          (reconfig_regs),
       .part_mask         (part_mask),
       .drain_share_enable(drain_share_enable),
-      .drain_share       (drain_share)
+      .drain_share       (drain_share),
+      .rsv_enable        (rsv_enable)
   );
 
 endmodule

@@ -7,6 +7,7 @@ rtl/check/idl_ingress_wr_gather_chk.sv
 rtl/check/idl_ingress_bresp_chk.sv
 rtl/check/idl_ingress_rd_split_chk.sv
 rtl/check/idl_bucket_map_chk.sv
+rtl/check/idl_hold_queue_chk.sv
 rtl/check/idl_xbar_req_chk.sv
 rtl/check/idl_xbar_rsp_chk.sv
 rtl/check/idl_mem_port_chk.sv
@@ -25,5 +26,8 @@ rtl/check/idl_walker_chk.sv
 rtl/check/idl_ecc_dec_chk.sv
 rtl/check/idl_data_array_bank_chk.sv
 rtl/check/idl_data_array_chk.sv
+rtl/check/idl_atomic_chk.sv
 rtl/check/idl_qch_ctrl_chk.sv
+rtl/check/idl_reconfig_chk.sv
+rtl/check/idl_reconfig_usage_chk.sv
 rtl/check/idl_rsv_store_chk.sv

@@ -28,11 +28,15 @@ UNITS = [
     ("ingress", ["rtl/front/idl_ingress*.sv"], "unit-ingress"),
     ("bucket_map", ["rtl/front/idl_bucket_map.sv", "rtl/front/idl_xbar_*.sv"], "unit-bucket_map"),
     ("mem_port", ["rtl/front/idl_mem_port*.sv"], "unit-mem_port"),
-    ("regs", ["rtl/front/idl_regs.sv"], "unit-regs"),
+    ("regs", ["rtl/front/idl_regs*.sv"], "unit-regs"),
     ("tag_pipe", ["rtl/slice/idl_tag_pipe*.sv"], "unit-tag_pipe"),
     ("mshr", ["rtl/slice/idl_mshr.sv"], "unit-mshr"),
     ("wbb", ["rtl/slice/idl_wbb.sv"], "unit-wbb"),
     ("data_array", ["rtl/slice/idl_data_array*.sv", "rtl/slice/idl_ecc_*.sv"], "unit-data_array"),
+    ("walker", ["rtl/slice/idl_walker.sv", "rtl/slice/idl_tag_pipe_walk.sv"], "unit-slice"),
+    ("reconfig", ["rtl/reconfig/idl_*.sv"], "unit-reconfig"),
+    ("atomic", ["rtl/slice/idl_atomic*.sv"], "unit-atomic"),
+    ("hold_queue", ["rtl/front/idl_hold_queue.sv"], "unit-bucket_map"),
 ]
 
 # fixed operator list: name, pattern on the expression, replacement

@@ -1,7 +1,7 @@
 module idl_ingress_rdb
   import idl_pkg::*;
 #(
-    parameter int unsigned ATOMIC_QUEUE_DEPTH = 4,
+    parameter int unsigned ATOMIC_QUEUE_DEPTH = 8,
     localparam int unsigned WrapOffsW = 9
 ) (
     input logic clk,
@@ -36,10 +36,16 @@ module idl_ingress_rdb
     input logic       fill_error,
     input line_data_t fill_data,
 
-    // single-beat replies of atomics
+    // single-beat replies of atomics: refused ones from the write gather, performed ones from
+    // their slice answers, each with a place reserved at its data beat
+    input  logic    atomic_reserve,
     input  logic    atomic_push,
     input  axi_id_t atomic_id,
     output logic    atomic_full,
+    input  logic                         atomic_done,
+    input  axi_id_t                      atomic_done_id,
+    input  logic                         atomic_done_error,
+    input  logic           [UP_DATA_W-1:0] atomic_done_data,
 
     // read data channel
     output logic                     rvalid,
@@ -53,12 +59,19 @@ module idl_ingress_rdb
   typedef enum logic [1:0] {
     SRC_ZERO,
     SRC_RAM,
-    SRC_BYPASS
+    SRC_BYPASS,
+    SRC_ATOMIC
   } beat_src_e;
 
   localparam int unsigned HalfW = LINE_W / 2;
   localparam int unsigned LineBitsW = WrapOffsW - OFFSET_W;
   localparam int unsigned AtomicCountW = $clog2(ATOMIC_QUEUE_DEPTH + 1);
+
+  typedef struct packed {
+    axi_id_t id;
+    logic error;
+    logic [UP_DATA_W-1:0] data;
+  } atomic_beat_t;
 
   // per transaction beat state
   logic [WrapOffsW-1:0] beat_offset[RD_TXNS];
@@ -105,15 +118,30 @@ module idl_ingress_rdb
   logic [RD_TXNS-1:0] grant_vec;
   logic [RD_TXN_W-1:0] grant_idx;
   logic grant_any;
-  // queue occupancy is visible through full and empty
+
+  // heads ready from their own state, and the head whose line arrives this cycle
+  logic [RD_TXNS-1:0] stored_ready;
+  logic [RD_TXNS-1:0] stored_grant;
+  logic [RD_TXN_W-1:0] stored_idx;
+  logic stored_any;
+  logic [RD_TXNS-1:0] bypass_ready;
+  logic [RD_TXN_W-1:0] bypass_idx;
+  logic bypass_any;
+  logic stored_error;
+  rdb_slot_t stored_slot;
+  // the reservations bound the queue
   /* verilator lint_off UNUSEDSIGNAL */
   logic [AtomicCountW-1:0] atomic_count;
+  logic atomic_queue_full;
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic out_take;
   logic atomic_empty;
   logic atomic_pop;
-  axi_id_t atomic_head;
+  atomic_beat_t atomic_head;
+  atomic_beat_t atomic_in;
+  logic atomic_in_valid;
+  logic [AtomicCountW-1:0] atomic_reserved;
   logic beat_fire;
   logic [RD_TXNS-1:0] beat_at;
 
@@ -150,6 +178,7 @@ module idl_ingress_rdb
   logic r_valid_q;
   axi_id_t r_id_q;
   logic [AXI_RESP_W-1:0] r_resp_q;
+  logic [UP_DATA_W-1:0] r_atomic_q;
   logic r_last_q;
   logic r_half_q;
   beat_src_e r_src_q;
@@ -193,25 +222,59 @@ module idl_ingress_rdb
   always_comb begin
     for (int t = 0; t < RD_TXNS; t++) begin
       fill_hit[t] = fill_valid && cur_valid[t] && (cur_slot[t] == fill_slot);
-      beat_ready[t] = txn_head[t] && (error_only[t] || (cur_valid[t] && (cur_filled[t] || fill_hit[t])));
+      stored_ready[t] = txn_head[t] && (error_only[t] || (cur_valid[t] && cur_filled[t]));
+      bypass_ready[t] = txn_head[t] && fill_hit[t];
     end
   end
+
+  assign beat_ready = stored_ready | bypass_ready;
 
   assign out_take   = !r_valid_q || rready;
   assign atomic_pop = out_take && !atomic_empty;
   assign beat_fire  = out_take && atomic_empty && grant_any;
 
+  // The round-robin arbitration sees only heads that are ready from their own state, so the
+  // crossbar register and the slot compare stay out of it. A head whose line arrives now goes
+  // straight to the output when no other head is ready, and otherwise joins the arbitration in
+  // the next cycle.
   idl_rr_arb #(
       .N(RD_TXNS)
   ) u_beat_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (beat_ready),
+      .request    (stored_ready),
       .advance    (beat_fire),
-      .grant      (grant_vec),
-      .grant_idx  (grant_idx),
-      .grant_valid(grant_any)
+      .grant      (stored_grant),
+      .grant_idx  (stored_idx),
+      .grant_valid(stored_any)
   );
+
+  // a slot belongs to one transaction, so at most one head matches the arriving line
+  always_comb begin
+    bypass_idx = '0;
+    for (int t = 0; t < RD_TXNS; t++) begin
+      if (bypass_ready[t]) begin
+        bypass_idx = bypass_idx | RD_TXN_W'(t);
+      end
+    end
+  end
+
+  assign bypass_any = |bypass_ready;
+  assign grant_any  = stored_any || bypass_any;
+  assign grant_vec  = stored_any ? stored_grant : bypass_ready;
+  assign grant_idx  = stored_any ? stored_idx : bypass_idx;
+
+  // buffer read of a stored head, which needs nothing of the arriving line
+  always_comb begin
+    stored_error = 1'b0;
+    stored_slot  = '0;
+    for (int t = 0; t < RD_TXNS; t++) begin
+      if (stored_grant[t]) begin
+        stored_error = stored_error | error_only[t];
+        stored_slot  = stored_slot | cur_slot[t];
+      end
+    end
+  end
 
   assign beat_at = beat_fire ? grant_vec : '0;
 
@@ -424,8 +487,8 @@ module idl_ingress_rdb
   ) u_lines (
       .clk    (clk),
       .powered(1'b1),
-      .ren    (beat_fire && !g_error && g_filled),
-      .raddr  (g_slot),
+      .ren    (out_take && atomic_empty && stored_any && !stored_error),
+      .raddr  (stored_slot),
       .rdata  (ram_rdata),
       .wen    (fill_valid),
       .waddr  (fill_slot),
@@ -433,15 +496,39 @@ module idl_ingress_rdb
   );
 
   // atomic replies
+  // A slice answer cannot wait, so a refused atomic's beat is held off in the cycle of one.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      atomic_reserved <= '0;
+    end else begin
+      atomic_reserved <= atomic_reserved + AtomicCountW'(atomic_reserve) - AtomicCountW'(atomic_pop);
+    end
+  end
+
+  assign atomic_full = (atomic_reserved == AtomicCountW'(ATOMIC_QUEUE_DEPTH)) || atomic_done;
+  assign atomic_in_valid = atomic_push || atomic_done;
+
+  always_comb begin
+    if (atomic_done) begin
+      atomic_in.id = atomic_done_id;
+      atomic_in.error = atomic_done_error;
+      atomic_in.data = atomic_done_error ? '0 : atomic_done_data;
+    end else begin
+      atomic_in.id = atomic_id;
+      atomic_in.error = 1'b1;
+      atomic_in.data = '0;
+    end
+  end
+
   idl_fifo #(
-      .WIDTH($bits(axi_id_t)),
+      .WIDTH($bits(atomic_beat_t)),
       .DEPTH(ATOMIC_QUEUE_DEPTH)
   ) u_atomic_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (atomic_push),
-      .push_data(atomic_id),
-      .full     (atomic_full),
+      .push     (atomic_in_valid),
+      .push_data(atomic_in),
+      .full     (atomic_queue_full),
       .pop      (atomic_pop),
       .pop_data (atomic_head),
       .empty    (atomic_empty),
@@ -459,11 +546,11 @@ module idl_ingress_rdb
 
   always_ff @(posedge clk) begin
     if (atomic_pop) begin
-      r_id_q   <= atomic_head;
-      r_resp_q <= RESP_SLVERR;
+      r_id_q   <= atomic_head.id;
+      r_resp_q <= atomic_head.error ? RESP_SLVERR : RESP_OKAY;
       r_last_q <= 1'b1;
       r_half_q <= 1'b0;
-      r_src_q  <= SRC_ZERO;
+      r_src_q  <= SRC_ATOMIC;
     end else if (beat_fire) begin
       r_id_q   <= txn_id[grant_idx];
       r_resp_q <= (g_error || g_beat_error) ? RESP_SLVERR : RESP_OKAY;
@@ -485,6 +572,9 @@ module idl_ingress_rdb
     if (fill_valid && out_take) begin
       r_bypass_q <= fill_data;
     end
+    if (atomic_pop) begin
+      r_atomic_q <= atomic_head.data;
+    end
   end
 
   assign rvalid = r_valid_q;
@@ -496,6 +586,7 @@ module idl_ingress_rdb
     unique case (r_src_q)
       SRC_RAM:    rdata = r_half_q ? ram_rdata[LINE_W-1:HalfW] : ram_rdata[HalfW-1:0];
       SRC_BYPASS: rdata = r_half_q ? r_bypass_q[LINE_W-1:HalfW] : r_bypass_q[HalfW-1:0];
+      SRC_ATOMIC: rdata = r_atomic_q;
       default:    rdata = '0;
     endcase
   end

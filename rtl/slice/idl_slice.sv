@@ -10,7 +10,7 @@ module idl_slice
     input logic powered,
 
     idl_line_req_if.dst      line_req,
-    idl_line_rsp_if.src      line_rsp,
+    idl_line_rsp_if.slice_src line_rsp,
     idl_retire_if.src        retire_report,
     idl_mem_req_if.src       mem_req      [NUM_MEM_PORTS],
     idl_mem_rsp_if.dst       mem_rsp,
@@ -278,6 +278,8 @@ module idl_slice
   logic rsp_retire_valid;
   bucket_t rsp_retire_bucket;
 
+  logic rsp_empty;
+
   idl_slice_rsp u_rsp (
       .clk               (gated_clk),
       .rst_n             (slice_rst_n),
@@ -285,16 +287,18 @@ module idl_slice
       .ack_valid         (ack_valid),
       .ack               (ack),
       .mshr_rsp          (mshr_rsp.dst),
-      .out               (rsp_out.src),
+      .out               (rsp_out.slice_src),
       .read_credit_return(read_credit_return),
       .ack_credit_return (ack_credit_return),
       .retire_valid      (rsp_retire_valid),
-      .retire_bucket     (rsp_retire_bucket)
+      .retire_bucket     (rsp_retire_bucket),
+      .empty             (rsp_empty)
   );
 
   assign line_rsp.valid = alive && rsp_out.valid;
   assign line_rsp.rsp   = rsp_out.rsp;
   assign rsp_out.ready  = alive && line_rsp.ready;
+  assign rsp_out.room   = alive ? line_rsp.room : '0;
 
   // retirements
   logic [RetireSources-1:0] retire_valid;
@@ -357,7 +361,7 @@ module idl_slice
   end
 
   // idle for the power sequencer
-  assign ctl.idle = alive && input_empty && !pipe_busy && mshr_empty &&
+  assign ctl.idle = alive && input_empty && !pipe_busy && mshr_empty && rsp_empty &&
       (wbb_alloc.free_count == (WBB_IDX_W + 1)'(WBB_ENTRIES)) && !walk_ctl.busy && retire_idle;
 
   // events

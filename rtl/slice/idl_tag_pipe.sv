@@ -63,7 +63,6 @@ module idl_tag_pipe
   localparam int unsigned InflightW = 3;
   localparam int unsigned EvictCountW = $clog2(RSV_ROW_ENTRIES + 1);
   localparam int unsigned WayEvictW = $clog2(NUM_WAYS + 1);
-  localparam int unsigned SwapCountW = $clog2(SWAP_ENTRIES + 1);
   localparam int unsigned WalkBubbles = 4;
 
   typedef struct packed {
@@ -183,6 +182,11 @@ module idl_tag_pipe
   logic [LOCK_IDX_W-1:0] lock_merge_idx;
 
   assign ecc_push = lock_merge_match && da_merge.done.replay;
+
+  // an atomic sent back by its ECC result gets no array answer, so its read credit comes home here
+  logic atomic_credit_return;
+
+  assign atomic_credit_return = ecc_push && (da_merge.done.req.op == LREQ_ATOMIC);
   assign ecc_push_data = '{
           req: da_merge.done.req,
           way: da_merge.done.way,
@@ -289,45 +293,17 @@ module idl_tag_pipe
   );
 
   // swap ops behind indirect hits
-  typedef struct packed {
-    line_addr_t line;
-    part_t part;
-    bucket_t bucket;
-  } swap_entry_t;
-
-  swap_entry_t swap_head;
-  swap_entry_t swap_push_data;
   logic swap_push;
-  logic swap_empty;
-  // room is judged from the count and the push in stage 5
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic swap_full;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [SwapCountW-1:0] swap_count;
+  logic swap_valid;
+  line_addr_t swap_line;
+  part_t swap_part;
+  bucket_t swap_bucket;
   logic swap_room;
+  logic [1:0] swap_in_pipe;
 
   assign swap_push = s5_valid && (s5_dec.swap_push || s5_dec.swap_requeue);
-  assign swap_push_data = '{line: s5_op.req.line, part: s5_op.req.part, bucket: s5_op.req.bucket};
-  assign swap_room = ((SwapCountW + 1)'(swap_count) + (SwapCountW + 1)'(swap_push) +
-                      (SwapCountW + 1)'(s2_valid && (s2_op.src == PSRC_SWAP)) +
-                      (SwapCountW + 1)'(s3_valid && (s3_op.src == PSRC_SWAP)) +
-                      (SwapCountW + 1)'(s4_valid && (s4_op.src == PSRC_SWAP))) <
-      (SwapCountW + 1)'(SWAP_ENTRIES);
-
-  idl_fifo #(
-      .WIDTH($bits(swap_entry_t)),
-      .DEPTH(SWAP_ENTRIES)
-  ) u_swap_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (swap_push),
-      .push_data(swap_push_data),
-      .full     (swap_full),
-      .pop      (grant_swap),
-      .pop_data (swap_head),
-      .empty    (swap_empty),
-      .count    (swap_count)
-  );
+  assign swap_in_pipe = 2'(s2_valid && (s2_op.src == PSRC_SWAP)) +
+      2'(s3_valid && (s3_op.src == PSRC_SWAP)) + 2'(s4_valid && (s4_op.src == PSRC_SWAP));
 
   // fellow group of a set
   // a build of four sets or fewer has one group
@@ -398,7 +374,7 @@ module idl_tag_pipe
     grant_walk = lower_open && !grant_new && !table_issue_valid && walk.valid;
     // swap ops only fill idle slots, so a swap that waits for the walk unit lock never holds
     // back the walker
-    grant_swap = lower_open && !req_in.valid && !table_issue_valid && !walk.valid && !swap_empty;
+    grant_swap = lower_open && !req_in.valid && !table_issue_valid && !walk.valid && swap_valid;
     issue = grant_ecc || grant_fill || grant_swap || grant_table || grant_walk || grant_new;
   end
 
@@ -429,9 +405,9 @@ module idl_tag_pipe
     end else if (grant_swap) begin
       s1_op.src = PSRC_SWAP;
       s1_op.req.op = LREQ_READ;
-      s1_op.req.line = swap_head.line;
-      s1_op.req.part = swap_head.part;
-      s1_op.req.bucket = swap_head.bucket;
+      s1_op.req.line = swap_line;
+      s1_op.req.part = swap_part;
+      s1_op.req.bucket = swap_bucket;
     end else if (grant_table) begin
       s1_op.src = PSRC_REPLAY;
       s1_op.req = table_issue_req;
@@ -714,119 +690,59 @@ module idl_tag_pipe
   // reserve storage
   // The reserve row of the set's group is read beside the normal row, and the reserve
   // unit plans at stage 4 what the op does to it.
-  line_addr_t s3_rsv_lines[RSV_ROW_ENTRIES];
-  logic s4_place_locked;
-  rsv_request_t rsv_request;
   rsv_plan_t rsv_plan;
-  rsv_mask_t rsv_covered;
-  logic [EvictCountW-1:0] rsv_evict_count;
-  logic [DA_BANKS-1:0][EvictCountW-1:0] rsv_evict_bank;
   logic rsv_room_ok;
-  // the write strobe is for the checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic rsv_s5_write;
-  /* verilator lint_on UNUSEDSIGNAL */
   line_addr_t rsv_s5_lines[RSV_ROW_ENTRIES];
   set_idx_t rsv_s5_sets[RSV_ROW_ENTRIES];
   way_t rsv_s5_ways[RSV_ROW_ENTRIES];
-  way_t rsv_s4_ways[RSV_ROW_ENTRIES];
 
-  always_ff @(posedge clk) begin
-    s4_place_locked <= s3_place_locked;
-  end
-
-  always_comb begin
-    rsv_request = '0;
-    unique case (s4_op.src)
-      PSRC_NEW, PSRC_REPLAY: begin
-        rsv_request.op = (cfg.draining[s4_op.req.bucket] && (s4_op.req.op == LREQ_WRITE)) ?
-            RSV_OP_DROP : RSV_OP_LOOKUP;
-      end
-      PSRC_SWAP: rsv_request.op = RSV_OP_SWAP;
-      PSRC_FILL: rsv_request.op = RSV_OP_INSTALL;
-      PSRC_ECC: rsv_request.op = (s4_op.ecc_way < WAY_W'(NUM_WAYS)) ? RSV_OP_NONE : RSV_OP_DROP;
-      // every initialization slot clears its group's reserve row as well
-      default: begin
-        if (s4_op.walk.op == WALK_INIT) begin
-          rsv_request.op = RSV_OP_INIT;
-        end else if (s4_op.walk.rsv_row) begin
-          rsv_request.op = RSV_OP_WALK;
-        end
-      end
-    endcase
-    rsv_request.write = (s4_op.req.op != LREQ_READ);
-    rsv_request.normal_hit = (s4_hit_vec != '0);
-    rsv_request.alloc_ok = (cfg.alloc_mask[s4_op.req.part] != '0);
-    rsv_request.victim_ok = (s4_choice.allowed != '0);
-    rsv_request.victim_valid = s4_choice.valid;
-    rsv_request.victim_dirty = s4_choice.dirty;
-    rsv_request.victim_line = s4_choice.line;
-    rsv_request.enable = rsv_enable;
-    rsv_request.unit_locked = unit_locked;
-    rsv_request.place_locked = s4_place_locked;
-    rsv_request.walk_invalidate = (s4_op.walk.op != WALK_CLEAN);
-    rsv_request.walk_covered = rsv_covered;
-  end
-
-  idl_rsv_store #(
-      .SETS(SETS)
+  idl_tag_pipe_rsv #(
+      .SETS        (SETS),
+      .SWAP_ENTRIES(SWAP_ENTRIES)
   ) u_rsv (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .powered     (powered),
-      .read_en     (issue),
-      .read_set    (s1_set),
-      .s3_line     (s3_op.req.line),
-      .s3_lines    (s3_rsv_lines),
-      .s3_place_set(s3_place_set),
-      .s3_place_way(s3_place_way),
-      .s4_valid    (s4_valid),
-      .s4_request  (rsv_request),
-      .s4_plan     (rsv_plan),
-      .s4_commit   (s4_dec.rsv_commit),
-      .s5_hold     (s5_hold),
-      .s5_write    (rsv_s5_write),
-      .s5_lines    (rsv_s5_lines),
-      .s5_sets     (rsv_s5_sets),
-      .s5_ways     (rsv_s5_ways)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .powered           (powered),
+      .enable            (rsv_enable),
+      .swap_push         (swap_push),
+      .swap_push_req     (s5_op.req),
+      .swap_in_pipe      (swap_in_pipe),
+      .swap_pop          (grant_swap),
+      .swap_valid        (swap_valid),
+      .swap_line         (swap_line),
+      .swap_part         (swap_part),
+      .swap_bucket       (swap_bucket),
+      .swap_room         (swap_room),
+      .read_en           (issue),
+      .read_set          (s1_set),
+      .s3_op             (s3_op),
+      .s3_place_locked   (s3_place_locked),
+      .s3_place_set      (s3_place_set),
+      .s3_place_way      (s3_place_way),
+      .s4_valid          (s4_valid),
+      .s4_op             (s4_op),
+      .s4_draining       (cfg.draining[s4_op.req.bucket]),
+      .s4_alloc_ok       (cfg.alloc_mask[s4_op.req.part] != '0),
+      .s4_normal_hit     (s4_hit_vec != '0),
+      .s4_choice         (s4_choice),
+      .unit_locked       (unit_locked),
+      .s4_commit         (s4_dec.rsv_commit),
+      .s4_plan           (rsv_plan),
+      .walk_base         (walk_base),
+      .walk_limit        (walk_limit),
+      .walk_buckets      (walk_buckets),
+      .wbb_room          (wbb_room),
+      .bank_credit       (bank_credit),
+      .s4_way_evict_count(s4_way_evict_count),
+      .s4_way_evict_bank (s4_way_evict_bank),
+      .s4_evict_count    (s4_evict_count),
+      .s4_evict_bank     (s4_evict_bank),
+      .walk_room_ok      (rsv_room_ok),
+      .s5_hold           (s5_hold),
+      .s5_lines          (rsv_s5_lines),
+      .s5_sets           (rsv_s5_sets),
+      .s5_ways           (rsv_s5_ways)
   );
-
-  always_comb begin
-    for (int e = 0; e < RSV_ROW_ENTRIES; e++) begin
-      rsv_s4_ways[e] = way_t'(NUM_WAYS) + way_t'(e % NUM_RSV_WAYS);
-    end
-  end
-
-  idl_rsv_store_walk u_rsv_walk (
-      .clk         (clk),
-      .walk_base   (walk_base),
-      .walk_limit  (walk_limit),
-      .walk_buckets(walk_buckets),
-      .s3_lines    (s3_rsv_lines),
-      .s3_filter   (s3_op.walk.filter),
-      .s3_disable  (s3_op.walk.op == WALK_RSV_DISABLE),
-      .s4_evict    (rsv_plan.walk_evict),
-      .s4_ways     (rsv_s4_ways),
-      .wbb_room    (wbb_room),
-      .bank_credit (bank_credit),
-      .covered     (rsv_covered),
-      .evict_count (rsv_evict_count),
-      .evict_bank  (rsv_evict_bank),
-      .room_ok     (rsv_room_ok)
-  );
-
-  // write-backs of a walker slot, from its normal ways or its reserve row
-  always_comb begin
-    if (s4_op.walk.rsv_row) begin
-      s4_evict_count = rsv_evict_count;
-      s4_evict_bank  = rsv_evict_bank;
-    end else begin
-      s4_evict_count = EvictCountW'(s4_way_evict_count);
-      for (int b = 0; b < DA_BANKS; b++) begin
-        s4_evict_bank[b] = EvictCountW'(s4_way_evict_bank[b]);
-      end
-    end
-  end
 
   idl_tag_pipe_decide #(
       .SETS(SETS)
@@ -888,7 +804,7 @@ module idl_tag_pipe
                          (s4_dec.da_way[0] != s4_dec.da_move_way[0])) -
             ((s4_valid && s4_walk && s4_dec.pass) ? BankCreditW'(s4_evict_bank[b]) : '0);
       end
-      read_credit <= read_credit + ReadCreditW'(read_credit_return) -
+      read_credit <= read_credit + ReadCreditW'(read_credit_return) + ReadCreditW'(atomic_credit_return) -
           ReadCreditW'(s4_valid && s4_dec.take_read_credit);
       ack_credit <= ack_credit + AckCreditW'(ack_credit_return) -
           AckCreditW'(s4_valid && s4_dec.take_ack_credit);
@@ -1025,7 +941,9 @@ module idl_tag_pipe
     if (!rst_n) begin
       merge_retire_valid <= 1'b0;
     end else begin
-      merge_retire_valid <= lock_merge_match && !da_merge.done.replay;
+      // an atomic retires with its answer instead
+      merge_retire_valid <= lock_merge_match && !da_merge.done.replay &&
+          (da_merge.done.req.op != LREQ_ATOMIC);
     end
   end
 
@@ -1056,7 +974,6 @@ module idl_tag_pipe
   end
 
   assign busy = s2_valid || s3_valid || s4_valid || s5_valid || !table_empty || !ecc_empty ||
-      !swap_empty ||
-      !lock_empty || !credits_home;
+      swap_valid || !lock_empty || !credits_home;
 
 endmodule

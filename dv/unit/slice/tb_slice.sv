@@ -24,6 +24,9 @@ module tb_slice;
   logic tags_ready;
   logic usage_access;
 
+  // the bench applies backpressure through ready and leaves every port with room
+  assign line_rsp.room = '1;
+
   idl_slice #(
       .SETS(SETS)
   ) dut (
@@ -31,7 +34,7 @@ module tb_slice;
       .rst_n        (rst_n),
       .powered      (powered),
       .line_req     (line_req.dst),
-      .line_rsp     (line_rsp.src),
+      .line_rsp     (line_rsp.slice_src),
       .retire_report(retire.src),
       .mem_req      (mem_req),
       .mem_rsp      (mem_rsp.dst),
@@ -909,6 +912,8 @@ module tb_slice;
       end
     end
     expect_true(ctl.mshr_marked_clear, "marked entries retire");
+    // a retired entry's answer can still wait in the response slots for a few cycles
+    repeat (40) @(posedge clk);
     expect_true(reads.size() == 2, "entries allocated after the mark still wait");
     expect_true(!ctl.idle, "waiting misses keep the slice busy");
     fetch_held.delete();

@@ -96,6 +96,15 @@ bool TagModel::in_reserve(uint64_t line) const {
   return false;
 }
 
+void TagModel::reserve_walk(int slice) {
+  for (Row& row : slices_[slice].rows) {
+    for (Way& e : row.entries) {
+      if (e.valid && e.dirty) counts_[slice][kEvWriteback]++;
+      e = Way{};
+    }
+  }
+}
+
 int TagModel::slice_of(uint64_t line) const { return bucket_of(line) % num_slices_; }
 
 int TagModel::choose_victim(const Set& set, uint16_t allowed) const {
@@ -106,6 +115,7 @@ int TagModel::choose_victim(const Set& set, uint16_t allowed) const {
 }
 
 void TagModel::move_to_reserve(int slice, Row& row, const Way& victim) {
+  counts_[slice][kEvMove]++;
   for (int entry = 0; entry < kRsvEntries; entry++) {
     if (!row.entries[entry].valid) {
       row.entries[entry] = victim;
@@ -149,6 +159,9 @@ HitClass TagModel::access(uint64_t line, bool write, int part) {
     e.dirty |= write;
     if (allowed == 0) return kIndirectHit;
     const int way = choose_victim(set, allowed);
+    // with reserve storage off the line moves only into an invalid way
+    if (!reserve_enabled_ && set.ways[way].valid) return kIndirectHit;
+    counts_[s][kEvSwap]++;
     const Way incoming = e;
     if (set.ways[way].valid) {
       e = set.ways[way];

@@ -11,8 +11,19 @@ constexpr int kRsvEntries = 16;
 constexpr int kGroupSets = 4;
 
 enum HitClass { kDirectHit, kIndirectHit, kMiss };
-enum Event { kEvAccess, kEvDirectHit, kEvIndirectHit, kEvMiss, kEvEvict, kEvWriteback, kEvEccCorr, kEvEccUncorr };
-constexpr int kEvents = 8;
+enum Event {
+  kEvAccess,
+  kEvDirectHit,
+  kEvIndirectHit,
+  kEvMiss,
+  kEvEvict,
+  kEvWriteback,
+  kEvEccCorr,
+  kEvEccUncorr,
+  kEvSwap,
+  kEvMove
+};
+constexpr int kEvents = 10;
 
 uint16_t plru_touch(uint16_t bits, int way);
 int plru_victim(uint16_t bits, uint16_t allowed);
@@ -28,6 +39,10 @@ class TagModel {
 
   // the line sits in a reserve row
   bool in_reserve(uint64_t line) const;
+  // RSV_ENABLE of every slice: while off, no line moves into reserve storage
+  void set_reserve_enabled(bool enabled) { reserve_enabled_ = enabled; }
+  // a reserve disable walk of one slice: every reserve line is written back if dirty and invalidated
+  void reserve_walk(int slice);
   void set_mask(int part, uint16_t mask) { masks_[part] = mask & 0xfff; }
   uint16_t mask(int part) const { return masks_[part]; }
   int slice_of(uint64_t line) const;

@@ -13,6 +13,12 @@ namespace {
 
 constexpr uint64_t kConflictLines = 0x500000000ull / kLineBytes;
 
+// the counters that the tag model keeps
+constexpr int kClassEvents[] = {kEvAccess, kEvDirectHit, kEvIndirectHit, kEvMiss,
+                                kEvEvict,  kEvWriteback, kEvSwap,        kEvMove};
+const char* const kEventNames[] = {"ACCESS",  "DIRECT_HIT", "INDIRECT_HIT", "MISS",  "EVICT",
+                                   "WRITEBACK", "ECC_CORR", "ECC_UNCORR",   "SWAP", "MOVE"};
+
 // the k-th line at or after from that the reset bucket table puts in the given slice and set
 uint64_t conflict_line(const Sim& sim, int slice, int set, int k) {
   const uint64_t sets = static_cast<uint64_t>(sim.opt.sets);
@@ -58,6 +64,27 @@ bool memory_idle(const Sim& sim) {
     if (!m.idle()) return false;
   }
   return true;
+}
+
+// an eight-byte little-endian AtomicLoad or AtomicStore ADD, registered in the model at its acceptance
+TxnP atomic_add8(Sim& sim, Rng& r, int port, int id, uint64_t addr, bool load) {
+  TxnP x = sim.write(port, id, addr, 0, 3, kIncr, 0, r, 0);
+  x->atop = load ? 0x20 : 0x10;
+  x->atomic_returns = load;
+  const int lane = static_cast<int>(addr % kBusBytes);
+  uint64_t original = 0, operand = 0;
+  for (int i = 0; i < 8; i++) {
+    uint8_t byte;
+    if (!sim.model.settled_value(addr + i, &byte)) fail("atomic: ambiguous model value");
+    x->wstrb[0] |= 1u << (lane + i);
+    if (load) x->atomic_expect.push_back(byte);
+    original |= static_cast<uint64_t>(byte) << (8 * i);
+    operand |= static_cast<uint64_t>(x->wdata[0][lane + i]) << (8 * i);
+  }
+  const uint64_t sum = original + operand;
+  for (int i = 0; i < 8; i++) x->atomic_written.push_back({addr + i, static_cast<uint8_t>(sum >> (8 * i))});
+  x->atomic_model = true;
+  return x;
 }
 
 }  // namespace
@@ -113,14 +140,163 @@ IDL_TEST(hitclass_reserve_lru, 103, false) {
            got < 0 ? "no class" : names[got]);
     }
   }
-  static const char* event_names[] = {"ACCESS", "DIRECT_HIT", "INDIRECT_HIT", "MISS", "EVICT", "WRITEBACK"};
   for (int s : slices) {
-    for (int e = 0; e <= kEvWriteback; e++) {
+    for (int e : kClassEvents) {
       const uint32_t got = sim.apb_read(reg_event(s, e)) - base[s][e];
-      if (got != tags.count(s, e)) fail("slice %d %s counted %u, model %u", s, event_names[e], got, tags.count(s, e));
+      if (got != tags.count(s, e)) fail("slice %d %s counted %u, model %u", s, kEventNames[e], got, tags.count(s, e));
     }
   }
   if (!tags.reserve_lru_used()) fail("harness: no reserve row overflowed");
+  sim.check_image_by_readback(0);
+}
+
+// Serialized single-port traffic on one fellow group of one slice, in which every access to a line that the
+// tag model places in reserve storage is an atomic. Each atomic must be an indirect hit that returns the
+// line's value before it, and every class and counter must match the tag model.
+IDL_TEST(atomic_reserve, 104, false) {
+  sim.reset(8);
+  sim.wait_tags_ready();
+  Rng r(sim.opt.seed);
+  TagModel tags(sim.opt.num_slices, sim.opt.sets, true);
+  const int groups = sim.opt.sets / kGroupSets;
+  const int slice = 5;
+  std::vector<uint64_t> pool;
+  for (int member = 0; member < kGroupSets; member++) {
+    for (int k = 0; k < 18; k++) pool.push_back(conflict_line(sim, slice, member * groups + 3, k));
+  }
+  std::array<uint32_t, kEvents> base{};
+  for (int e = 0; e < kEvents; e++) base[e] = sim.apb_read(reg_event(slice, e));
+  static const char* names[] = {"direct hit", "indirect hit", "miss"};
+  int reserve_atomics = 0;
+  int other_atomics = 0;
+  for (int i = 0; i < 160; i++) {
+    const uint64_t line = pool[r.range(0, static_cast<int>(pool.size()) - 1)];
+    const bool reserve = tags.in_reserve(line);
+    const int pick = r.range(0, 9);
+    const bool atomic = reserve || pick == 0;
+    const bool write = !atomic && pick < 4;
+    uint32_t before[3];
+    for (int c = 0; c < 3; c++) before[c] = sim.apb_read(reg_event(slice, kEvDirectHit + c));
+    const uint64_t addr = line * kLineBytes + 8 * r.range(0, 7);
+    TxnP x = atomic  ? atomic_add8(sim, r, 0, 3, addr, r.percent(70))
+             : write ? sim.write(0, 1, addr, 0, 3, kIncr, 0, r, 100)
+                     : sim.read(0, 2, line * kLineBytes, 1, 5);
+    sim.submit(x);
+    sim.wait_until([&] { return x->done; }, 40000, "access");
+    sim.run(50);
+    sim.wait_until([&] { return memory_idle(sim); }, 5000, "memory idle");
+    sim.run(80);
+    const HitClass want = tags.access(line, write || atomic, 0);
+    if (reserve && want != kIndirectHit) fail("harness: the tag model moved line %#llx", (unsigned long long)line);
+    int got = -1;
+    for (int c = 0; c < 3; c++) {
+      const uint32_t v = sim.apb_read(reg_event(slice, kEvDirectHit + c));
+      if (v != before[c]) {
+        if (got >= 0 || v != before[c] + 1) fail("access %d: several class counters moved", i);
+        got = c;
+      }
+    }
+    if (got != static_cast<int>(want)) {
+      fail("access %d (%s line %#llx): expected %s, counters show %s", i,
+           atomic ? "atomic" : (write ? "write" : "read"), (unsigned long long)line, names[want],
+           got < 0 ? "no class" : names[got]);
+    }
+    reserve_atomics += reserve ? 1 : 0;
+    other_atomics += (atomic && !reserve) ? 1 : 0;
+  }
+  for (int e : kClassEvents) {
+    const uint32_t got = sim.apb_read(reg_event(slice, e)) - base[e];
+    if (got != tags.count(slice, e)) fail("%s counted %u, model %u", kEventNames[e], got, tags.count(slice, e));
+  }
+  printf("atomics on reserve lines %d, on other lines %d\n", reserve_atomics, other_atomics);
+  if (reserve_atomics < 10) fail("harness: only %d atomics met a line in reserve storage", reserve_atomics);
+  sim.check_image_by_readback(0);
+}
+
+// Serialized single-port traffic on one fellow group of one slice while the slice's RSV_ENABLE bit is
+// cleared, a reserve disable walk empties its reserve rows, and the bit is set again. Every access's class
+// and the counters must match the tag model, which keeps lines in reserve storage while the bit is clear.
+IDL_TEST(rsv_enable_classes, 105, false) {
+  sim.reset(8);
+  sim.wait_tags_ready();
+  Rng r(sim.opt.seed);
+  TagModel tags(sim.opt.num_slices, sim.opt.sets, true);
+  const int groups = sim.opt.sets / kGroupSets;
+  const int slice = 7;
+  std::vector<uint64_t> pool;
+  for (int member = 0; member < kGroupSets; member++) {
+    for (int k = 0; k < 18; k++) pool.push_back(conflict_line(sim, slice, member * groups + 2, k));
+  }
+  std::array<uint32_t, kEvents> base{};
+  for (int e = 0; e < kEvents; e++) base[e] = sim.apb_read(reg_event(slice, e));
+  static const char* names[] = {"direct hit", "indirect hit", "miss"};
+  int indirect_while_off = 0;
+  auto accesses = [&](int count, bool reserve_on) {
+    for (int i = 0; i < count; i++) {
+      const uint64_t line = pool[r.range(0, static_cast<int>(pool.size()) - 1)];
+      const bool write = r.percent(40);
+      uint32_t before[3];
+      for (int c = 0; c < 3; c++) before[c] = sim.apb_read(reg_event(slice, kEvDirectHit + c));
+      TxnP x = write ? sim.write(0, 1, line * kLineBytes + 8 * r.range(0, 7), 0, 3, kIncr, 0, r, 100)
+                     : sim.read(0, 2, line * kLineBytes, 1, 5);
+      sim.submit(x);
+      sim.wait_until([&] { return x->done; }, 40000, "access");
+      sim.run(50);
+      sim.wait_until([&] { return memory_idle(sim); }, 5000, "memory idle");
+      sim.run(80);
+      const HitClass want = tags.access(line, write, 0);
+      indirect_while_off += (!reserve_on && want == kIndirectHit) ? 1 : 0;
+      int got = -1;
+      for (int c = 0; c < 3; c++) {
+        const uint32_t v = sim.apb_read(reg_event(slice, kEvDirectHit + c));
+        if (v != before[c]) {
+          if (got >= 0 || v != before[c] + 1) fail("access %d: several class counters moved", i);
+          got = c;
+        }
+      }
+      if (got != static_cast<int>(want)) {
+        fail("access %d with reserve storage %s (%s line %#llx): expected %s, counters show %s", i,
+             reserve_on ? "on" : "off", write ? "write" : "read", (unsigned long long)line, names[want],
+             got < 0 ? "no class" : names[got]);
+      }
+    }
+  };
+  auto check_counts = [&](const char* when) {
+    for (int e : kClassEvents) {
+      const uint32_t got = sim.apb_read(reg_event(slice, e)) - base[e];
+      if (got != tags.count(slice, e)) {
+        fail("%s: %s counted %u, model %u", when, kEventNames[e], got, tags.count(slice, e));
+      }
+    }
+  };
+
+  accesses(60, true);
+  check_counts("reserve storage on");
+  sim.apb_write(kRegRsvEnable, 0xffffu & ~(1u << slice));
+  if (sim.apb_read(kRegRsvEnable) != (0xffffu & ~(1u << slice))) fail("RSV_ENABLE does not read back");
+  tags.set_reserve_enabled(false);
+  accesses(60, false);
+  check_counts("reserve storage off");
+
+  WalkSpec walk;
+  walk.op = IDL_WALK_OP_RSV_DISABLE;
+  walk.slice = slice;
+  sim.start_walk(walk);
+  sim.wait_walk_done(slice, 400000);
+  sim.run(200);
+  tags.reserve_walk(slice);
+  check_counts("reserve disable walk");
+  for (uint64_t line : pool) {
+    if (tags.in_reserve(line)) fail("harness: the model kept line %#llx in reserve storage", (unsigned long long)line);
+  }
+  accesses(30, false);
+
+  sim.apb_write(kRegRsvEnable, 0xffffu);
+  tags.set_reserve_enabled(true);
+  accesses(50, true);
+  check_counts("reserve storage on again");
+  printf("indirect hits while off %d\n", indirect_while_off);
+  if (indirect_while_off == 0) fail("harness: no indirect hit while reserve storage was off");
   sim.check_image_by_readback(0);
 }
 

@@ -4,7 +4,7 @@ Design review
 The architecture was reviewed against the requirements by working concrete cases through it. Each row gives a
 failing case that the review showed, its severity, the change made, and the run or test that covers it. Rows
 DR-1 to DR-12 come from the review of the first plan, rows SR-1 to SR-5 from the review of the bucket handoff,
-rows SR-6 and SR-7 from later changes to the slice, and rows DR-13 to DR-28 from the review of the register
+rows SR-6 to SR-9 from later changes to the slice, and rows DR-13 to DR-28 from the review of the register
 map, usage policy, sequencer, walks, hold queues and atomics. ``make model`` runs the Murphi models, and each
 fix in them has a constant that reproduces its counterexample when turned off. Tests named as planned are
 directed top-level tests that are not yet in the suite. A fix that the RTL does not carry yet is listed among
@@ -166,6 +166,28 @@ the known issues of the README.
      - The crossbar tells each slice which of its port queues have room. The slice keeps its responses in
        slots and sends any slot whose port has room, so a line waits only behind lines to its own port.
      - top-level test ``rsp_port_isolation``, crossbar testbench with one port's ready held low
+   * - SR-8
+     - An atomic hits a dirty line in reserve storage, and the swap op behind it moves the line into its
+       normal set. In one bank the swap reads its second line one cycle after its first and writes both back
+       in the next two cycles, and none of these accesses has a reserved slot. An atomic ahead of it writes its
+       result ATOMIC_LATENCY + 2 cycles after it issued, so the swap loses an access to the atomic's write, or
+       moves the line before the result is in it.
+     - high
+     - A swap issues in a bank only while no atomic is in flight there, and the write of a swap between banks
+       waits for the atomic's write slot. An atomic on an indirect hit is served in the reserve entry like a
+       write, and on a clean line it holds the line lock, on which the swap op replays.
+     - ``unit-data_array`` (swaps right behind atomics to both of their lines), top-level test
+       ``atomic_reserve``
+   * - SR-9
+     - Firmware clears a slice's ``RSV_ENABLE`` bit under traffic. The specification said that victims then
+       leave the cache and a walk empties the reserve rows, but not whether the bit starts the walk, whether
+       lines still in reserve storage hit, or where an indirect hit moves its line, so a test could not
+       predict the hit classes or the SWAP count.
+     - low
+     - Specification changed. Lookups still search the reserve rows, an indirect hit moves its line only into
+       an invalid allowed way, and firmware starts the reserve disable walk through ``WALK_CTRL``.
+     - ``unit-rsv_store`` (indirect hits and leaving victims while off), top-level test
+       ``rsv_enable_classes``
    * - DR-13
      - A fully dirty slice powers down under eight ports of 50% writes. The memory port takes its write-backs
        at under one line per cycle, so every normal-set slot waits for 12 entries, and the next slot starts

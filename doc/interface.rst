@@ -458,6 +458,19 @@ install, a valid normal victim moves to the group's lowest invalid reserve entry
 row's LRU entry, whose line is evicted. A slice's reserve storage can be switched off under traffic, after which
 victims leave the cache and a walk cleans and invalidates every reserve row.
 
+Clearing a slice's bit of ``RSV_ENABLE`` takes effect for every lookup and install after the APB write
+completes. From then on no line moves into reserve storage, lookups still search the reserve rows, and an
+indirect hit moves its line into an invalid allowed way only. With no such way the line is served and stays
+in its entry. The bit does not start a walk: firmware starts a reserve disable walk of the slice through
+``WALK_CTRL``, and a line may stay in reserve storage until that walk has visited its row. Setting the bit
+again lets victims move into the free entries.
+
+The counters show these rules on serialized traffic. An indirect hit counts ``INDIRECT_HIT`` and, when its
+line moves into the normal set, ``SWAP``. A valid normal victim that moves into a reserve entry counts
+``EVICT`` and ``MOVE``, and one that leaves the cache counts ``EVICT`` alone. A reserve line evicted to free
+the row's LRU entry counts neither, and counts ``WRITEBACK`` if it was dirty. An atomic is classified and
+served like a write, in the reserve entry on an indirect hit.
+
 Draining and write-through
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -65,10 +65,11 @@ watchdog.
    * - ``unit-data_array``
      - ``idl_data_array``
      - reads, writes, merges, atomics, evictions, and moves and swaps inside and between banks against a
-       reference memory, single-bit correction, double-bit detection in clean and dirty merges and atomics (replay in a clean line, SLVERR
-       in a dirty line when the atomic's own words are bad, poison kept in the other words), poison, credits,
-       atomics to one line in order, atomics to alternating banks starting every cycle, the ECC code for
-       every single-bit flip
+       reference memory, single-bit correction, double-bit detection in clean and dirty merges and atomics
+       (replay in a clean line, SLVERR in a dirty line when the atomic's own words are bad, poison kept in the
+       other words), poison, credits, atomics to one line in order, atomics to alternating banks starting
+       every cycle, swaps right behind atomics to either of their lines, the ECC code for every single-bit
+       flip
    * - ``unit-atomic``
      - ``idl_atomic``
      - every operation, size, endianness and aligned offset in the line against an integer model written
@@ -93,7 +94,8 @@ watchdog.
      - every reserve-row outcome against a model of the normal sets and reserve rows: direct and indirect
        hits, swap into an invalid way and with a dirty victim, a line left in reserve storage by an empty
        mask, victim moves to the lowest free entry, the LRU entry of a full row freed with its write-back,
-       reserve storage switched off and on under traffic, moves and fill steps replaying under the walk unit
+       reserve storage switched off and on under traffic with indirect hits while off, moves and fill steps
+       replaying under the walk unit
        lock and behind a write of their group, walker slots with filters, drops
 
 Top-level tests
@@ -141,7 +143,14 @@ again and travels with a move. The unit testbench of the data array uses the sam
    * - ``hitclass``, ``hitclass_normal``
      - exact hit class and miss count on serialized traffic, partition masks changed and emptied
    * - ``hitclass_reserve_lru``
-     - exact hit class and counters on serialized traffic that overflows reserve rows
+     - exact hit class and counters, SWAP and MOVE among them, on serialized traffic that overflows reserve
+       rows
+   * - ``atomic_reserve``
+     - atomics on every access that meets a line in reserve storage, on serialized traffic: indirect hit,
+       returned value, exact classes and counters
+   * - ``rsv_enable_classes``
+     - a slice's ``RSV_ENABLE`` bit cleared and set again between runs of serialized traffic, with a reserve
+       disable walk in between: exact classes and counters against the tag model, indirect hits while off
    * - ``dr1``, ``dr2``, ``dr3``, ``dr11``, ``dr12``
      - the design review cases of the same names
    * - ``ecc_single``, ``ecc_double_read``, ``ecc_single_merge``

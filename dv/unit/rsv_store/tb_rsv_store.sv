@@ -216,6 +216,7 @@ module tb_rsv_store;
   int cov_place_evict;
   int cov_place_evict_dirty;
   int cov_off_leave;
+  int cov_off_indirect;
   int cov_lock_replay;
   int cov_stale_replay;
   int cov_walk_evict;
@@ -410,6 +411,7 @@ module tb_rsv_store;
           expect_replay = 1'b1;
           cov_stale_replay++;
         end else if (hit_entry >= 0 && !r.normal_hit) begin
+          cov_off_indirect += int'(!r.enable && op.op == RSV_OP_LOOKUP);
           check(p.entry == rsv_entry_t'(hit_entry), "hit entry");
           check(p.entry_dirty == reserve[g][hit_entry].dirty, "hit entry dirty");
           check(p.entry_set == location_set(g, hit_entry), "hit location set");
@@ -735,8 +737,9 @@ module tb_rsv_store;
     repeat (8) @(negedge clk);
     $display("direct %0d miss %0d indirect stay %0d to invalid %0d swap %0d (dirty victim %0d)",
              cov_direct, cov_miss, cov_indirect_stay, cov_to_invalid, cov_swap, cov_swap_dirty);
-    $display("place free %0d place evict %0d (dirty %0d) leave while off %0d",
-             cov_place_free, cov_place_evict, cov_place_evict_dirty, cov_off_leave);
+    $display("place free %0d place evict %0d (dirty %0d) leave while off %0d, indirect while off %0d",
+             cov_place_free, cov_place_evict, cov_place_evict_dirty, cov_off_leave,
+             cov_off_indirect);
     $display("lock replay %0d stale replay %0d walker write-backs %0d",
              cov_lock_replay, cov_stale_replay, cov_walk_evict);
     $display("swaps wanted %0d fill steps %0d drops %0d locked placements %0d stale fills %0d",
@@ -748,6 +751,7 @@ module tb_rsv_store;
     check(cov_place_free > 0, "victim move to a free entry seen");
     check(cov_place_evict > 0 && cov_place_evict_dirty > 0, "LRU eviction of a dirty entry seen");
     check(cov_off_leave > 0, "victim leaving while reserve storage is off seen");
+    check(cov_off_indirect > 0, "indirect hit while reserve storage is off seen");
     check(cov_lock_replay > 0, "moves replaying under the walk unit lock seen");
     check(cov_stale_replay > 0, "replay behind a row write seen");
     check(cov_walk_evict > 0, "walker write-back seen");

@@ -90,13 +90,15 @@ watchdog.
        fence, draining writes and reads, a walker slot against a full write-back buffer and a stream of
        write-throughs, retirement marks, idle
    * - ``unit-rsv_store``
-     - ``idl_rsv_store``
+     - ``idl_rsv_store``, ``idl_rsv_store_walk``
      - every reserve-row outcome against a model of the normal sets and reserve rows: direct and indirect
        hits, swap into an invalid way and with a dirty victim, a line left in reserve storage by an empty
        mask, victim moves to the lowest free entry, the LRU entry of a full row freed with its write-back,
        reserve storage switched off and on under traffic with indirect hits while off, moves and fill steps
        replaying under the walk unit
-       lock and behind a write of their group, walker slots with filters, drops
+       lock and behind a write of their group, walker slots with filters, drops; the reserve-row walk filter
+       by range (both ends, empty ranges), bucket mask and reserve disable against its own bucket fold, and
+       the slot's write-back counts per bank and its room in the write-back buffer and bank queues
 
 Top-level tests
 ---------------

@@ -25,7 +25,7 @@ VERILATOR_LINT := verilator --lint-only -Wall -O0 lint/verilator.vlt
 SLANG_LINT := slang --quiet --error-limit=0 -Werror -Wwidth-trunc -Wwidth-expand -Wimplicit-conv
 
 # units whose mutants run; a unit joins once its own tests pass
-MUTANT_UNITS := ingress bucket_map mem_port regs tag_pipe mshr wbb data_array walker reconfig atomic hold_queue
+MUTANT_UNITS := ingress bucket_map mem_port regs tag_pipe mshr wbb data_array walker reconfig atomic hold_queue rsv_store
 MUTANT_JOBS ?= $(shell nproc)
 # wall-clock limit of one mutant's test run; the unit testbenches' own watchdogs end a hung run sooner
 MUTANT_LIMIT ?= 1500

@@ -37,6 +37,7 @@ UNITS = [
     ("reconfig", ["rtl/reconfig/idl_*.sv"], "unit-reconfig"),
     ("atomic", ["rtl/slice/idl_atomic*.sv"], "unit-atomic"),
     ("hold_queue", ["rtl/front/idl_hold_queue.sv"], "unit-bucket_map"),
+    ("rsv_store", ["rtl/slice/idl_rsv_store*.sv"], "unit-rsv_store"),
 ]
 
 # fixed operator list: name, pattern on the expression, replacement

@@ -124,6 +124,9 @@ void lock_victim_sweep(Sim& sim, const std::vector<LockRun>& runs, const char* t
   constexpr int kLatency = 200;
   sim.apb_write(reg_part_mask(kOneWay), 0x001);
   sim.apb_write(reg_part_mask(kNoAlloc), 0x000);
+  // With reserve storage on, Y's install moves X into the reserve row and both stay cached, so it is
+  // switched off to make the one allowed way the only place for either line.
+  sim.apb_write(kRegRsvEnable, 0);
   for (auto& m : sim.mems) {
     m.min_latency = m.max_latency = kLatency;
     m.ready_percent = 100;

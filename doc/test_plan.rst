@@ -68,11 +68,12 @@ watchdog.
        entry of their line after a claim, a draining write laid over the line read from the array
    * - ``unit-data_array``
      - ``idl_data_array``
-     - reads, writes, merges, atomics, evictions and moves against a reference memory, single-bit
-       correction, double-bit detection in clean and dirty merges and atomics (replay in a clean line, SLVERR
-       in a dirty line when the atomic's own words are bad, poison kept in the other words), poison, credits,
-       atomics to one line in order, atomics to alternating banks starting every cycle, the ECC code for
-       every single-bit flip
+     - reads, writes, merges, atomics, evictions, and moves and swaps inside and between banks against a
+       reference memory, single-bit correction, double-bit detection in clean and dirty merges and atomics
+       (replay in a clean line, SLVERR in a dirty line when the atomic's own words are bad, poison kept in the
+       other words), poison, credits, atomics to one line in order, atomics to alternating banks starting
+       every cycle, swaps right behind atomics to either of their lines, the ECC code for every single-bit
+       flip
    * - ``unit-atomic``
      - ``idl_atomic``
      - every operation, size, endianness and aligned offset in the line against an integer model written
@@ -92,6 +93,16 @@ watchdog.
        while not powered, walks through the control port with their filters, steal rate and write-back
        fence, draining writes and reads, a walker slot against a full write-back buffer and a stream of
        write-throughs, retirement marks, idle
+   * - ``unit-rsv_store``
+     - ``idl_rsv_store``, ``idl_rsv_store_walk``
+     - every reserve-row outcome against a model of the normal sets and reserve rows: direct and indirect
+       hits, swap into an invalid way and with a dirty victim, a line left in reserve storage by an empty
+       mask, victim moves to the lowest free entry, the LRU entry of a full row freed with its write-back,
+       reserve storage switched off and on under traffic with indirect hits while off, moves and fill steps
+       replaying under the walk unit
+       lock and behind a write of their group, walker slots with filters, drops; the reserve-row walk filter
+       by range (both ends, empty ranges), bucket mask and reserve disable against its own bucket fold, and
+       the slot's write-back counts per bank and its room in the write-back buffer and bank queues
 
 Top-level tests
 ---------------
@@ -137,7 +148,15 @@ again and travels with a move. The unit testbench of the data array uses the sam
      - global reset in mid-traffic with an access in the first cycle after it, random start state
    * - ``hitclass``, ``hitclass_normal``
      - exact hit class and miss count on serialized traffic, partition masks changed and emptied
-       (``hitclass`` is a known failure until reserve storage is built)
+   * - ``hitclass_reserve_lru``
+     - exact hit class and counters, SWAP and MOVE among them, on serialized traffic that overflows reserve
+       rows
+   * - ``atomic_reserve``
+     - atomics on every access that meets a line in reserve storage, on serialized traffic: indirect hit,
+       returned value, exact classes and counters
+   * - ``rsv_enable_classes``
+     - a slice's ``RSV_ENABLE`` bit cleared and set again between runs of serialized traffic, with a reserve
+       disable walk in between: exact classes and counters against the tag model, indirect hits while off
    * - ``dr1``, ``dr2``, ``dr3``, ``dr11``, ``dr12``
      - the design review cases of the same names
    * - ``ecc_single``, ``ecc_double_read``, ``ecc_single_merge``
@@ -160,11 +179,11 @@ again and travels with a move. The unit testbench of the data array uses the sam
      - atomics meeting an uncorrectable word in a clean line (performed on memory's copy) and in a dirty line
        (SLVERR, nothing changed), and more clean-line replays on one slice than it has read credits
    * - ``ecc_reserve_move``
-     - known failure until reserve storage is built
+     - errors and poison carried by a line moved into reserve storage and swapped back
    * - ``throughput``
      - sustained-throughput target, full size
    * - ``hit_latency``
-     - unloaded direct-hit latency target, full size
+     - unloaded direct-hit and indirect-hit latency targets, full size
    * - ``power_down_up``, ``power_cycle_many``
      - power-down and power-up under traffic from eight ports, the flip target, sequence status, service,
        power state and return order, the home rule at the end; repeated across slices with random accept
@@ -229,7 +248,8 @@ they exercise.
    * - ``dr1_replay_reentry_ecc``
      - the remaining counterexample of the pipeline model
    * - ``conflict_relief``
-     - the conflict-relief target
+     - conflict-relief target, full size: the same trace with reserve storage off and on, one eighth of the
+       sets under four times the pressure
 
 Formal proofs
 -------------

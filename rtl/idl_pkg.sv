@@ -273,7 +273,8 @@ package idl_pkg;
     PSRC_FILL   = 3'd1,
     PSRC_REPLAY = 3'd2,
     PSRC_WALK   = 3'd3,
-    PSRC_NEW    = 3'd4
+    PSRC_NEW    = 3'd4,
+    PSRC_SWAP   = 3'd5
   } pipe_src_e;
 
   // response inside the slice, with what its departure retires
@@ -291,7 +292,8 @@ package idl_pkg;
     DA_EVICT       = 3'd3,
     DA_EVICT_WRITE = 3'd4,
     DA_MOVE        = 3'd5,
-    DA_ATOMIC      = 3'd6
+    DA_ATOMIC      = 3'd6,
+    DA_SWAP        = 3'd7
   } da_op_e;
 
   typedef struct packed {

@@ -320,7 +320,8 @@ module idl_top
     idl_mem_req_if slice_mem_req[NUM_MEM_PORTS] ();
 
     idl_slice #(
-        .SETS(SETS)
+        .SETS (SETS),
+        .SLICE(slice)
     ) u_slice (
         .clk          (clk),
         .rst_n        (rst_n),

@@ -4,7 +4,7 @@ Design review
 The architecture was reviewed against the requirements by working concrete cases through it. Each row gives a
 failing case that the review showed, its severity, the change made, and the run or test that covers it. Rows
 DR-1 to DR-12 come from the review of the first plan, and rows SR-1 to SR-5 from the review of the bucket
-handoff. ``make model`` runs the Murphi models, and each fix in them has a constant that reproduces its
+handoff. Row RS-1 settles a point that the top-level reserve storage tests needed. ``make model`` runs the Murphi models, and each fix in them has a constant that reproduces its
 counterexample when turned off. Tests named as planned are directed top-level tests that are not yet in the
 suite, mostly because the reconfiguration they exercise is not built yet.
 
@@ -113,7 +113,7 @@ suite, mostly because the reconfiguration they exercise is not built yet.
      - high
      - The walk treats a fellow group (four sets and the reserve row) as one unit, and moves inside the group
        replay until the unit is done.
-     - ``make model`` (``handoff``, ``FIX_WALK_UNIT``), ``unit-tag_pipe`` for the lock itself, planned
+     - ``make model`` (``handoff``, ``FIX_WALK_UNIT``), ``unit-tag_pipe`` for the lock itself, top-level test
        ``sr1_walk_unit_reserve_move``
    * - SR-2
      - The draining mask bit drops when the bucket becomes HELD, so a write routed while DRAINING allocates in
@@ -146,3 +146,12 @@ suite, mostly because the reconfiguration they exercise is not built yet.
        memory tracker, and a waiting walker slot collects freed write-back entries until it has enough.
      - ``unit-slice`` (busy line and walker admission phases), ``unit-tag_pipe`` (busy line phase), planned
        ``sr5_busy_line_drain``
+   * - RS-1
+     - The specification let a slice's reserve storage be switched off under traffic and named a reserve
+       disable walk, but did not say whether clearing ``RSV_ENABLE`` starts that walk. A test that starts the
+       walk itself is refused if the block has already started one, and a test that waits for a block walk
+       waits forever if it has not.
+     - medium
+     - Clearing the bit takes effect for installs after the APB write and starts no walk. Firmware starts the
+       reserve disable walk with ``WALK_CTRL``, and lookups search the reserve rows until it has visited them.
+     - top-level tests ``rsv_disable_under_traffic`` and ``rsv_enable_under_traffic``

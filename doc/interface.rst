@@ -413,6 +413,12 @@ install, a valid normal victim moves to the group's lowest invalid reserve entry
 row's LRU entry, whose line is evicted. A slice's reserve storage can be switched off under traffic, after which
 victims leave the cache and a walk cleans and invalidates every reserve row.
 
+Reserve storage is on in every slice after reset. Clearing a slice's bit in ``RSV_ENABLE`` holds for every install
+that passes the ordering point after the APB write completes, and from then on no normal victim moves into that
+slice's reserve rows. The block starts no walk when the bit is cleared. Firmware starts a reserve disable walk of
+the slice with ``WALK_CTRL``, and lookups keep finding the lines of a reserve row until the walk has visited it.
+Setting the bit again needs no walk.
+
 Draining and write-through
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 

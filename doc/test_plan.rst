@@ -122,6 +122,21 @@ random state of every flop and RAM. A test listed in ``dv/known_failures.txt`` s
    * - ``conflict_relief``
      - conflict-relief target, full size: the same trace with reserve storage off and on, one eighth of the
        sets under four times the pressure (known failure while RSV_ENABLE is unmapped)
+   * - ``random_reserve``
+     - random bursts of every shape with backpressure over lines packed into a few fellow groups of four
+       slices, with reserve storage as reset leaves it
+   * - ``sr1_walk_unit_reserve_move``
+     - swaps and victim moves between the normal sets and the reserve row of a group while a
+       clean-and-invalidate walk passes it, first a firmware walk and then a power-down; memory holds every
+       line not written during the walk, untouched lines miss after it, and a clean walk then writes back no
+       more lines than were written during it
+   * - ``rsv_enable_under_traffic``, ``rsv_disable_under_traffic``
+     - ``RSV_ENABLE`` set and cleared per slice under traffic on eight ports: no victim moves and no indirect
+       hit while off from reset, both once on, indirect hits on the lines left in reserve rows until the
+       reserve disable walk and none after it, then clean walks and the memory image
+   * - ``power_down_full_reserve``
+     - power-down under traffic of a slice whose normal and reserve storage hold only dirty lines, then the
+       memory image; the drain time is printed and is compared with target 3 only on the full-size build
 
 Planned tests
 -------------
@@ -138,10 +153,9 @@ they exercise.
        ``dr8_move_races_power_down``
      - walker write-back reservation, the walk's write-back fence, hold-queue departures, firmware moves
        racing a power-down
-   * - ``sr1_walk_unit_reserve_move``, ``sr2_mask_until_flip``, ``sr3_hold_bound_in_crossbar``,
-       ``sr5_busy_line_drain``
-     - the second review's cases on reserve moves during a walk, the draining mask through HELD, requests
-       bound for a hold queue, and one busy line during a drain
+   * - ``sr2_mask_until_flip``, ``sr3_hold_bound_in_crossbar``, ``sr5_busy_line_drain``
+     - the second review's cases on the draining mask through HELD, requests bound for a hold queue, and one
+       busy line during a drain
    * - ``drain_fill_mask_race``, ``dr3_nonfill_targets``, ``dr3_atomic_drain``, ``dr1_replay_reentry_ecc``
      - the remaining counterexamples of the pipeline model
    * - ``power_down_atomic_in_mshr``, ``write_in_flip_cycle``, ``read_after_write_through``,

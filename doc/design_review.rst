@@ -4,9 +4,10 @@ Design review
 The architecture was reviewed against the requirements by working concrete cases through it. Each row gives a
 failing case that the review showed, its severity, the change made, and the run or test that covers it. Rows
 DR-1 to DR-12 come from the review of the first plan, and rows SR-1 to SR-5 from the review of the bucket
-handoff. Row RS-1 settles a point that the top-level reserve storage tests needed. ``make model`` runs the Murphi models, and each fix in them has a constant that reproduces its
-counterexample when turned off. Tests named as planned are directed top-level tests that are not yet in the
-suite, mostly because the reconfiguration they exercise is not built yet.
+handoff. Row RS-1 settles a point that the top-level reserve storage tests needed. ``make model`` runs the
+Murphi models, and each fix in them has a constant that reproduces its counterexample when turned off. Tests
+named as planned are directed top-level tests that are not yet in the suite, mostly because the
+reconfiguration they exercise is not built yet.
 
 .. list-table::
    :header-rows: 1

@@ -117,7 +117,7 @@ issues of the README.
      - high
      - The walk treats a fellow group (four sets and the reserve row) as one unit, and moves inside the group
        replay until the unit is done.
-     - ``make model`` (``handoff``, ``FIX_WALK_UNIT``), ``unit-tag_pipe`` for the lock itself, planned
+     - ``make model`` (``handoff``, ``FIX_WALK_UNIT``), ``unit-tag_pipe`` for the lock itself, top-level test
        ``sr1_walk_unit_reserve_move``
    * - SR-2
      - The draining mask bit drops when the bucket becomes HELD, so a write routed while DRAINING allocates in

@@ -463,7 +463,7 @@ install, a valid normal victim moves to the group's lowest invalid reserve entry
 row's LRU entry, whose line is evicted. A slice's reserve storage can be switched off under traffic, after which
 victims leave the cache and a walk cleans and invalidates every reserve row.
 
-Clearing a slice's bit of ``RSV_ENABLE`` takes effect for every lookup and install after the APB write
+Reserve storage is on in every slice after reset. Clearing a slice's bit of ``RSV_ENABLE`` takes effect for every lookup and install after the APB write
 completes. From then on no line moves into reserve storage, lookups still search the reserve rows, and an
 indirect hit moves its line into an invalid allowed way only. With no such way the line is served and stays
 in its entry. The bit does not start a walk: firmware starts a reserve disable walk of the slice through

@@ -231,6 +231,21 @@ again and travels with a move. The unit testbench of the data array uses the sam
        2,000 cycles
    * - ``reconfig_under_traffic``
      - reconfiguration-under-traffic target, full size, with a slice whose 12 normal ways are all dirty
+   * - ``random_reserve``
+     - random bursts of every shape with backpressure over lines packed into a few fellow groups of four
+       slices, with reserve storage as reset leaves it
+   * - ``sr1_walk_unit_reserve_move``
+     - swaps and victim moves between the normal sets and the reserve row of a group while a
+       clean-and-invalidate walk passes it, first a firmware walk and then a power-down; memory holds every
+       line not written during the walk, untouched lines miss after it, and a clean walk then writes back no
+       more lines than were written during it
+   * - ``rsv_enable_under_traffic``, ``rsv_disable_under_traffic``
+     - ``RSV_ENABLE`` set and cleared per slice under traffic on eight ports: no victim moves and no indirect
+       hit while off from reset, both once on, indirect hits on the lines left in reserve rows until the
+       reserve disable walk and none after it, then clean walks and the memory image
+   * - ``power_down_full_reserve``
+     - power-down under traffic of a slice whose normal and reserve storage hold only dirty lines, then the
+       memory image; the drain time is printed and is compared with target 3 only on the full-size build
 
 Planned tests
 -------------
@@ -243,13 +258,8 @@ they exercise.
 
    * - test
      - case
-   * - ``sr1_walk_unit_reserve_move``
-     - the second review's case of a reserve move during a walk
    * - ``dr1_replay_reentry_ecc``
      - the remaining counterexample of the pipeline model
-   * - ``conflict_relief``
-     - conflict-relief target, full size: the same trace with reserve storage off and on, one eighth of the
-       sets under four times the pressure
 
 Formal proofs
 -------------

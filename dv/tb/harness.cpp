@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cstdarg>
 #include <cstdio>
+#include <set>
 
 #include "idl_regs.h"
 #include "regs.h"
@@ -1116,9 +1117,14 @@ void Sim::global_reset(int cycles) {
   in_reset = true;
   for (auto& m : masters) m.clear();
   for (auto& m : mems) m.reset_channels();
-  // cached data is lost, memory keeps what it took
+  // Cached data is lost, memory keeps what it took. The new base covers every line memory ever took, not
+  // only those the model saw written since the last reset, so a line written back before an earlier reset
+  // keeps its value.
+  std::set<uint64_t> kept;
+  for (uint64_t line : model.touched_lines()) kept.insert(line);
+  for (const auto& m : mems) kept.insert(m.write_log.begin(), m.write_log.end());
   auto snapshot = std::make_shared<std::unordered_map<uint64_t, uint8_t>>();
-  for (uint64_t line : model.touched_lines()) {
+  for (uint64_t line : kept) {
     for (int b = 0; b < kLineBytes; b++) (*snapshot)[line * kLineBytes + b] = mem_byte(line * kLineBytes + b);
   }
   const uint32_t seed = model.seed();

@@ -57,6 +57,7 @@ module idl_fabric_formal
   slice_idx_t [NUM_PORTS-1:0] lookup_slice;
   logic [NUM_PORTS-1:0] lookup_held;
   logic [NUM_PORTS-1:0][HoldIdxW-1:0] lookup_queue;
+  logic [NUM_PORTS-1:0] lookup_wait;
   logic [NUM_PORTS-1:0] inc_valid;
   bucket_t [NUM_PORTS-1:0] inc_bucket;
   logic [NUM_PORTS-1:0] bound_valid;
@@ -70,8 +71,10 @@ module idl_fabric_formal
   logic [NUM_BUCKETS-1:0][INFLIGHT_W-1:0] inflight;
 
   // Requests carry only their bucket, their port and one tag bit in the transaction field. The
-  // tag is set when the table shows the bucket HELD at the port, which is the routing rule, and
-  // tells the checker at the slice input which path a request took.
+  // tag is set when the lookup at the port sends the request toward the hold queue, and tells the
+  // checker at the slice input which path a request took. A request taken while its bucket is
+  // flipped waits for its route, which is then direct. The checker sees a request when it gets
+  // its route.
   logic [NUM_PORTS-1:0] port_take;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
@@ -81,12 +84,12 @@ module idl_fabric_formal
       req = '0;
       req.bucket = port_bucket[p];
       req.port = port_idx_t'(p);
-      req.txn = wr_txn_t'(ctl.state[port_bucket[p]] == BKT_HELD);
+      req.txn = wr_txn_t'(lookup_held[p]);
     end
 
     assign port_req[p].valid = port_valid[p];
     assign port_req[p].req = req;
-    assign port_take[p] = port_req[p].valid && port_req[p].ready;
+    assign port_take[p] = inc_valid[p] || bound_valid[p];
   end
 
   logic [MAX_HOLD_QUEUES-1:0] push_take;
@@ -155,6 +158,7 @@ module idl_fabric_formal
       .lookup_slice   (lookup_slice),
       .lookup_held    (lookup_held),
       .lookup_queue   (lookup_queue),
+      .lookup_wait    (lookup_wait),
       .port_inc_valid (inc_valid),
       .port_inc_bucket(inc_bucket),
       .bound_valid    (bound_valid),
@@ -179,6 +183,7 @@ module idl_fabric_formal
       .lookup_slice (lookup_slice),
       .lookup_held  (lookup_held),
       .lookup_queue (lookup_queue),
+      .lookup_wait  (lookup_wait),
       .inc_valid    (inc_valid),
       .inc_bucket   (inc_bucket),
       .bound_valid  (bound_valid),
@@ -199,7 +204,7 @@ module idl_fabric_formal
       .rst_n           (rst_n),
       .watch           (watch),
       .port_take       (port_take),
-      .port_bucket     (port_bucket),
+      .port_bucket     (lookup_bucket),
       .hold_push       (push_take),
       .hold_push_bucket(push_bucket),
       .hold_pop        (pop_take),

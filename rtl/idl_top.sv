@@ -144,6 +144,7 @@ module idl_top
   slice_idx_t [NUM_PORTS-1:0] lookup_slice;
   logic [NUM_PORTS-1:0] lookup_held;
   logic [NUM_PORTS-1:0][HoldIdxW-1:0] lookup_queue;
+  logic [NUM_PORTS-1:0] lookup_wait;
   logic [NUM_PORTS-1:0] inc_valid;
   bucket_t [NUM_PORTS-1:0] inc_bucket;
   logic [NUM_PORTS-1:0] bound_valid;
@@ -233,6 +234,7 @@ module idl_top
       .lookup_slice   (lookup_slice),
       .lookup_held    (lookup_held),
       .lookup_queue   (lookup_queue),
+      .lookup_wait    (lookup_wait),
       .port_inc_valid (inc_valid),
       .port_inc_bucket(inc_bucket),
       .bound_valid    (bound_valid),
@@ -268,6 +270,7 @@ module idl_top
       .lookup_slice (lookup_slice),
       .lookup_held  (lookup_held),
       .lookup_queue (lookup_queue),
+      .lookup_wait  (lookup_wait),
       .inc_valid    (inc_valid),
       .inc_bucket   (inc_bucket),
       .bound_valid  (bound_valid),

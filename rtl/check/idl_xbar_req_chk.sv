@@ -17,6 +17,8 @@ module idl_xbar_req_chk
     input logic       [ NUM_PORTS-1:0]                  inc_valid,
     input logic       [ NUM_PORTS-1:0]                  lookup_held,
     input logic       [ NUM_PORTS-1:0][ HOLD_IDX_W-1:0] lookup_queue,
+    input logic       [ NUM_PORTS-1:0]                  lookup_wait,
+    input logic       [ NUM_PORTS-1:0]                  stage_wait,
     input logic       [ NUM_PORTS-1:0]                  bound_valid,
     input logic       [ NUM_PORTS-1:0][ HOLD_IDX_W-1:0] bound_queue,
     input logic       [  NUM_HOLD-1:0]                  hold_in_valid,
@@ -65,10 +67,15 @@ module idl_xbar_req_chk
     $error("no ready in reset");
   end
 
+  // a request is counted once, when it gets its route
+  logic [NUM_PORTS-1:0] route;
+
+  assign route = ((in_valid & in_ready) | (stage_valid & stage_wait)) & ~lookup_wait;
+
   increment_per_accept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      inc_valid == (in_valid & in_ready & ~lookup_held) &&
-      bound_valid == (in_valid & in_ready & lookup_held) &&
+      inc_valid == (route & ~lookup_held) &&
+      bound_valid == (route & lookup_held) &&
       bound_queue == lookup_queue)
   else begin
     failures++;
@@ -95,15 +102,15 @@ module idl_xbar_req_chk
       $error("port req stable");
     end
 
-    // A port is refused only behind a staged request whose own slice queue is full, or whose
-    // hold queue is full or taken by another port this cycle, or behind a staged write while
-    // the port's write storage is full.
+    // A port is refused only behind a staged request that waits for its flipped bucket, whose
+    // own slice queue is full, or whose hold queue is full or taken by another port this cycle,
+    // or behind a staged write while the port's write storage is full.
     port_refused_behind_full :
     assert property (@(posedge clk) disable iff (!rst_n)
-        in_valid[p] && !in_ready[p] |-> stage_valid[p] &&
+        in_valid[p] && !in_ready[p] |-> stage_valid[p] && (stage_wait[p] ||
         (stage_held[p] ? (!hold_in_ready[stage_queue[p]] || !hold_grant[stage_queue[p]][p]) :
                          (queue_full[p][staged_slice[SliceW-1:0]] ||
-                          (staged_req.op != LREQ_READ && write_free[p] == '0))))
+                          (staged_req.op != LREQ_READ && write_free[p] == '0)))))
     else begin
       failures++;
       $error("port refused behind full");
@@ -142,9 +149,35 @@ module idl_xbar_req_chk
       $error("stage takes lookup");
     end
 
+    wait_set_by_lookup :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        in_valid[p] && in_ready[p] |=> stage_wait[p] == $past(
+        lookup_wait[p]
+    ))
+    else begin
+      failures++;
+      $error("wait set by lookup");
+    end
+
+    waiting_stage_stays :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        stage_wait[p] |-> stage_valid[p] && !stage_move[p] && !stage_held[p] && !in_ready[p])
+    else begin
+      failures++;
+      $error("waiting stage stays");
+    end
+
+    wait_ends_with_flip :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        stage_wait[p] && lookup_wait[p] |=> stage_wait[p])
+    else begin
+      failures++;
+      $error("wait ends with flip");
+    end
+
     stage_holds :
     assert property (@(posedge clk) disable iff (!rst_n)
-        stage_valid[p] && !stage_move[p] |=> stage_valid[p] && $stable(
+        stage_valid[p] && !stage_move[p] && !stage_wait[p] |=> stage_valid[p] && $stable(
         staged_slice
     ) && $stable(
         staged_req
@@ -351,6 +384,8 @@ bind idl_xbar_req idl_xbar_req_chk #(
     .inc_valid    (inc_valid),
     .lookup_held  (lookup_held),
     .lookup_queue (lookup_queue),
+    .lookup_wait  (lookup_wait),
+    .stage_wait   (stage_wait),
     .bound_valid  (bound_valid),
     .bound_queue  (bound_queue),
     .hold_in_valid(hold_in_valid),

@@ -17,6 +17,7 @@ module idl_bucket_map
     output slice_idx_t [NUM_PORTS-1:0]               lookup_slice,
     output logic       [NUM_PORTS-1:0]               lookup_held,
     output logic       [NUM_PORTS-1:0][HoldIdxW-1:0] lookup_queue,
+    output logic       [NUM_PORTS-1:0]               lookup_wait,
 
     // requests routed to a slice
     input logic    [NUM_PORTS-1:0] port_inc_valid,
@@ -230,6 +231,8 @@ module idl_bucket_map
   assign ctl.draining = draining;
 
   // route lookup
+  // A flipped bucket sends no more requests to its queue. They wait at the lookup until the bucket
+  // is NORMAL, so steady traffic cannot keep the queue from emptying.
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_lookup
     logic [MAX_HOLD_QUEUES-1:0] match;
 
@@ -245,7 +248,8 @@ module idl_bucket_map
       end
     end
 
-    assign lookup_held[p] = |match;
+    assign lookup_held[p] = |(match & ~queue_flipped);
+    assign lookup_wait[p] = |(match & queue_flipped);
   end
 
   // An increment or retirement presented in cycle t shows in inflight from cycle t + 3, so a flip

@@ -19,6 +19,7 @@ module idl_xbar_req
     input  slice_idx_t [NUM_PORTS-1:0]               lookup_slice,
     input  logic       [NUM_PORTS-1:0]               lookup_held,
     input  logic       [NUM_PORTS-1:0][HoldIdxW-1:0] lookup_queue,
+    input  logic       [NUM_PORTS-1:0]               lookup_wait,
 
     // in-flight increment per request accepted toward a slice
     output logic    [NUM_PORTS-1:0] inc_valid,
@@ -148,10 +149,16 @@ module idl_xbar_req
   // in the stage while its own slice queue is full, and the port's later requests to any slice
   // wait behind it: a full slice holds back the port's traffic to other slices by at most this
   // one request. A request of a held bucket waits here in the same way for its hold queue.
+  // A request of a bucket that has flipped but is not yet NORMAL is taken without a route and
+  // looked up again every cycle, with the port's later requests behind it, until the bucket is
+  // NORMAL. It is counted when it gets its route.
   logic [NUM_PORTS-1:0] stage_valid;
   line_req_t stage_req[NUM_PORTS];
   slice_idx_t stage_slice[NUM_PORTS];
   logic [NUM_PORTS-1:0] stage_held;
+  logic [NUM_PORTS-1:0] stage_wait;
+  logic [NUM_PORTS-1:0] stage_route;
+  logic [NUM_PORTS-1:0] route_take;
   logic [NUM_PORTS-1:0][HoldIdxW-1:0] stage_queue;
   logic [NUM_PORTS-1:0] stage_move;
   logic [NUM_PORTS-1:0] stage_to_hold;
@@ -187,30 +194,41 @@ module idl_xbar_req
     req_payload_t write_store[WRITE_DEPTH];
     queue_entry_t stage_entry;
 
-    assign lookup_bucket[p] = in_req[p].bucket;
+    // a waiting stage owns the port's lookup
+    assign lookup_bucket[p] = stage_wait[p] ? stage_req[p].bucket : in_req[p].bucket;
     assign dest = stage_held[p] ? '0 : NUM_SLICES'(1) << stage_slice[p];
     assign stage_carries[p] = (stage_req[p].op != LREQ_READ);
-    assign stage_move[p] = stage_valid[p] &&
+    assign stage_move[p] = stage_valid[p] && !stage_wait[p] &&
         (stage_held[p] ? stage_to_hold[p] :
                          !(|(dest & queue_full[p])) && (!stage_carries[p] || write_room[p]));
     assign in_ready[p] = rst_n && (!stage_valid[p] || stage_move[p]);
     assign queue_push[p] = stage_move[p] ? dest : '0;
-    assign inc_valid[p] = in_valid[p] && in_ready[p] && !lookup_held[p];
-    assign inc_bucket[p] = in_req[p].bucket;
-    assign bound_valid[p] = in_valid[p] && in_ready[p] && lookup_held[p];
+
+    // a route is taken on acceptance, or by a waiting stage once its bucket is NORMAL
+    assign stage_route[p] = stage_valid[p] && stage_wait[p] && !lookup_wait[p];
+    assign route_take[p] = (in_valid[p] && in_ready[p] && !lookup_wait[p]) || stage_route[p];
+    assign inc_valid[p] = route_take[p] && !lookup_held[p];
+    assign inc_bucket[p] = lookup_bucket[p];
+    assign bound_valid[p] = route_take[p] && lookup_held[p];
     assign bound_queue[p] = lookup_queue[p];
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         stage_valid[p] <= 1'b0;
+        stage_wait[p]  <= 1'b0;
       end else if (in_ready[p]) begin
         stage_valid[p] <= in_valid[p];
+        stage_wait[p]  <= in_valid[p] && lookup_wait[p];
+      end else if (stage_route[p]) begin
+        stage_wait[p] <= 1'b0;
       end
     end
 
     always_ff @(posedge clk) begin
       if (in_valid[p] && in_ready[p]) begin
-        stage_req[p]   <= in_req[p];
+        stage_req[p] <= in_req[p];
+      end
+      if ((in_valid[p] && in_ready[p]) || stage_route[p]) begin
         stage_slice[p] <= lookup_slice[p];
         stage_held[p]  <= lookup_held[p];
         stage_queue[p] <= lookup_queue[p];

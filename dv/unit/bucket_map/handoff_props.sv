@@ -9,9 +9,8 @@ module tb_handoff_props
 ) (
     input logic                                             clk,
     input logic                                             rst_n,
-    input logic          [  NUM_PORTS-1:0]                  port_valid,
-    input logic          [  NUM_PORTS-1:0]                  port_ready,
-    input line_req_t                                        port_data  [NUM_PORTS],
+    input logic          [  NUM_PORTS-1:0]                  route_valid,
+    input bucket_t       [  NUM_PORTS-1:0]                  route_bucket,
     input logic          [      HOLDS-1:0]                  push_valid,
     input logic          [      HOLDS-1:0]                  push_ready,
     input line_req_t                                        push_data  [HOLDS],
@@ -46,8 +45,8 @@ module tb_handoff_props
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      port_take[p]   = port_valid[p] && port_ready[p];
-      port_bucket[p] = port_data[p].bucket;
+      port_take[p]   = route_valid[p];
+      port_bucket[p] = route_bucket[p];
     end
     for (int h = 0; h < HOLDS; h++) begin
       push_take[h]   = push_valid[h] && push_ready[h];
@@ -102,9 +101,8 @@ bind tb_xbar tb_handoff_props #(
 ) u_handoff_props (
     .clk         (clk),
     .rst_n       (rst_n),
-    .port_valid  (port_valid),
-    .port_ready  (port_ready),
-    .port_data   (port_data),
+    .route_valid (u_xbar_req.inc_valid | u_xbar_req.bound_valid),
+    .route_bucket(u_xbar_req.lookup_bucket),
     .push_valid  (push_valid),
     .push_ready  (push_ready),
     .push_data   (push_data),

@@ -27,6 +27,9 @@ module tb_bucket_map;
   logic [NUM_PORTS-1:0] lookup_held;
   logic [NUM_PORTS-1:0][HOLD_IDX_W-1:0] lookup_queue;
   logic [NUM_PORTS-1:0] small_lookup_held;
+  logic [NUM_PORTS-1:0] lookup_wait;
+  logic [NUM_PORTS-1:0] small_lookup_wait;
+  logic [MAX_HOLD_QUEUES-1:0] hold_empty;
   logic [NUM_PORTS-1:0][HOLD_IDX_W-1:0] small_lookup_queue;
   logic [NUM_PORTS-1:0] port_inc_valid;
   bucket_t [NUM_PORTS-1:0] port_inc_bucket;
@@ -77,13 +80,14 @@ module tb_bucket_map;
       .lookup_slice   (lookup_slice),
       .lookup_held    (lookup_held),
       .lookup_queue   (lookup_queue),
+      .lookup_wait    (lookup_wait),
       .port_inc_valid (port_inc_valid),
       .port_inc_bucket(port_inc_bucket),
       .bound_valid    ('0),
       .bound_queue    ('0),
       .hold_depart    (hold_depart),
       .hold_arrive    ('0),
-      .hold_empty     ('1),
+      .hold_empty     (hold_empty),
       .hold_flipped   (hold_flipped),
       .hold_slice     (hold_slice),
       .slice_retire   (slice_retire),
@@ -103,6 +107,7 @@ module tb_bucket_map;
       .lookup_slice   (small_lookup_slice),
       .lookup_held    (small_lookup_held),
       .lookup_queue   (small_lookup_queue),
+      .lookup_wait    (small_lookup_wait),
       .port_inc_valid ('0),
       .port_inc_bucket('0),
       .bound_valid    ('0),
@@ -144,6 +149,16 @@ module tb_bucket_map;
   int full_refusals;
 
   // traffic knobs
+  bit queues_empty;
+  bit queues_empty_next;
+  bit force_cmd;
+
+  // only a busy queue can hold requests
+  assign hold_empty = ~u_dut.queue_busy | {MAX_HOLD_QUEUES{queues_empty}};
+
+  bucket_cmd_e force_op;
+  bucket_t force_bucket;
+  slice_idx_t force_slice;
   int inc_percent;
   int retire_percent;
   int hot_percent;
@@ -254,18 +269,24 @@ module tb_bucket_map;
   task automatic check_lookups();
     int queue;
     bit held;
+    bit wait_flip;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      held = (model_state[lookup_bucket[p]] == BKT_HELD);
+      // after the flip a lookup waits instead of joining the queue
+      held = (model_state[lookup_bucket[p]] == BKT_HELD) && !model_flipped[lookup_bucket[p]];
+      wait_flip = (model_state[lookup_bucket[p]] == BKT_HELD) && model_flipped[lookup_bucket[p]];
       checks++;
-      if (lookup_slice[p] != model_slice[lookup_bucket[p]] || lookup_held[p] != held) begin
+      if (lookup_slice[p] != model_slice[lookup_bucket[p]] || lookup_held[p] != held ||
+          lookup_wait[p] != wait_flip) begin
         fail($sformatf(
-             "port %0d bucket %0d looked up slice %0d held %0b, expected %0d %0b",
+             "port %0d bucket %0d looked up slice %0d held %0b wait %0b, expected %0d %0b %0b",
              p,
              lookup_bucket[p],
              lookup_slice[p],
              lookup_held[p],
+             lookup_wait[p],
              model_slice[lookup_bucket[p]],
-             held
+             held,
+             wait_flip
              ));
       end
       if (held && lookup_held[p]) begin
@@ -288,8 +309,8 @@ module tb_bucket_map;
         end
       end
       checks++;
-      if (int'(small_lookup_slice[p]) != int'(lookup_bucket[p]) % SMALL_SLICES || small_lookup_held[p])
-          begin
+      if (int'(small_lookup_slice[p]) != int'(lookup_bucket[p]) % SMALL_SLICES ||
+          small_lookup_held[p] || small_lookup_wait[p]) begin
         fail($sformatf(
              "reduced build bucket %0d looked up slice %0d", lookup_bucket[p], small_lookup_slice[p]
              ));
@@ -322,6 +343,13 @@ module tb_bucket_map;
     ctl.cmd_op = bucket_cmd_e'($urandom_range(2, 0));
     ctl.cmd_bucket = bucket_t'($urandom);
     ctl.cmd_slice = slice_idx_t'($urandom_range(SLICES - 1, 0));
+    if (force_cmd) begin
+      ctl.cmd_valid = 1'b1;
+      ctl.cmd_op = force_op;
+      ctl.cmd_bucket = force_bucket;
+      ctl.cmd_slice = force_slice;
+      return;
+    end
     if (!commands_on || int'($urandom_range(99, 0)) >= cmd_percent) begin
       return;
     end
@@ -363,6 +391,7 @@ module tb_bucket_map;
     bit found;
 
     available = model;
+    queues_empty = queues_empty_next;
 
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (lookup_random) begin
@@ -464,7 +493,7 @@ module tb_bucket_map;
       endcase
     end
     for (int b = 0; b < NUM_BUCKETS; b++) begin
-      if (model_state[b] == BKT_HELD && model_flipped[b]) begin
+      if (model_state[b] == BKT_HELD && model_flipped[b] && queues_empty) begin
         model_state[b]   = BKT_NORMAL;
         model_flipped[b] = 1'b0;
         model_queue[b]   = -1;
@@ -552,6 +581,64 @@ module tb_bucket_map;
     end
   endtask
 
+  // one directed command
+  task automatic command(input bucket_cmd_e op, input bucket_t bucket, input slice_idx_t slice);
+    force_cmd = 1'b1;
+    force_op = op;
+    force_bucket = bucket;
+    force_slice = slice;
+    run(1);
+    force_cmd = 1'b0;
+  endtask
+
+  // A flipped bucket under lookups from every port in every cycle. Its queue is kept from
+  // emptying, so it stays HELD and every lookup waits. Once the queue empties it is NORMAL.
+  task automatic flipped_under_lookups(input bucket_t bucket, input int cycles);
+    int waits;
+    int limit;
+    for (int h = 0; h < HOT_BUCKETS; h++) begin
+      hot[h] = bucket;
+    end
+    hot_percent = 100;
+    inc_percent = 100;
+    retire_percent = 50;
+    queues_empty_next = 1'b0;
+    command(BCMD_DRAIN, bucket, '0);
+    run(20);
+    command(BCMD_HOLD, bucket, slice_idx_t'((int'(model_slice[bucket]) + 1) % SLICES));
+    inc_percent = 0;
+    retire_percent = 100;
+    limit = 0;
+    while (!model_flipped[bucket] && limit < 2000) begin
+      run(1);
+      limit++;
+    end
+    checks++;
+    if (!model_flipped[bucket]) begin
+      fail($sformatf("bucket %0d never flipped", bucket));
+    end
+    waits = 0;
+    for (int n = 0; n < cycles; n++) begin
+      run(1);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        waits += int'(lookup_wait[p]);
+      end
+    end
+    checks++;
+    if (waits != cycles * int'(NUM_PORTS) || ctl.state[bucket] != BKT_HELD) begin
+      fail($sformatf("flipped bucket %0d: %0d lookups waited of %0d, state %0d", bucket, waits,
+                     cycles * NUM_PORTS, ctl.state[bucket]));
+    end
+    queues_empty_next = 1'b1;
+    run(2);
+    checks++;
+    if (ctl.state[bucket] != BKT_NORMAL || lookup_wait != '0 || lookup_held != '0) begin
+      fail($sformatf("bucket %0d not NORMAL after its queue emptied", bucket));
+    end
+    hot_percent = 0;
+    drain_all();
+  endtask
+
   // saturation: every port on one bucket, then every slice retires it
   task automatic saturate(input bucket_t bucket);
     hot[0] = bucket;
@@ -601,6 +688,12 @@ module tb_bucket_map;
     commands_on = 1'b0;
     depart_on = 1'b1;
     lookup_random = 1'b1;
+    queues_empty = 1'b1;
+    queues_empty_next = 1'b1;
+    force_cmd = 1'b0;
+    force_op = BCMD_DRAIN;
+    force_bucket = '0;
+    force_slice = '0;
     sweep_base = 0;
     cmd_accepted = 1'b0;
     flip_seen = 1'b0;
@@ -639,6 +732,9 @@ module tb_bucket_map;
 
     saturate(bucket_t'(8'ha5));
     saturate(bucket_t'(8'h00));
+
+    flipped_under_lookups(bucket_t'(8'h3c), 200);
+    flipped_under_lookups(bucket_t'(8'hff), 50);
 
     // handoffs under traffic, slow retirement first so that every queue gets taken
     for (int h = 0; h < HOT_BUCKETS; h++) begin

@@ -37,6 +37,7 @@ module tb_xbar;
   slice_idx_t [NUM_PORTS-1:0] lookup_slice;
   logic [NUM_PORTS-1:0] lookup_held;
   logic [NUM_PORTS-1:0][HOLD_IDX_W-1:0] lookup_queue;
+  logic [NUM_PORTS-1:0] lookup_wait;
   logic [NUM_PORTS-1:0] inc_valid;
   bucket_t [NUM_PORTS-1:0] inc_bucket;
   logic [NUM_PORTS-1:0] bound_valid;
@@ -122,6 +123,7 @@ module tb_xbar;
       .lookup_slice   (lookup_slice),
       .lookup_held    (lookup_held),
       .lookup_queue   (lookup_queue),
+      .lookup_wait    (lookup_wait),
       .port_inc_valid (inc_valid),
       .port_inc_bucket(inc_bucket),
       .bound_valid    (bound_valid),
@@ -149,6 +151,7 @@ module tb_xbar;
       .lookup_slice (lookup_slice),
       .lookup_held  (lookup_held),
       .lookup_queue (lookup_queue),
+      .lookup_wait  (lookup_wait),
       .inc_valid    (inc_valid),
       .inc_bucket   (inc_bucket),
       .bound_valid  (bound_valid),
@@ -183,6 +186,7 @@ module tb_xbar;
     int bucket;
     int accepted;
     bit held;
+    bit waiting;
     bit pushed;
     bit carries;
     line_req_t req;
@@ -240,6 +244,9 @@ module tb_xbar;
   int write_stalls;
   int mask_arrivals;
   int flip_cycle_lookups;
+  int wait_stalls;
+  int waited_cycles;
+  int late_routes;
 
   // traffic knobs
   int port_percent;
@@ -338,6 +345,7 @@ module tb_xbar;
         bucket: int'(req.bucket),
         accepted: -1,
         held: 1'b0,
+        waiting: 1'b0,
         pushed: 1'b0,
         carries: req.op != LREQ_READ,
         req: req
@@ -478,7 +486,10 @@ module tb_xbar;
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (port_valid[p] && !port_ready[p]) begin
         legal = 1'b0;
-        if (last_id[p] >= 0 && !sent[last_id[p]].held) begin
+        if (last_id[p] >= 0 && sent[last_id[p]].waiting) begin
+          legal = 1'b1;
+          wait_stalls++;
+        end else if (last_id[p] >= 0 && !sent[last_id[p]].held) begin
           legal = req_open[p][sent[last_id[p]].slice] > DEPTH;
           if (!legal && sent[last_id[p]].carries && writes_open[p] > WRITE_DEPTH) begin
             legal = 1'b1;
@@ -517,6 +528,26 @@ module tb_xbar;
         last_id[p] = id;
         if (flip_seen && flip_seen_bucket == bucket) begin
           flip_cycle_lookups++;
+        end
+        sent[id].waiting = 1'b1;
+      end
+    end
+
+    // A request taken while its bucket is flipped and not yet NORMAL waits for its route, and is
+    // counted when it gets it. Every other request gets its route when it is taken.
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (last_id[p] >= 0 && sent.exists(last_id[p]) && sent[last_id[p]].waiting) begin
+        id = last_id[p];
+        bucket = sent[id].bucket;
+        if (model_state[bucket] == BKT_HELD && model_flipped[bucket]) begin
+          if (sent[id].accepted != cycle) begin
+            waited_cycles++;
+          end
+          continue;
+        end
+        sent[id].waiting = 1'b0;
+        if (sent[id].accepted != cycle) begin
+          late_routes++;
         end
         if (model_state[bucket] == BKT_HELD) begin
           sent[id].held  = 1'b1;
@@ -1206,21 +1237,23 @@ module tb_xbar;
            ));
     end
 
-    // a lookup now still goes to the hold queue, behind the one in the crossbar
+    // a lookup after the flip waits at the port, and the crossbar request alone holds the bucket
     port_percent = 100;
     run(1);
     port_percent = 0;
     run(10);
     checks++;
-    if (model_state[bucket] != BKT_HELD || bound[bucket] != 2) begin
-      fail("sr3: second request did not queue behind the first");
+    if (model_state[bucket] != BKT_HELD || bound[bucket] != 1 || last_id[2] < 0 ||
+        !sent.exists(last_id[2]) || !sent[last_id[2]].waiting) begin
+      fail("sr3: second request did not wait at its lookup");
     end
     arrived = held_delivered;
     sink_blocked = '0;
     run(10);
     checks++;
-    if (model_state[bucket] != BKT_NORMAL || held_delivered != arrived + 2) begin
-      fail("sr3: bucket did not return after its hold-bound requests arrived");
+    if (model_state[bucket] != BKT_NORMAL || held_delivered != arrived + 1 ||
+        sent.exists(last_id[2])) begin
+      fail("sr3: bucket did not return, or the waiting request did not reach the new slice");
     end
 
     // after the return a request goes straight to the new slice
@@ -1296,6 +1329,9 @@ module tb_xbar;
     write_stalls = 0;
     mask_arrivals = 0;
     flip_cycle_lookups = 0;
+    wait_stalls = 0;
+    waited_cycles = 0;
+    late_routes = 0;
     rst_n = 1'b0;
     port_valid = '0;
     sink_ready = '0;
@@ -1423,13 +1459,15 @@ module tb_xbar;
         "%0d flips, %0d returns, %0d lookups in a flip cycle, %0d masked arrivals, %0d stalls behind a full hold queue",
         flips, returns, flip_cycle_lookups, mask_arrivals, full_stalls);
     $display("%0d stalls behind a full write storage", write_stalls);
+    $display("%0d requests routed after waiting for a flipped bucket, %0d cycles waited, %0d stalls",
+             late_routes, waited_cycles, wait_stalls);
     checks++;
     if (req_delivered < 1000 * SLICES || rsp_delivered < 1000 * SLICES || held_delivered < 500) begin
       fail("too little traffic delivered");
     end
     checks++;
     if (flips < 50 || returns < 50 || flip_cycle_lookups == 0 || mask_arrivals == 0 ||
-        full_stalls == 0) begin
+        full_stalls == 0 || late_routes == 0) begin
       fail("a handoff scenario was not reached");
     end
     errors += u_bucket_map.u_bucket_map_chk.failures + u_xbar_req.u_xbar_req_chk.failures +

@@ -5,7 +5,8 @@ The architecture was reviewed against the requirements by working concrete cases
 failing case that the review showed, its severity, the change made, and the run or test that covers it. Rows
 DR-1 to DR-12 come from the review of the first plan, rows SR-1 to SR-5 from the review of the bucket handoff,
 rows SR-6 and SR-7 from later changes to the slice, and rows DR-13 to DR-28 from the review of the register
-map, usage policy, sequencer, walks, hold queues and atomics. ``make model`` runs the Murphi models, and each
+map, usage policy, sequencer, walks, hold queues and atomics. Rows DR-29 and DR-30 settle points that the
+top-level reconfiguration tests needed. ``make model`` runs the Murphi models, and each
 fix in them has a constant that reproduces its counterexample when turned off. Tests named as planned are
 directed top-level tests that are not yet in the suite. A fix that the RTL does not carry yet is listed among
 the known issues of the README.
@@ -190,9 +191,9 @@ the known issues of the README.
      - Specification changed. After the flip a request to the bucket waits at its lookup until the bucket is
        NORMAL, so only the requests that saw HELD before the flip drain through the queue. The wait is at
        most the drain of those requests, 16 in the queue and the few in the crossbar.
-     - planned ``hold_busy_bucket_return`` (power-up with eight ports writing one line of the first returning
+     - ``hold_busy_bucket_return`` (power-up with eight ports writing one line of the first returning
        bucket, every return finished while the traffic runs), ``unit-bucket_map`` (a flipped bucket under
-       lookups every cycle)
+       lookups every cycle, and ``sr3_hold_bound_in_crossbar`` with a request waiting at its lookup)
    * - DR-15
      - Global reset in step 5 of a power-down, with ``qreqn`` low and no answer yet, or while a slice is in
        Q_STOPPED. ``qreqn`` was free during reset and every slice was declared powered after it. A ``qreqn``
@@ -336,3 +337,21 @@ the known issues of the README.
        batch of waiting requests.
      - planned ``drain_hot_line_reads`` (eight ports reading and atomically updating one line of a draining
        bucket, completion bound on every transaction), ``unit-mshr``
+   * - DR-29
+     - A power-down of slice 5 flips its last bucket while eight ports keep writing it, and the slice is idle
+       and accepts the Q-channel request while the bucket is still HELD in its new slice, draining its hold
+       queue. RECONFIG_DONE is then set with a bucket HELD, and a command or policy decision that follows at
+       once finds the bucket moving. Whether a power-down finishes at Q_STOPPED or when its buckets are
+       NORMAL was not stated.
+     - low
+     - Specification changed. Step 5 also waits until every bucket that left the slice is NORMAL, which
+       the rule of DR-14 bounds by the drain of its hold queue.
+     - ``power_down_up``, ``reset_mid_power_up`` (the table read at Q_STOPPED)
+   * - DR-30
+     - A power-down of slice 6 holds bucket 246 last and is denied. The return that follows shows KIND 2
+       with BUCKET 246 until bucket 6 starts to move, so the status suggests that the buckets return out of
+       order.
+     - low
+     - Specification changed. A power-up or return shows the lowest home bucket of its slice until its
+       first bucket moves.
+     - ``deny_then_return``

@@ -599,7 +599,9 @@ and registers of the slices it leaves out read zero.
      - RO
      - 0
      - [0] BUSY, [2:1] KIND (0 none, 1 power-down, 2 power-up or return, 3 move), [7:4] SLICE, [15:8] BUCKET,
-       [16] DENIED (the last power-down ended in a Q-channel deny)
+       [16] DENIED (the last power-down ended in a Q-channel deny). BUCKET is the bucket being held by a
+       power-down, or moved by a move or return. A power-up or return shows the lowest home bucket of its
+       slice until its first bucket moves, so BUCKET never decreases during a return.
    * - 0x040 + 4p
      - PART_MASK[p], p = 0 to 15
      - RW
@@ -895,8 +897,9 @@ as follows.
 3. Every miss entry allocated before step 1 retires. The in-flight counters already cover these entries.
 4. Each bucket is held and flipped to the in-service slice with the lowest usage in the last period, ties to
    the lowest slice number.
-5. When no bucket maps to s and s is idle (no miss entry, no write-back buffer entry, no request in flight to
-   it, walker idle), ``qreqn`` of s is driven low.
+5. When no bucket maps to s, every bucket that left s is NORMAL in its new slice, and s is idle (no miss
+   entry, no write-back buffer entry, no request in flight to it, walker idle), ``qreqn`` of s is driven low.
+   The bucket table therefore shows every bucket NORMAL when the power-down finishes.
 
 On ``qacceptn`` low the slice is off. It holds no line, no bucket and no request at that point, so nothing is
 lost. On ``qdeny`` the slice stays powered and empty, the Q-channel returns to Q_RUN, and the home buckets of s

@@ -230,6 +230,29 @@ IDL_TEST(power_down_up, 401, false) {
   sim.check_final_image(0);
 }
 
+// DR-14: a power-up while eight ports keep writing one line of the first bucket to return. Requests that
+// reach the lookup after the flip wait there until the bucket is NORMAL, so the hold queue empties and every
+// return finishes while the traffic runs.
+IDL_TEST(hold_busy_bucket_return, 426, false) {
+  begin(sim);
+  constexpr int kSlice = 3;
+  power_down_and_check(sim, kSlice, "power-down");
+  Traffic traffic(sim.opt.seed);
+  traffic.lines = bucket_lines(kSlice, 1, kMoveLines);
+  traffic.write_percent = 100;
+  sim.per_cycle = [&] { traffic.tick(sim); };
+  sim.run(500);
+  const uint64_t issued = traffic.issued;
+  power_up_and_check(sim, kSlice, "power-up under writes to its first bucket");
+  if (traffic.issued - issued < 1000) {
+    fail("only %llu writes were issued during the power-up", (unsigned long long)(traffic.issued - issued));
+  }
+  sim.check_home_table("after power-up");
+  quiet_traffic(sim, traffic);
+  sim.per_cycle = nullptr;
+  sim.check_final_image(0);
+}
+
 // Power-downs and power-ups across slices with random Q-channel delays and denies, several slices off at
 // once, under traffic
 IDL_TEST(power_cycle_many, 402, false) {

@@ -121,6 +121,7 @@ module idl_reconfig_seq
   logic [PickGroups-1:0] group_valid;
   logic [PickGroupW-1:0] group_first[PickGroups];
   logic has_bucket;
+  logic any_held;
   logic pick_valid;
   bucket_t pick_bucket;
   logic [HoldSettleW-1:0] hold_settle;
@@ -130,6 +131,7 @@ module idl_reconfig_seq
       bucket_match <= '0;
       hold_candidate <= '0;
       has_bucket <= 1'b1;
+      any_held <= 1'b0;
     end else begin
       for (int b = 0; b < NUM_BUCKETS; b++) begin
         bucket_match[b] <= (table_slice[b] == seq_slice);
@@ -137,6 +139,12 @@ module idl_reconfig_seq
             !issued[b];
       end
       has_bucket <= |bucket_match;
+      any_held <= 1'b0;
+      for (int b = 0; b < NUM_BUCKETS; b++) begin
+        if (table_state[b] == BKT_HELD) begin
+          any_held <= 1'b1;
+        end
+      end
     end
   end
 
@@ -194,6 +202,8 @@ module idl_reconfig_seq
   assign moving_slice = table_slice[seq_bucket];
 
   // sequence state
+  // A return shows its first home bucket from the start, so the bucket field of the status never
+  // goes back during a return.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= S_IDLE;
@@ -248,7 +258,8 @@ module idl_reconfig_seq
               end
               SEQ_POWER_UP: begin
                 locked <= locked | slice_onehot(start_slice);
-                state  <= S_PU_EXIT;
+                seq_bucket <= bucket_t'(start_slice);
+                state <= S_PU_EXIT;
               end
               SEQ_MOVE: begin
                 host <= table_slice[start_bucket];
@@ -316,8 +327,9 @@ module idl_reconfig_seq
             end
           end
         end
+        // the power-down ends with its buckets NORMAL in their new slices
         S_PD_FLIPS: begin
-          if (hold_settle == '0 && !has_bucket && |(idle & seq_onehot)) begin
+          if (hold_settle == '0 && !has_bucket && !any_held && |(idle & seq_onehot)) begin
             state <= S_PD_QREQ;
           end
         end
@@ -339,6 +351,7 @@ module idl_reconfig_seq
           end else if (|(qch_denied & seq_onehot)) begin
             denied <= 1'b1;
             deny_seen <= 1'b1;
+            seq_bucket <= bucket_t'(seq_slice);
             slice_draining <= slice_draining & ~seq_onehot;
             kind <= SEQ_POWER_UP;
             state <= S_RT_CONTINUE;

@@ -33,7 +33,9 @@ watchdog.
        hold queues in place: table, mask and hold-bound counts against the model, order per port and
        bucket, no request at a new slice while one of its bucket is left in another, a full hold queue
        stalling only ports whose next request is for it, the room that each slice sees per port, a slice's
-       responses to other ports flowing while one port's ready stays low, and the cases ``dr6_hold_departure_count``,
+       responses to other ports flowing while one port's ready stays low, requests after a flip waiting at
+       their lookup and counted when they get their route, a flipped bucket under lookups from every port
+       in every cycle while its queue stays full, and the cases ``dr6_hold_departure_count``,
        ``sr2_mask_until_flip`` and ``sr3_hold_bound_in_crossbar`` at unit level
    * - ``unit-mem_port``
      - ``idl_mem_port``
@@ -165,6 +167,9 @@ again and travels with a move. The unit testbench of the data array uses the sam
      - power-down and power-up under traffic from eight ports, the flip target, sequence status, service,
        power state and return order, the home rule at the end; repeated across slices with random accept
        delays and denies and several slices off at once
+   * - ``hold_busy_bucket_return``
+     - a power-up while eight ports keep writing one line of the first returning bucket; every return
+       finishes under the traffic, because requests after the flip wait at their lookup
    * - ``policy_skew``
      - usage counters and the policy: cold slices powered down least used first down to MIN_LIVE, then hot
        hosts bring the off slices back lowest first

@@ -244,8 +244,12 @@ IDL_TEST(hold_busy_bucket_return, 426, false) {
   sim.run(500);
   const uint64_t issued = traffic.issued;
   power_up_and_check(sim, kSlice, "power-up under writes to its first bucket");
-  if (traffic.issued - issued < 1000) {
+  // the traffic ran through the whole power-up: every port refilled its slots and still has writes open
+  if (traffic.issued - issued < 8ull * traffic.max_outstanding) {
     fail("only %llu writes were issued during the power-up", (unsigned long long)(traffic.issued - issued));
+  }
+  for (int p = 0; p < 8; p++) {
+    if (sim.masters[p].outstanding() == 0) fail("port %d had no write open at the end of the power-up", p);
   }
   sim.check_home_table("after power-up");
   quiet_traffic(sim, traffic);

@@ -29,6 +29,10 @@ module idl_mem_port_chk
     input logic                      arb_valid,
     input logic     [    SliceW-1:0] arb_idx,
     input logic     [     SlotW-1:0] decide_slot,
+    input logic     [  NumSlots-1:0] decide_hot,
+    input logic                      check_valid,
+    input logic     [     SlotW-1:0] check_slot,
+    input logic     [  NumSlots-1:0] check_hot,
     input logic     [    SliceW-1:0] decide_slice,
 
     input logic                    alloc_valid,
@@ -171,6 +175,15 @@ module idl_mem_port_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       decide_valid |-> 32'(decide_slot) / QUEUE_DEPTH == 32'(decide_slice));
 
+  // the one-hot slot flags follow the slot numbers of the stages
+  check_hot_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_hot == (check_valid ? (NumSlots'(1) << check_slot) : '0));
+
+  decide_hot_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decide_hot == (decide_valid ? (NumSlots'(1) << decide_slot) : '0));
+
   pop_from_decide :
   assert property (@(posedge clk) disable iff (!rst_n)
       (pop_slot != '0) |-> alloc_valid && pop_slot == (NumSlots'(1) << decide_slot));
@@ -285,6 +298,10 @@ bind idl_mem_port_chan idl_mem_port_chk #(
     .arb_valid    (arb_valid),
     .arb_idx      (arb_idx),
     .decide_slot  (s2_slot),
+    .decide_hot   (s2_hot),
+    .check_valid  (s1_valid),
+    .check_slot   (s1_slot),
+    .check_hot    (s1_hot),
     .decide_slice (s2_slice),
     .alloc_valid  (alloc_valid),
     .alloc_idx    (alloc_idx),

@@ -115,6 +115,7 @@ module idl_mem_port_chan
   logic running;
 
   // queues
+  logic [NumSlots-1:0] cand_hot;
   logic [NUM_SLICES-1:0] cand_valid;
   mem_req_t cand_req[NUM_SLICES];
   logic [SlotW-1:0] cand_slot[NUM_SLICES];
@@ -152,6 +153,7 @@ module idl_mem_port_chan
   logic [NUM_SLICES-1:0] any_request;
   logic [NUM_SLICES-1:0] arb_request;
   logic [NUM_SLICES-1:0] arb_grant;
+  logic [NumSlots-1:0] grant_slots;
   logic [SliceW-1:0] arb_idx;
   logic arb_valid;
   logic [CountW-1:0] reserve_level;
@@ -165,6 +167,7 @@ module idl_mem_port_chan
 
   // check stage
   logic s1_valid;
+  logic [NumSlots-1:0] s1_hot;
   logic [SliceW-1:0] s1_slice;
   logic [SlotW-1:0] s1_slot;
   line_addr_t s1_line;
@@ -173,6 +176,7 @@ module idl_mem_port_chan
 
   // decide stage
   logic s2_valid;
+  logic [NumSlots-1:0] s2_hot;
   logic [SliceW-1:0] s2_slice;
   logic [SlotW-1:0] s2_slot;
   mem_req_t s2_req;
@@ -266,6 +270,7 @@ module idl_mem_port_chan
       .req_data         (req_data),
       .req_ready        (req_ready),
       .slot_ready       (slot_ready),
+      .cand_hot         (cand_hot),
       .cand_valid       (cand_valid),
       .cand_req         (cand_req),
       .cand_slot        (cand_slot),
@@ -321,12 +326,7 @@ module idl_mem_port_chan
   assign read_room = read_pending < (OutCountW + 1)'(OUT_DEPTH);
   assign write_room = write_pending < (OutCountW + 1)'(OUT_DEPTH);
 
-  always_comb begin
-    for (int unsigned k = 0; k < NumSlots; k++) begin
-      in_pipe[k] = (s1_valid && (s1_slot == SlotW'(k))) || (s2_valid && (s2_slot == SlotW'(k)));
-    end
-  end
-
+  assign in_pipe = s1_hot | s2_hot;
   assign slot_ready = ~waiting & ~in_pipe;
 
   always_comb begin
@@ -380,11 +380,21 @@ module idl_mem_port_chan
   end
 
   // check stage
+  // The slots in the pipeline are kept one-hot, so the next pick masks them
+  // without decoding a slot number.
+  always_comb begin
+    for (int unsigned k = 0; k < NumSlots; k++) begin
+      grant_slots[k] = arb_grant[k/QUEUE_DEPTH];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s1_valid <= 1'b0;
+      s1_hot   <= '0;
     end else begin
       s1_valid <= arb_valid;
+      s1_hot   <= cand_hot & grant_slots;
     end
   end
 
@@ -402,8 +412,10 @@ module idl_mem_port_chan
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s2_valid <= 1'b0;
+      s2_hot   <= '0;
     end else begin
       s2_valid <= s1_valid;
+      s2_hot   <= s1_hot;
     end
   end
 
@@ -427,12 +439,7 @@ module idl_mem_port_chan
   assign s2_track_room = s2_drain ? (free_count != '0) : (free_count > reserve_level);
   assign alloc_valid = s2_valid && !s2_blocked && s2_track_room && alloc_ready;
 
-  always_comb begin
-    pop_slot = '0;
-    if (alloc_valid) begin
-      pop_slot[s2_slot] = 1'b1;
-    end
-  end
+  assign pop_slot = alloc_valid ? s2_hot : '0;
 
   // same-line waits
   // A slot behind a live entry of its line waits for that entry's response.
@@ -448,13 +455,13 @@ module idl_mem_port_chan
       wait_queue <= '0;
     end else begin
       for (int unsigned k = 0; k < NumSlots; k++) begin
-        if (s2_wait_track && (s2_slot == SlotW'(k))) begin
+        if (s2_wait_track && s2_hot[k]) begin
           wait_track[k] <= 1'b1;
         end else if ((r_free && (r_free_idx == wait_idx[k])) ||
                      (b_free && (b_id_q == wait_idx[k]))) begin
           wait_track[k] <= 1'b0;
         end
-        if (s2_wait_queue && (s2_slot == SlotW'(k))) begin
+        if (s2_wait_queue && s2_hot[k]) begin
           wait_queue[k] <= 1'b1;
         end else if (pop_slot[wait_slot[k]]) begin
           wait_queue[k] <= 1'b0;

@@ -17,6 +17,7 @@ module idl_mem_port_queue
 
     // oldest slot of each slice that may be picked
     input  logic     [  NumSlots-1:0] slot_ready,
+    output logic     [  NumSlots-1:0] cand_hot,
     output logic     [NUM_SLICES-1:0] cand_valid,
     output mem_req_t                  cand_req  [NUM_SLICES],
     output logic     [     SlotW-1:0] cand_slot [NUM_SLICES],
@@ -42,7 +43,6 @@ module idl_mem_port_queue
   logic [NumSlots-1:0] push_slot;
   logic [SlotW-1:0] free_slot[NUM_SLICES];
   logic [NumSlots-1:0] pickable;
-  logic [NumSlots-1:0] cand_hot;
 
   // older[j][i] is set when slot i was queued before slot j
   logic [NumSlots-1:0] older[NumSlots];

@@ -119,7 +119,11 @@ module idl_mem_port_chan
   logic [NUM_SLICES-1:0] cand_valid;
   mem_req_t cand_req[NUM_SLICES];
   logic [SlotW-1:0] cand_slot[NUM_SLICES];
+  logic [NumSlots-1:0] slot_valid;
+  logic [NumSlots-1:0] slot_write;
   logic [NumSlots-1:0] slot_ready;
+  logic [NumSlots-1:0] slot_ok;
+  logic [NumSlots-1:0] slot_drain;
   mem_req_t read_req;
   logic probe_older_match;
   logic [SlotW-1:0] probe_older_slot;
@@ -269,6 +273,8 @@ module idl_mem_port_chan
       .req_valid        (req_valid),
       .req_data         (req_data),
       .req_ready        (req_ready),
+      .slot_valid       (slot_valid),
+      .slot_write       (slot_write),
       .slot_ready       (slot_ready),
       .cand_hot         (cand_hot),
       .cand_valid       (cand_valid),
@@ -326,14 +332,24 @@ module idl_mem_port_chan
   assign read_room = read_pending < (OutCountW + 1)'(OUT_DEPTH);
   assign write_room = write_pending < (OutCountW + 1)'(OUT_DEPTH);
 
+  // The requests to the arbiter come from the slots directly, and the age
+  // pick among a slice's slots runs beside the arbiter, to keep it off the
+  // path into the check stage.
   assign in_pipe = s1_hot | s2_hot;
-  assign slot_ready = ~waiting & ~in_pipe;
+
+  always_comb begin
+    for (int unsigned k = 0; k < NumSlots; k++) begin
+      slot_ok[k] = slot_valid[k] && !waiting[k] && !in_pipe[k] &&
+          (slot_write[k] ? write_room : read_room);
+      slot_drain[k] = slot_ok[k] && slot_write[k] && reserve_active &&
+          slice_draining[k/QUEUE_DEPTH];
+    end
+  end
 
   always_comb begin
     for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-      eligible[s] = cand_valid[s] && ((cand_req[s].op == MREQ_WRITE) ? write_room : read_room);
-      drain_head[s] = eligible[s] && reserve_active && slice_draining[s] &&
-          (cand_req[s].op == MREQ_WRITE);
+      eligible[s] = |slot_ok[s*QUEUE_DEPTH+:QUEUE_DEPTH];
+      drain_head[s] = |slot_drain[s*QUEUE_DEPTH+:QUEUE_DEPTH];
       drain_request[s] = drain_head[s] && drain_room;
       any_request[s] = drain_request[s] || (eligible[s] && normal_room);
     end
@@ -369,7 +385,8 @@ module idl_mem_port_chan
       .grant_valid(arb_valid)
   );
 
-  assign pick_drain = |(arb_grant & drain_head);
+  assign slot_ready = priority_mode ? slot_drain : slot_ok;
+  assign pick_drain = |(cand_hot & grant_slots & slot_drain);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

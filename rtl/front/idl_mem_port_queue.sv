@@ -16,6 +16,8 @@ module idl_mem_port_queue
     output logic     [NUM_SLICES-1:0] req_ready,
 
     // oldest slot of each slice that may be picked
+    output logic     [  NumSlots-1:0] slot_valid,
+    output logic     [  NumSlots-1:0] slot_write,
     input  logic     [  NumSlots-1:0] slot_ready,
     output logic     [  NumSlots-1:0] cand_hot,
     output logic     [NUM_SLICES-1:0] cand_valid,
@@ -39,7 +41,6 @@ module idl_mem_port_queue
   mem_req_t slot_req[NumSlots];
   logic [NUM_SLICES-1:0] full;
   logic [NUM_SLICES-1:0] push;
-  logic [NumSlots-1:0] slot_valid;
   logic [NumSlots-1:0] push_slot;
   logic [SlotW-1:0] free_slot[NUM_SLICES];
   logic [NumSlots-1:0] pickable;
@@ -153,6 +154,12 @@ module idl_mem_port_queue
           cand_req[s] = cand_req[s] | slot_req[s*QUEUE_DEPTH+k];
         end
       end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned j = 0; j < NumSlots; j++) begin
+      slot_write[j] = (slot_req[j].op == MREQ_WRITE);
     end
   end
 

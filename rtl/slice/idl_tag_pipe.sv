@@ -321,6 +321,7 @@ module idl_tag_pipe
   logic fill_ok;
   logic fill_line_busy;
   logic fill_set_busy;
+  logic swap_set_busy;
   logic new_ok;
   logic lower_open;
   logic new_first;
@@ -341,6 +342,10 @@ module idl_tag_pipe
   logic ecc_group_busy;
 
   assign fill_set_busy = s2_valid && (s2_set == set_idx_t'(fill.fill.line[SetW-1:0]));
+
+  // A swap op chooses its victim at stage 3 too, and takes the victim's dirty bit from that
+  // choice, so it waits behind an op of its set in the same way as a fill.
+  assign swap_set_busy = s2_valid && (s2_set == set_idx_t'(swap_line[SetW-1:0]));
   assign ecc_group_busy = s2_valid && (ecc_head.way >= WAY_W'(NUM_WAYS)) &&
       (group_of(s2_set) == group_of(set_idx_t'(ecc_head.req.line)));
 
@@ -374,7 +379,8 @@ module idl_tag_pipe
     grant_walk = lower_open && !grant_new && !table_issue_valid && walk.valid;
     // swap ops only fill idle slots, so a swap that waits for the walk unit lock never holds
     // back the walker
-    grant_swap = lower_open && !req_in.valid && !table_issue_valid && !walk.valid && swap_valid;
+    grant_swap = lower_open && !req_in.valid && !table_issue_valid && !walk.valid && swap_valid &&
+        !swap_set_busy;
     issue = grant_ecc || grant_fill || grant_swap || grant_table || grant_walk || grant_new;
   end
 

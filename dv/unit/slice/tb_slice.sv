@@ -45,6 +45,7 @@ module tb_slice;
   );
 
   way_mask_t part_mask[NUM_PARTITIONS];
+  logic rsv_on = 1'b0;
   logic [NUM_BUCKETS-1:0] draining = '0;
 
   // slice control
@@ -72,7 +73,7 @@ module tb_slice;
     end
     cfg.draining = draining;
     cfg.steal_rate = '0;
-    cfg.rsv_enable = '0;
+    cfg.rsv_enable = rsv_on ? '1 : '0;
     cfg.drain_share_enable = 1'b0;
     cfg.drain_share = '0;
     cfg.slice_draining = '0;
@@ -921,6 +922,40 @@ module tb_slice;
     expect_true(ctl.mshr_marked_clear && ctl.idle, "marks clear and slice idle at the end");
   endtask
 
+  // A swap op issued right behind a whole-line write to the clean line that it will move
+  // into reserve storage. With one allowed way the write's line is the swap's victim, and
+  // the clean walk afterwards must find it dirty. The number of reads between the indirect
+  // hit and the write is swept so that the swap meets the write at every distance.
+  task automatic swap_victim_phase();
+    line_addr_t filler;
+    $display("phase swap behind a write to its victim");
+    quiesce("before the swap phase");
+    rsv_on = 1'b1;
+    part_mask[0] = way_mask_t'(1);
+    filler = walk_line(899, int'(SETS) - 1);
+    directed_q.push_back(directed_read(filler));
+    wait_done("filler install");
+    for (int k = 0; k < int'(SETS) - 4; k++) begin
+      automatic line_addr_t moved = walk_line(800 + k, k);
+      automatic line_addr_t victim = walk_line(850 + k, k);
+      directed_q.push_back(directed_read(moved));
+      wait_done("first line");
+      directed_q.push_back(directed_read(victim));
+      wait_done("second line, first into reserve storage");
+      directed_q.push_back(directed_read(moved));
+      for (int f = 0; f < k; f++) begin
+        directed_q.push_back(directed_read(filler));
+      end
+      directed_q.push_back(directed_write(victim, '1, '0));
+      wait_done("indirect hit and write");
+      quiesce("swap");
+    end
+    run_walk(WALK_CLEAN, WFILT_ALL, 1, "clean after the swaps");
+    quiesce("after the swap phase");
+    part_mask[0] = '1;
+    rsv_on = 1'b0;
+  endtask
+
   initial begin
     for (int p = 0; p < NUM_PARTITIONS; p++) begin
       part_mask[p] = '1;
@@ -968,6 +1003,7 @@ module tb_slice;
     drain_phase();
     walk_admission_phase();
     mark_phase();
+    swap_victim_phase();
     repeat (50) @(posedge clk);
 
     for (int b = 0; b < NUM_BUCKETS; b++) begin

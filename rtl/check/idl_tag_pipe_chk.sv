@@ -70,6 +70,10 @@ module idl_tag_pipe_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     (s4_valid && (s4_op.src == PSRC_FILL)) |-> !(s5_row_write && (s5_set == s4_set)));
 
+  swap_row_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (s4_valid && (s4_op.src == PSRC_SWAP)) |-> !(s5_row_write && (s5_set == s4_set)));
+
   table_has_room :
   assert property (@(posedge clk) disable iff (!rst_n)
     (s4_valid && s4_dec.replay && (s4_op.src == PSRC_NEW)) |->

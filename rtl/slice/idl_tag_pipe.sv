@@ -346,6 +346,7 @@ module idl_tag_pipe
   // A swap op chooses its victim at stage 3 too, and takes the victim's dirty bit from that
   // choice, so it waits behind an op of its set in the same way as a fill.
   assign swap_set_busy = s2_valid && (s2_set == set_idx_t'(swap_line[SetW-1:0]));
+
   assign ecc_group_busy = s2_valid && (ecc_head.way >= WAY_W'(NUM_WAYS)) &&
       (group_of(s2_set) == group_of(set_idx_t'(ecc_head.req.line)));
 

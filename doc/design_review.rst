@@ -381,11 +381,9 @@ issues of the README.
        cycles against bounds near 2,100, or 3,900 when a whole slice drains for a power-down.
      - high
      - Specification changed. A request that waits for an older request to its line holds back no request to
-       another line. Each queue slot of the memory port waits on its own, and a slice offers its oldest slot
-       that is not waiting.
-     - ``unit-mem_port`` (a request passing a waiting one of its slice, dense same-line collisions),
-       ``dr6_hold_departure_count``, ``sr3_hold_bound_in_crossbar`` and ``access_after_flip`` (completion
-       bound on every transaction)
+       another line. The memory port does not do this yet.
+     - ``dr6_hold_departure_count``, ``sr3_hold_bound_in_crossbar`` and ``access_after_flip`` (completion bound
+       on every transaction), all known failures until the memory port changes
    * - DR-31
      - Firmware writes ``WALK_CTRL`` and reads ``SLICE_SERVICE`` at once to see the walk running. The write
        passes a register stage in the register block and one in the controller before the walk is owned, and

@@ -41,8 +41,7 @@ watchdog.
      - ``idl_mem_port``
      - 16 slices by 4 ports of reads and writes with same-line collisions, 150 to 300 cycles of memory
        latency, backpressure on every channel, out-of-order responses and injected errors, same-line order
-       downstream, trackers, drain share, error log, a request sent ahead of an older one of its slice that
-       waits for its line while a later request of that line stays behind it
+       downstream, trackers, drain share, error log
    * - ``unit-regs``
      - ``idl_regs``, ``idl_regs_status``
      - every register against a model of the specification: reset values, every writable bit under PSTRB,

@@ -2,10 +2,6 @@ module idl_mem_port_chk
   import idl_pkg::*;
 #(
     parameter int unsigned NUM_SLICES = 16,
-    parameter int unsigned QUEUE_DEPTH = 2,
-    localparam int unsigned NumSlots = NUM_SLICES * QUEUE_DEPTH,
-    localparam int unsigned SlotW = (NumSlots > 1) ? $clog2(NumSlots) : 1,
-    localparam int unsigned SliceW = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1,
     localparam int unsigned TrackW = $clog2(MEM_TRACKERS),
     localparam int unsigned CountW = $clog2(MEM_TRACKERS + 1)
 ) (
@@ -16,24 +12,13 @@ module idl_mem_port_chk
     input logic     [NUM_SLICES-1:0] req_valid,
     input mem_req_t                  req_data  [NUM_SLICES],
     input logic     [NUM_SLICES-1:0] req_ready,
-    input logic     [NUM_SLICES-1:0] cand_valid,
-    input logic     [     SlotW-1:0] cand_slot [NUM_SLICES],
-    input logic     [  NumSlots-1:0] pop_slot,
-    input logic     [  NumSlots-1:0] waiting,
-    input logic     [  NumSlots-1:0] wait_track,
-    input logic     [  NumSlots-1:0] wait_queue,
-    input logic     [  NumSlots-1:0] in_pipe,
-    input logic     [    TrackW-1:0] wait_idx  [NumSlots],
-    input logic     [     SlotW-1:0] wait_slot [NumSlots],
+    input logic     [NUM_SLICES-1:0] head_valid,
+    input logic     [NUM_SLICES-1:0] pop,
+    input logic     [NUM_SLICES-1:0] waiting,
+    input logic     [NUM_SLICES-1:0] wait_track,
+    input logic     [NUM_SLICES-1:0] in_pipe,
+    input logic     [    TrackW-1:0] wait_idx  [NUM_SLICES],
     input logic     [NUM_SLICES-1:0] arb_grant,
-    input logic                      arb_valid,
-    input logic     [    SliceW-1:0] arb_idx,
-    input logic     [     SlotW-1:0] decide_slot,
-    input logic     [  NumSlots-1:0] decide_hot,
-    input logic                      check_valid,
-    input logic     [     SlotW-1:0] check_slot,
-    input logic     [  NumSlots-1:0] check_hot,
-    input logic     [    SliceW-1:0] decide_slice,
 
     input logic                    alloc_valid,
     input logic       [TrackW-1:0] alloc_idx,
@@ -145,48 +130,17 @@ module idl_mem_port_chk
         req_now
     ));
 
+    pop_has_head :
+    assert property (@(posedge clk) disable iff (!rst_n) pop[s] |-> head_valid[s]);
+
     grant_eligible :
     assert property (@(posedge clk) disable iff (!rst_n)
-        arb_grant[s] |-> cand_valid[s] && !waiting[cand_slot[s]] && !in_pipe[cand_slot[s]]);
-  end
+        arb_grant[s] |-> head_valid[s] && !waiting[s] && !in_pipe[s]);
 
-  for (genvar k = 0; k < NumSlots; k++) begin : g_slot
     waits_on_live :
     assert property (@(posedge clk) disable iff (!rst_n)
-        wait_track[k] |-> shadow_live[wait_idx[k]]);
-
-    // the slot waited on is never the waiting slot itself
-    waits_on_other :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        wait_queue[k] |-> wait_slot[k] != SlotW'(k));
-
-    waits_once :
-    assert property (@(posedge clk) disable iff (!rst_n) !(wait_track[k] && wait_queue[k]));
-
-    // a slot that waits holds no tracker and takes no place in the pipeline
-    waiting_out_of_pipe :
-    assert property (@(posedge clk) disable iff (!rst_n) waiting[k] |-> !in_pipe[k]);
+        wait_track[s] |-> shadow_live[wait_idx[s]]);
   end
-
-  grant_is_pick :
-  assert property (@(posedge clk) disable iff (!rst_n) arb_valid |-> arb_grant[arb_idx]);
-
-  decide_slot_of_slice :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      decide_valid |-> 32'(decide_slot) / QUEUE_DEPTH == 32'(decide_slice));
-
-  // the one-hot slot flags follow the slot numbers of the stages
-  check_hot_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      check_hot == (check_valid ? (NumSlots'(1) << check_slot) : '0));
-
-  decide_hot_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      decide_hot == (decide_valid ? (NumSlots'(1) << decide_slot) : '0));
-
-  pop_from_decide :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (pop_slot != '0) |-> alloc_valid && pop_slot == (NumSlots'(1) << decide_slot));
 
   no_ready_in_reset :
   assert property (@(posedge clk) !running |-> req_ready == '0 && !m_axi_rready && !m_axi_bready);
@@ -276,8 +230,7 @@ module idl_mem_port_chk
 endmodule
 
 bind idl_mem_port_chan idl_mem_port_chk #(
-    .NUM_SLICES (NUM_SLICES),
-    .QUEUE_DEPTH(QUEUE_DEPTH)
+    .NUM_SLICES(NUM_SLICES)
 ) u_mem_port_chk (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -285,24 +238,13 @@ bind idl_mem_port_chan idl_mem_port_chk #(
     .req_valid    (req_valid),
     .req_data     (req_data),
     .req_ready    (req_ready),
-    .cand_valid   (cand_valid),
-    .cand_slot    (cand_slot),
-    .pop_slot     (pop_slot),
+    .head_valid   (head_valid),
+    .pop          (pop),
     .waiting      (waiting),
     .wait_track   (wait_track),
-    .wait_queue   (wait_queue),
     .in_pipe      (in_pipe),
     .wait_idx     (wait_idx),
-    .wait_slot    (wait_slot),
     .arb_grant    (arb_grant),
-    .arb_valid    (arb_valid),
-    .arb_idx      (arb_idx),
-    .decide_slot  (s2_slot),
-    .decide_hot   (s2_hot),
-    .check_valid  (s1_valid),
-    .check_slot   (s1_slot),
-    .check_hot    (s1_hot),
-    .decide_slice (s2_slice),
     .alloc_valid  (alloc_valid),
     .alloc_idx    (alloc_idx),
     .alloc_line   (s2_req.line),

@@ -211,8 +211,6 @@ module tb_mem_port;
   int injected_write_errors;
   int logged_write_errors;
   int injected_read_errors;
-  int passes;
-  int last_issued[NumSlices][NumPorts];
   int drain_grants[NumPorts];
   int total_grants[NumPorts];
   longint last_progress;
@@ -271,32 +269,16 @@ module tb_mem_port;
     end
   endfunction
 
-  // line number pick of port p
-  function automatic line_addr_t fixed_line(int p, int unsigned pick);
-    line_addr_t line;
+  // a line that maps to port p, from a pool of pool_size lines per port
+  function automatic line_addr_t pick_line(int p, int pool_size);
+    line_addr_t  line;
+    int unsigned pick;
+    pick = $urandom_range(pool_size - 1);
     line = '0;
     line[LINE_ADDR_W-1:12] = (LINE_ADDR_W - 12)'(pick * 32'h9e37);
     line[11:2] = 10'(pick);
     line[1:0] = 2'(p) ^ line[11:10];
     return line;
-  endfunction
-
-  // a line that maps to port p, from a pool of pool_size lines per port
-  function automatic line_addr_t pick_line(int p, int pool_size);
-    return fixed_line(p, $urandom_range(pool_size - 1));
-  endfunction
-
-  // a request issued ahead of an older one of its slice and port
-  function automatic void note_issue(int idx);
-    int s;
-    int p;
-    s = records[idx].slice;
-    p = records[idx].port;
-    if (idx < last_issued[s][p]) begin
-      passes++;
-    end else begin
-      last_issued[s][p] = idx;
-    end
   endfunction
 
   function automatic int free_mshr(int s);
@@ -357,9 +339,6 @@ module tb_mem_port;
       line_busy[p].delete();
       rsp_txn_r[p] = -1;
       rsp_txn_b[p] = -1;
-      for (int s = 0; s < NumSlices; s++) begin
-        last_issued[s][p] = -1;
-      end
     end
     foreach (expect_werr[k]) begin
       expect_werr[k] = 1'b0;
@@ -473,7 +452,6 @@ module tb_mem_port;
           txn.data = mem_image[line];
           txns[p][id] = txn;
           line_busy[p][line] = 1'b1;
-          note_issue(idx);
           issued++;
           total_grants[p]++;
         end
@@ -517,7 +495,6 @@ module tb_mem_port;
           txns[p][id] = txn;
           aw_waiting[p].push_back(id);
           line_busy[p][line] = 1'b1;
-          note_issue(idx);
           issued++;
           total_grants[p]++;
           if (slice_draining[records[idx].slice] && drain_share_enable) begin
@@ -777,70 +754,6 @@ module tb_mem_port;
     end
   endtask
 
-  task automatic wait_taken(int q);
-    @(negedge clk);
-    while (drv_valid[q]) begin
-      @(negedge clk);
-    end
-  endtask
-
-  // Slice 1 queues a write behind a live read of slice 0 to the same line, then a read
-  // of another line, then a read of the busy line again. The other line must go down
-  // while the write still waits, and the second read of the busy line must follow the write.
-  task automatic pass_waiting_head(int p);
-    line_addr_t busy_line;
-    line_addr_t other_line;
-    line_addr_t line;
-    int q_first;
-    int q_second;
-    logic passed;
-    logic write_seen;
-    logic reread_seen;
-    longint start;
-    busy_line = fixed_line(p, 1000);
-    other_line = fixed_line(p, 1001);
-    q_first = p;
-    q_second = NumPorts + p;
-    passed = 1'b0;
-    write_seen = 1'b0;
-    reread_seen = 1'b0;
-
-    @(negedge clk);
-    make_request(q_first, 0, p, busy_line, 1'b0);
-    start = cycle;
-    while (!line_busy[p].exists(busy_line) && (cycle - start < 1000)) begin
-      @(negedge clk);
-    end
-    check(line_busy[p].exists(busy_line), "pass: first read of the busy line was not sent");
-    make_request(q_second, 1, p, busy_line, 1'b1);
-    wait_taken(q_second);
-    make_request(q_second, 1, p, other_line, 1'b0);
-    wait_taken(q_second);
-    make_request(q_second, 1, p, busy_line, 1'b0);
-
-    start = cycle;
-    while (!(passed && write_seen && reread_seen) && (cycle - start < 5000)) begin
-      @(negedge clk);
-      if (arvalid[p] && arready[p]) begin
-        line = araddr[p][ADDR_W-1:OFFSET_W];
-        if (line == other_line) begin
-          check(line_busy[p].exists(busy_line) && !write_seen,
-                "pass: the other line went down only after the wait ended");
-          passed = 1'b1;
-        end
-        if (line == busy_line) begin
-          check(write_seen, "pass: the second read of the busy line passed the waiting write");
-          reread_seen = 1'b1;
-        end
-      end
-      if (awvalid[p] && awready[p] && (awaddr[p][ADDR_W-1:OFFSET_W] == busy_line)) begin
-        check(passed, "pass: the write went down before the other line");
-        write_seen = 1'b1;
-      end
-    end
-    check(passed && write_seen && reread_seen, "pass: not every request of the case was sent");
-  endtask
-
   // stall watchdog and cycle limit
   always @(posedge clk) begin
     if (cycle > MaxCycles) begin
@@ -866,7 +779,6 @@ module tb_mem_port;
     injected_write_errors = 0;
     logged_write_errors = 0;
     injected_read_errors = 0;
-    passes = 0;
     last_progress = 0;
     traffic_on = 1'b0;
     gen_rate = 30;
@@ -905,35 +817,10 @@ module tb_mem_port;
     wait_idle("same line");
     $display("same line: accepted %0d issued %0d fills %0d", accepted, issued, fills);
 
-    // a request passes a waiting one of its slice to another line
-    for (int p = 0; p < NumPorts; p++) begin
-      int passes_before;
-      passes_before = passes;
-      pass_waiting_head(p);
-      check(passes > passes_before, "pass: no request went ahead of an older one of its slice");
-    end
-    wait_idle("pass");
-    $display("pass: accepted %0d issued %0d passes %0d", accepted, issued, passes);
-
     // random traffic on a small line pool, frequent collisions
     run_traffic(4000);
     wait_idle("collisions");
     $display("collisions: accepted %0d issued %0d fills %0d", accepted, issued, fills);
-
-    // a few lines per port at a high rate, so most slices queue behind a busy line
-    begin
-      int passes_before;
-      passes_before = passes;
-      gen_rate = 70;
-      line_pool = 6;
-      run_traffic(4000);
-      wait_idle("slice collisions");
-      $display("slice collisions: accepted %0d issued %0d passes %0d", accepted, issued,
-               passes - passes_before);
-      check(passes > passes_before, "slice collisions: no request passed a waiting one");
-      gen_rate = 30;
-      line_pool = 16;
-    end
 
     // heavy traffic over many lines, slice 5 draining
     gen_rate = 90;

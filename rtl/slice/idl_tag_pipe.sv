@@ -640,6 +640,12 @@ module idl_tag_pipe
   assign wbb_room = wbb_alloc.free_count -
       (WBB_IDX_W + 1)'(s5_valid && s5_dec.wbb_valid && !s5_dec.wbb_merge);
 
+  // A walker slot may still be issuing write-backs at stage 5 while this op is at stages 3
+  // and 4, so an allocation of its line in either cycle counts as a match too.
+  logic s4_wbb_now;
+
+  assign s4_wbb_now = wbb_alloc.valid && !wbb_alloc.merge && (wbb_alloc.alloc.line == s4_op.req.line);
+
   // A write-through merges into the open entry of its line, which is the line's youngest
   // and not yet read out. The entries matching the op are claimed so that none of them
   // starts to be read out meanwhile.
@@ -658,15 +664,8 @@ module idl_tag_pipe
       end
     end
     s4_wbb_merge_ok = (s4_wbb_open != '0) && ((s4_wbb_open & (s4_wbb_open - 1'b1)) == '0) &&
-        !s4_wbb_fresh &&
-        !(wbb_alloc.valid && !wbb_alloc.merge && (wbb_alloc.alloc.line == s4_op.req.line));
+        !s4_wbb_fresh && !s4_wbb_now;
   end
-
-  // A walker slot may still be issuing write-backs at stage 5 while this op is at stages 3
-  // and 4, so an allocation of its line in either cycle counts as a match too.
-  logic s4_wbb_now;
-
-  assign s4_wbb_now = wbb_alloc.valid && !wbb_alloc.merge && (wbb_alloc.alloc.line == s4_op.req.line);
 
   // walker slots: filter, write-backs, admission and the walk unit lock
   way_mask_t s4_walk_covered;

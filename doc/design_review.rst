@@ -258,10 +258,18 @@ issues of the README.
        sequence, so both start, and the move targets a slice leaving service, the failure of DR-8. A
        ``WALK_CTRL`` write for slice 4 in that cycle meets the same race.
      - medium
-     - Specification changed. A ``CMD`` or ``WALK_CTRL`` write in the cycle in which the policy starts a
-       sequence is taken after it, and is refused or rejected as if that sequence were already running.
-     - ``unit-reconfig``, with a power-down command, a move and a walk of the policy's slice placed on the
-       decision cycle, and a power-down command and a walk on the cycle after it
+     - Specification changed. The scan of the slices makes the decision n + 4 cycles after the period's
+       last cycle (20 for 16 slices), from the service and sequence state of the third cycle after it. With
+       ENABLE set and no sequence running then, the policy holds the sequencer from the cycle after the
+       period's last cycle to the decision, and a ``CMD`` write in those cycles is refused or rejected as if a
+       sequence ran. A ``WALK_CTRL`` write there is taken, and a power-down of its slice waits for the walk as
+       DR-17 states. A ``CMD`` or ``WALK_CTRL`` write in the decision cycle is taken after the decision, and
+       is refused or rejected as if its sequence were already running.
+     - ``unit-reconfig``, with a power-down of another slice, a power-down and a walk of the policy's slice
+       and a move to it placed on the decision cycle, a power-down of either slice and a walk on the cycle
+       after it, power-downs, a move and walks in the first and last cycles of the hold, the same commands in
+       the period's last cycle (taken, and the policy then decides nothing), and a hold whose decision starts
+       nothing; bound assertions on the hold's length and on a free sequencer during it
    * - DR-19
      - An AtomicStore ADD whose bytes lie in an uncorrectable word of a dirty line must get SLVERR and change
        nothing. Only the atomics that return R were tied to the array read, and a write's B leaves at the

@@ -718,10 +718,19 @@ the least used of them first, ties to the lowest slice number, when more than MI
 and no sequence runs. When some in-service slice has been hot for HYSTERESIS consecutive periods and a slice is
 off, the lowest-numbered slice that is off is powered up, when no sequence runs. A decision starts at most one
 sequence per period. Clearing ENABLE stops new decisions and leaves running sequences to finish.
-A slice out of service at the end of a period has both streaks cleared, and a power-down that ends in a
-Q-channel deny clears the slice's cold streak. When a power-up and a power-down are
-both due, the power-up is started. The decision uses the service state and sequence state of the cycle after
-the period end.
+A slice out of service in the cycle whose state the decision uses (below) has both streaks cleared, and a
+power-down that ends in a Q-channel deny clears the slice's cold streak. When a power-up and a power-down are
+both due, the power-up is started.
+
+The slices are scanned one per cycle, so the decision is made in the decision cycle, the (n + 4)th cycle after
+the period's last cycle in a build of n slices (the 20th in the full build). ``USAGE_LAST`` shows the new
+counts to a read whose setup phase falls in the cycle after the period's last cycle. The decision uses the
+service state and sequence state of the third cycle after the period's last cycle, in which a ``CMD`` write
+completed in the last cycle or earlier has already started its sequence. ENABLE and the other fields of
+``POLICY_CTRL`` are taken as writes completed up to the period's last cycle left them. When ENABLE is set
+and no sequence runs in that third cycle, the policy holds the sequencer from the cycle after the period's
+last cycle up to the cycle before the decision cycle (n + 3 cycles), whether or not the decision then starts a
+sequence.
 
 Firmware commands
 -----------------
@@ -731,8 +740,11 @@ a sequence runs, when the slice is not in service, or when it is the only slice 
 refused when a sequence runs or the slice is powered. A refused power command changes nothing and sets
 CMD_REFUSED, and so does a ``CMD`` write with an OP of 3. A move follows `Firmware moves`_ and sets
 MOVE_REJECTED when it is rejected. A move also counts as a sequence, so it is refused with MOVE_REJECTED while
-another sequence runs. A ``CMD`` or ``WALK_CTRL`` write that completes in the cycle in which the policy starts a
-sequence is taken after it, and is refused or rejected as if that sequence had already been running.
+another sequence runs. A ``CMD`` write that completes while the policy holds the sequencer is refused, or
+rejected if it is a move, as if a sequence were running. A ``CMD`` or ``WALK_CTRL`` write that completes in the
+decision cycle is taken after the decision, and is refused or rejected as if the sequence that the decision
+starts had already been running. Cycles are counted here by the access phase of the write (see `Usage
+policy`_).
 
 A write to ``WALK_CTRL`` starts a firmware walk on one slice with the range in ``WALK_BASE`` and ``WALK_LIMIT`` or
 the mask in ``WALK_BUCKETS``. It is refused, with its REFUSED bit and CMD_REFUSED, when a walk runs on the slice,
@@ -745,6 +757,8 @@ included. A walk takes its filter from ``WALK_BASE``, ``WALK_LIMIT`` and ``WALK_
 ``WALK_CTRL`` is written, so they can be set for a walk of another slice while one runs. A firmware walk is never
 cut short. A power-down, return or move whose walk needs a slice on which a firmware walk runs starts its own walk
 there only when that walk has finished.
+A ``WALK_CTRL`` write is taken as usual while the policy holds the sequencer, because the hold involves no
+slice, and a power-down that the decision then starts on that slice waits for the walk by this rule.
 
 Global reset and slice power cycle
 ----------------------------------

@@ -1,6 +1,8 @@
 module idl_reconfig_usage_chk
   import idl_pkg::*;
-(
+#(
+    parameter int unsigned NUM_SLICES = MAX_SLICES
+) (
     input logic clk,
     input logic rst_n,
 
@@ -9,8 +11,15 @@ module idl_reconfig_usage_chk
     input logic [PERIOD_W-1:0] period_count,
     input logic                period_first,
     input logic [ USAGE_W-1:0] total_current,
-    input logic [ USAGE_W-1:0] total_next
+    input logic [ USAGE_W-1:0] total_next,
+
+    input logic seq_busy,
+    input logic policy_hold,
+    input logic policy_valid
 );
+
+  // the hold covers the scan of every slice and the decision's own register stages
+  localparam int unsigned HoldCycles = NUM_SLICES + 3;
 
   localparam logic [PERIOD_W-1:0] PeriodCap = PERIOD_W'(32'h0FFF_FFFF);
 
@@ -31,9 +40,24 @@ module idl_reconfig_usage_chk
   count_within_limit :
   assert property (@(posedge clk) disable iff (!rst_n) period_count <= period_limit);
 
+  // sequencer hold
+  hold_only_while_free :
+  assert property (@(posedge clk) disable iff (!rst_n) policy_hold |-> !seq_busy);
+
+  hold_length :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      policy_hold
+  ) |-> policy_hold [* HoldCycles] ##1 !policy_hold);
+
+  decision_in_last_hold_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      policy_valid |-> policy_hold ##1 !policy_hold);
+
 endmodule
 
-bind idl_reconfig_usage idl_reconfig_usage_chk u_reconfig_usage_chk (
+bind idl_reconfig_usage idl_reconfig_usage_chk #(
+    .NUM_SLICES(NUM_SLICES)
+) u_reconfig_usage_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .remap_period (remap_period),
@@ -41,5 +65,8 @@ bind idl_reconfig_usage idl_reconfig_usage_chk u_reconfig_usage_chk (
     .period_count (period_count),
     .period_first (period_first),
     .total_current(total_current),
-    .total_next   (total_next)
+    .total_next   (total_next),
+    .seq_busy     (seq_busy),
+    .policy_hold  (policy_hold),
+    .policy_valid (policy_valid)
 );

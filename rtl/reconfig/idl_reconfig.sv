@@ -104,6 +104,8 @@ module idl_reconfig
   logic [NUM_SLICES-1:0][USAGE_W-1:0] usage_current;
   logic [NUM_SLICES-1:0][USAGE_W-1:0] usage_last;
   logic period_end;
+  logic seq_active;
+  logic policy_hold;
   logic policy_valid;
   logic policy_power_up;
   slice_idx_t policy_slice;
@@ -125,12 +127,13 @@ module idl_reconfig
       .remap_period     (regs.remap_period),
       .in_service       (in_service),
       .powered          (powered),
-      .seq_busy         (seq_busy),
+      .seq_busy         (seq_active),
       .deny_clear       (deny_clear),
       .usage_current    (usage_current),
       .usage_last       (usage_last),
       .usage_total_last (regs.usage_total_last),
       .period_end       (period_end),
+      .policy_hold      (policy_hold),
       .policy_valid     (policy_valid),
       .policy_power_up  (policy_power_up),
       .policy_slice     (policy_slice)
@@ -172,6 +175,7 @@ module idl_reconfig
       .cmd_op         (regs.cmd_op),
       .cmd_slice      (regs.cmd_slice),
       .cmd_bucket     (regs.cmd_bucket),
+      .policy_hold    (policy_hold),
       .policy_valid   (policy_valid),
       .policy_power_up(policy_power_up),
       .policy_slice   (policy_slice),
@@ -214,6 +218,8 @@ module idl_reconfig
       .move_rejected  (regs.move_rejected),
       .cmd_refused    (regs.cmd_refused)
   );
+
+  assign seq_active = seq_busy || start_valid;
 
   // sequencer
   idl_reconfig_seq #(

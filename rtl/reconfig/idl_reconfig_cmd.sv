@@ -12,7 +12,8 @@ module idl_reconfig_cmd
     input slice_idx_t    cmd_slice,
     input bucket_t       cmd_bucket,
 
-    // policy decision, one cycle
+    // sequencer held for the policy, and its decision, one cycle
+    input logic       policy_hold,
     input logic       policy_valid,
     input logic       policy_power_up,
     input slice_idx_t policy_slice,
@@ -117,7 +118,9 @@ module idl_reconfig_cmd
 
   // acceptance rules
   // A firmware command in the cycle of a policy decision is taken after it, and a start
-  // still on its way to the sequencer counts as a running sequence.
+  // still on its way to the sequencer counts as a running sequence. While the policy holds
+  // the sequencer every command is refused as if a sequence ran, but walks are checked only
+  // against slices that a sequence names.
   logic busy_any;
   logic [NUM_SLICES-1:0] start_involved;
   logic [NUM_SLICES-1:0] policy_onehot;
@@ -148,7 +151,7 @@ module idl_reconfig_cmd
   assign policy_start = policy_q_valid && (policy_q_power_up ? policy_up_ok : policy_down_ok);
 
   // firmware, behind the policy
-  assign cmd_busy = busy_any || policy_start;
+  assign cmd_busy = busy_any || policy_start || policy_hold;
   assign cmd_onehot = slice_onehot(cmd_q_slice);
   assign cmd_down = cmd_q_valid && (cmd_q_op == RCMD_POWER_DOWN);
   assign cmd_up = cmd_q_valid && (cmd_q_op == RCMD_POWER_UP);

@@ -18,7 +18,7 @@ module idl_reconfig_usage
     input logic [   SLICE_W:0] policy_min_live,
     input logic [PERIOD_W-1:0] remap_period,
 
-    // slice and sequencer state
+    // slice and sequencer state, a sequence counting as busy from its start pulse
     input logic [NUM_SLICES-1:0] in_service,
     input logic [NUM_SLICES-1:0] powered,
     input logic                  seq_busy,
@@ -30,7 +30,8 @@ module idl_reconfig_usage
     output logic [   USAGE_W-1:0]              usage_total_last,
     output logic                               period_end,
 
-    // policy decision, one cycle
+    // sequencer held for the decision, and the decision, one cycle
+    output logic       policy_hold,
     output logic       policy_valid,
     output logic       policy_power_up,
     output slice_idx_t policy_slice
@@ -131,15 +132,9 @@ module idl_reconfig_usage
     end
   end
 
-  // snapshot at the period end
-  // The scan and the decision use the state of this cycle, so a sequence that ends
-  // during the scan cannot mix two views of the slices.
+  // settings at the period end
   logic snap_enable;
   logic snap_total_zero;
-  logic snap_seq_busy;
-  logic [NUM_SLICES-1:0] snap_in_service;
-  logic [NUM_SLICES-1:0] snap_powered;
-  logic [LiveW-1:0] snap_live;
   logic [HYST_W-1:0] snap_hysteresis;
   logic [SLICE_W:0] snap_min_live;
   logic [ProductW-1:0] low_product;
@@ -149,10 +144,6 @@ module idl_reconfig_usage
     if (!rst_n) begin
       snap_enable <= 1'b0;
       snap_total_zero <= 1'b1;
-      snap_seq_busy <= 1'b0;
-      snap_in_service <= '0;
-      snap_powered <= '0;
-      snap_live <= '0;
       snap_hysteresis <= HYST_W'(1);
       snap_min_live <= '0;
       low_product <= '0;
@@ -160,14 +151,65 @@ module idl_reconfig_usage
     end else if (period_end) begin
       snap_enable <= policy_enable;
       snap_total_zero <= (usage_total_last == '0);
-      snap_seq_busy <= seq_busy;
-      snap_in_service <= in_service;
-      snap_powered <= powered;
-      snap_live <= LiveW'($countones(in_service));
       snap_hysteresis <= (policy_hysteresis == '0) ? HYST_W'(1) : policy_hysteresis;
       snap_min_live <= policy_min_live;
       low_product <= ProductW'(policy_low_pct) * ProductW'(usage_total_last);
       high_product <= ProductW'(policy_high_pct) * ProductW'(usage_total_last);
+    end
+  end
+
+  // slice and sequence state, two cycles after the period end
+  // A command that reached the controller by the period's last cycle has raised seq_busy by
+  // then, so the decision sees its sequence. The scan and the decision use only this sample,
+  // so a sequence that ends during the scan cannot mix two views of the slices.
+  logic period_end_q;
+  logic state_sample;
+  logic snap_seq_busy;
+  logic [NUM_SLICES-1:0] snap_in_service;
+  logic [NUM_SLICES-1:0] snap_powered;
+  logic [LiveW-1:0] snap_live;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      period_end_q <= 1'b0;
+      state_sample <= 1'b0;
+    end else begin
+      period_end_q <= period_end;
+      state_sample <= period_end_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      snap_seq_busy <= 1'b0;
+      snap_in_service <= '0;
+      snap_powered <= '0;
+      snap_live <= '0;
+    end else if (state_sample) begin
+      snap_seq_busy <= seq_busy;
+      snap_in_service <= in_service;
+      snap_powered <= powered;
+      snap_live <= LiveW'($countones(in_service));
+    end
+  end
+
+  // sequencer hold
+  // From the sample to the decision no command may start a sequence, because the decision
+  // already counts the sequencer as free. A slice is named only at the decision.
+  logic hold_start;
+  logic hold_active;
+  logic decide_q;
+
+  assign hold_start  = state_sample && snap_enable && !seq_busy;
+  assign policy_hold = hold_start || hold_active;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_active <= 1'b0;
+    end else if (hold_start) begin
+      hold_active <= 1'b1;
+    end else if (decide_q) begin
+      hold_active <= 1'b0;
     end
   end
 
@@ -218,14 +260,14 @@ module idl_reconfig_usage
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stage_a_valid  <= 1'b0;
-      stage_a_last   <= 1'b0;
-      stage_a_slice  <= '0;
-      stage_a_index  <= '0;
-      stage_a_count  <= '0;
+      stage_a_valid <= 1'b0;
+      stage_a_last  <= 1'b0;
+      stage_a_slice <= '0;
+      stage_a_index <= '0;
+      stage_a_count <= '0;
     end else begin
       stage_a_valid <= read_valid;
-      stage_a_last <= read_valid && read_last;
+      stage_a_last  <= read_valid && read_last;
       stage_a_slice <= SLICE_W'(read_index);
       stage_a_index <= read_index;
       stage_a_count <= read_count;
@@ -292,8 +334,10 @@ module idl_reconfig_usage
       candidate_count <= '0;
       any_hot <= 1'b0;
       decide <= 1'b0;
+      decide_q <= 1'b0;
     end else begin
-      decide <= stage_a_valid && stage_a_last;
+      decide   <= stage_a_valid && stage_a_last;
+      decide_q <= decide;
       if (period_end) begin
         candidate_valid <= 1'b0;
         any_hot <= 1'b0;

@@ -9,8 +9,11 @@ module tb_reconfig;
   localparam int RemapPeriod = 1500;
   localparam int MaxHeld = 4;
   localparam int HomeCount = NUM_BUCKETS / SLICES;
-  // a policy decision reaches the command checks SLICES + 5 cycles after the period's last cycle
+  // a policy decision reaches the command checks SLICES + 5 cycles after the period's last cycle,
+  // and the policy holds the sequencer from the command checks of the period's first APB
+  // access cycle, SLICES + 3 cycles before it
   localparam int DecisionAfterEnd = SLICES + 5;
+  localparam int HoldFirst = -(SLICES + 3);
   // holds of the flip target test are taken only in the first cycles of a period
   localparam int HoldWindow = 16;
 
@@ -396,6 +399,10 @@ module tb_reconfig;
   int hot_streak[SLICES];
   logic [SLICES-1:0] ref_in_service;
   logic [SLICES-1:0] ref_in_service_q;
+  logic ref_seq_busy_q;
+  logic [SLICES-1:0] ref_powered_q;
+  int eval_countdown;
+  logic eval_enable;
   int ref_target;
   int ref_target_q;
   int periods_checked;
@@ -446,16 +453,19 @@ module tb_reconfig;
   int got_rejected;
   int got_walk_refused[SLICES];
 
-  task automatic policy_evaluate();
+  // the policy takes the slice and sequence state two cycles after the period end, with a start
+  // pulse counting as busy, so the caller passes what the slices showed in that cycle
+  task automatic policy_evaluate(logic enable, logic busy, logic [SLICES-1:0] in_service,
+                                 logic [SLICES-1:0] powered_now);
     automatic longint unsigned total = ref_total_last;
     automatic int hyst = (hysteresis == 0) ? 1 : int'(hysteresis);
     automatic int candidate = -1;
     automatic int off = -1;
     automatic int live = 0;
     automatic logic any_hot = 1'b0;
-    if (!policy_enable) return;
+    if (!enable) return;
     for (int s = 0; s < SLICES; s++) begin
-      if (!ref_in_service[s]) begin
+      if (!in_service[s]) begin
         cold_streak[s] = 0;
         hot_streak[s]  = 0;
       end else if (total != 0) begin
@@ -467,12 +477,12 @@ module tb_reconfig;
         else hot_streak[s] = 0;
       end
     end
-    if (rif.seq_busy) return;
+    if (busy) return;
     for (int s = SLICES - 1; s >= 0; s--) begin
-      if (!powered[s]) off = s;
+      if (!powered_now[s]) off = s;
     end
     for (int s = 0; s < SLICES; s++) begin
-      if (ref_in_service[s]) begin
+      if (in_service[s]) begin
         live++;
         if (hot_streak[s] >= hyst) any_hot = 1'b1;
         if (cold_streak[s] >= hyst && (candidate < 0 || ref_last[s] < ref_last[candidate]))
@@ -503,6 +513,7 @@ module tb_reconfig;
       access_d2 <= '0;
       ref_period_count = 0;
       ref_period_end = 1'b0;
+      eval_countdown = 0;
       qdeny_q <= '0;
       ref_total_current = 0;
       ref_total_last = 0;
@@ -527,7 +538,14 @@ module tb_reconfig;
           fail($sformatf("USAGE_TOTAL %0d, expected %0d", rif.usage_total_last, ref_total_last));
         end
         periods_checked++;
-        policy_evaluate();
+        eval_countdown = 3;
+        eval_enable = policy_enable;
+      end else if (eval_countdown > 0) begin
+        eval_countdown--;
+        if (eval_countdown == 0) begin
+          policy_evaluate(eval_enable, ref_seq_busy_q || rif.seq_busy, ref_in_service_q,
+                          ref_powered_q);
+        end
       end
       access_d1 <= usage_access;
       access_d2 <= access_d1;
@@ -567,6 +585,8 @@ module tb_reconfig;
       ref_target_q <= ref_target;
       period_pos <= ref_period_count;
       ref_in_service_q <= ref_in_service;
+      ref_seq_busy_q <= rif.seq_busy;
+      ref_powered_q <= powered;
     end
   end
 
@@ -1073,14 +1093,21 @@ module tb_reconfig;
 
 
   // A command placed in the cycle in which the policy starts a power-down of a cold slice, or in
-  // the cycle after it, is taken after that power-down. kind 0 powers another slice down, kind 1
-  // moves a bucket of another slice, and kind 2 walks the cold slice.
+  // the cycle after it, is taken after that power-down. Offsets count from that cycle at the
+  // command checks. From HoldFirst to -1 the policy holds the sequencer, so power commands and
+  // moves are refused but walks go ahead, and one cycle earlier a command comes before the
+  // decision, which then finds a sequence running. kind 0 powers another slice down, kind 1
+  // moves a bucket of another slice to the cold slice, kind 2 walks the cold slice and kind 3
+  // powers the cold slice down.
   task automatic policy_race(int cold, int kind, int offset);
     automatic int another = (cold + 1) % SLICES;
     automatic int bucket = -1;
     automatic int refused0;
     automatic int rejected0;
     automatic int walk_refused0;
+    automatic logic held = offset >= HoldFirst && offset < 0;
+    automatic logic early = offset < HoldFirst;
+    automatic logic walk_accept = (kind == 2) && (held || early);
     for (int b = NUM_BUCKETS - 1; b >= 0; b--) begin
       if (m_slice[b] == another && m_state[b] == BKT_NORMAL) bucket = b;
     end
@@ -1091,16 +1118,26 @@ module tb_reconfig;
     wait_period_pos(0);
     wait_period_pos(100);
     policy_enable = 1'b1;
-    wait_period_pos(0);
-    repeat (DecisionAfterEnd - 2 + offset) @(posedge clk);
+    wait_period_pos(RemapPeriod - 1);
+    repeat (DecisionAfterEnd - 1 + offset) @(posedge clk);
     refused0 = got_refused;
     rejected0 = got_rejected;
     walk_refused0 = got_walk_refused[cold];
+    if (early && kind != 2) begin
+      expect_start(kind == 1 ? SEQ_MOVE : SEQ_POWER_DOWN, kind == 0 ? another : cold,
+                   kind == 1 ? bucket : 0, 4);
+    end
+    if (walk_accept) begin
+      fw_walk_expected[cold] = 1'b1;
+      fw_walk_op[cold] = WALK_CLEAN;
+      fw_walk_filter[cold] = WFILT_ALL;
+      fw_walk_steal[cold] = rif.walk_steal;
+    end
     unique case (kind)
-      0: begin
+      0, 3: begin
         rif.cmd_valid <= 1'b1;
         rif.cmd_op <= RCMD_POWER_DOWN;
-        rif.cmd_slice <= slice_idx_t'(another);
+        rif.cmd_slice <= slice_idx_t'(kind == 0 ? another : cold);
       end
       1: begin
         rif.cmd_valid <= 1'b1;
@@ -1118,15 +1155,25 @@ module tb_reconfig;
     @(posedge clk);
     rif.cmd_valid  <= 1'b0;
     rif.walk_valid <= 1'b0;
+    repeat (6 + ((offset < 0) ? -offset : 0)) @(posedge clk);
     policy_enable = 1'b0;
-    repeat (6) @(posedge clk);
     checks++;
-    if (!rif.seq_busy || rif.seq_kind != SEQ_POWER_DOWN || int'(rif.seq_slice) != cold)
+    if (early && kind != 2) begin
+      if (exp_start) fail($sformatf("command %0d at offset %0d did not start", kind, offset));
+      if (got_refused != refused0 || got_rejected != rejected0)
+        fail($sformatf("command %0d at offset %0d refused", kind, offset));
+    end else if (!rif.seq_busy || rif.seq_kind != SEQ_POWER_DOWN || int'(rif.seq_slice) != cold) begin
       fail($sformatf("policy race %0d at offset %0d: power-down of slice %0d not running", kind,
                      offset, cold));
-    if (kind == 1) begin
+    end
+    if (early && kind != 2) begin
+    end else if (kind == 1) begin
       if (got_rejected != rejected0 + 1 || got_refused != refused0)
         fail($sformatf("move at offset %0d from the decision not rejected once", offset));
+    end else if (walk_accept) begin
+      if (got_refused != refused0 || got_walk_refused[cold] != walk_refused0)
+        fail($sformatf("walk at offset %0d from the decision refused", offset));
+      if (fw_walk_expected[cold]) fail($sformatf("walk at offset %0d did not start", offset));
     end else if (got_refused != refused0 + 1 || got_rejected != rejected0) begin
       fail($sformatf("command %0d at offset %0d from the decision not refused once", kind, offset));
     end else if (kind == 2 && got_walk_refused[cold] != walk_refused0 + 1) begin
@@ -1134,9 +1181,46 @@ module tb_reconfig;
     end
     wait_idle(40000);
     quota_mode = 1'b0;
-    fw_command(RCMD_POWER_UP, cold, 0);
-    wait_idle(40000);
+    if (early && kind == 1) begin
+      fw_command(RCMD_MOVE, another, bucket);
+      wait_idle(40000);
+    end
+    power_all_up();
     wait_in_service(4000);
+  endtask
+
+  // With no cold slice the policy decides nothing, yet it holds the sequencer all the same, so a
+  // power command in the last cycle of the hold is refused and one in the decision cycle is not.
+  task automatic policy_hold_idle(int offset);
+    automatic int refused0;
+    for (int s = 0; s < SLICES; s++) usage_quota[s] = 10;
+    quota_mode = 1'b1;
+    hysteresis = 4'd1;
+    min_live = 5'd1;
+    wait_period_pos(0);
+    wait_period_pos(100);
+    policy_enable = 1'b1;
+    wait_period_pos(RemapPeriod - 1);
+    repeat (DecisionAfterEnd - 1 + offset) @(posedge clk);
+    refused0 = got_refused;
+    if (offset >= 0) expect_start(SEQ_POWER_DOWN, 1, 0, 4);
+    rif.cmd_valid <= 1'b1;
+    rif.cmd_op <= RCMD_POWER_DOWN;
+    rif.cmd_slice <= slice_idx_t'(1);
+    @(posedge clk);
+    rif.cmd_valid <= 1'b0;
+    repeat (6 + ((offset < 0) ? -offset : 0)) @(posedge clk);
+    policy_enable = 1'b0;
+    checks++;
+    if (offset < 0) begin
+      if (got_refused != refused0 + 1 || rif.seq_busy)
+        fail($sformatf("power command at offset %0d of an empty decision not refused", offset));
+    end else if (exp_start || got_refused != refused0) begin
+      fail($sformatf("power command at offset %0d of an empty decision not taken", offset));
+    end
+    wait_idle(40000);
+    quota_mode = 1'b0;
+    power_all_up();
   endtask
 
   task automatic power_all_up();
@@ -1279,8 +1363,22 @@ module tb_reconfig;
     policy_race(0, 0, 0);
     policy_race(0, 1, 0);
     policy_race(0, 2, 0);
+    policy_race(0, 3, 0);
     policy_race(0, 0, 1);
     policy_race(0, 2, 1);
+    policy_race(0, 3, 1);
+
+    // commands while the policy holds the sequencer, and in the cycle before the hold
+    policy_race(0, 0, HoldFirst);
+    policy_race(0, 3, HoldFirst);
+    policy_race(0, 1, -1);
+    policy_race(0, 2, HoldFirst);
+    policy_race(0, 2, -1);
+    policy_race(0, 0, HoldFirst - 1);
+    policy_race(0, 1, HoldFirst - 1);
+    policy_race(0, 3, HoldFirst - 1);
+    policy_hold_idle(-1);
+    policy_hold_idle(0);
 
     // a deny clears the cold streak, so the slice is not powered down again next period
     remap_period = PERIOD_W'(SLICES > 2 ? 12000 : 40000);

@@ -200,8 +200,9 @@ issues of the README.
      - Specification changed. While requests also replay for want of an entry, freed entries go to the waiting
        slot and to the oldest such request in turn. The slice's own write-throughs need about 0.125 of the
        0.85 lines per cycle that the memory port takes from it, so the drain stays near 22,500 cycles.
-     - ``reconfig_under_traffic`` and ``perf_drain_under_traffic`` (completion bound on every transaction),
-       ``unit-tag_pipe`` (walker slots and draining writes waiting for entries)
+     - ``make model`` (``drain_line``, ``FIX_DR13``), ``reconfig_under_traffic`` and
+       ``perf_drain_under_traffic`` (completion bound on every transaction), ``unit-tag_pipe`` (walker slots
+       and draining writes waiting for entries), planned ``dr13_wbb_turns``
    * - DR-14
      - A power-up returns bucket b first, and after the flip eight ports keep writing one line of b. Every
        lookup sees HELD and joins the hold queue, which drains into the new slice at most one request per
@@ -213,7 +214,8 @@ issues of the README.
      - Specification changed. After the flip a request to the bucket waits at its lookup until the bucket is
        NORMAL, so only the requests that saw HELD before the flip drain through the queue. The wait is at
        most the drain of those requests, 16 in the queue and the few in the crossbar.
-     - ``hold_busy_bucket_return`` (power-up with eight ports writing one line of the first returning
+     - ``make model`` (``handoff``, ``FIX_DR14``), ``hold_busy_bucket_return`` (power-up with eight ports
+       writing one line of the first returning
        bucket, every return finished while the traffic runs), ``unit-bucket_map`` (a flipped bucket under
        lookups every cycle, and ``sr3_hold_bound_in_crossbar`` with a request waiting at its lookup)
    * - DR-15
@@ -367,7 +369,8 @@ issues of the README.
        batch of waiting requests. The miss entry reopens once it has answered and takes them in rounds of
        up to four targets in arrival order, from the buffer that earlier rounds left. A request that cannot
        join, such as a write behind a read, closes the round and leads the next one.
-     - ``drain_hot_line_reads`` (eight ports reading one line of a draining bucket, completion bound on
+     - ``make model`` (``drain_line``, ``FIX_DR28``), ``drain_hot_line_reads`` (eight ports reading one line
+       of a draining bucket, completion bound on
        every read), ``drain_hot_line_atomics`` (the same with atomic updates), ``unit-mshr`` (reopened rounds with reads, a write and an
        atomic after an atomic's round, a round closed by a refused request, a round that takes nothing)
    * - DR-29

@@ -1028,11 +1028,24 @@ These points were left open by the design description and were fixed while the m
   replays until the entry of its line is freed, and no write joins an entry that holds an atomic.
 * An atomic that hits a line of a draining bucket writes the line back if it is dirty and invalidates it,
   then fetches the line without install like a miss.
+* After the flip, a request that waits at its lookup is neither counted in flight nor bound for the hold
+  queue. Once the bucket is NORMAL it is routed like a new request.
+* The requests that a fill which does not install completes from the replay table are those waiting there
+  when the fill passes stage 4. They come back oldest first and join the reopened entry in rounds of up to
+  four targets, each round answered from the buffer that the earlier rounds left. A request that cannot join,
+  such as a write behind a read, closes the round and leads the next one. A request that arrives after the
+  fill has passed stage 4 replays on the line lock until the entry is freed and then misses again.
+* The write-through entry of such a fill is reserved by its last round, which replays whole, keeping its
+  targets, while no entry is free for it.
+* An entry freed on the turn of the waiting requests is kept for the oldest of them, where the last round of a
+  miss entry counts as older than any request. A waiter served another way, by joining a miss entry or by
+  merging into the write-through of its line, passes its kept entry on, and a waiter takes a free entry only
+  when no older waiter still needs one.
 
 Model checking
 ~~~~~~~~~~~~~~
 
-``make model`` runs two Murphi models with rumur. A message that a state does not expect is an error in both,
+``make model`` runs three Murphi models with rumur. A message that a state does not expect is an error in each,
 and each fix has a constant that can be turned off to reproduce its counterexample.
 
 .. list-table::
@@ -1047,9 +1060,10 @@ and each fix has a constant that can be turned off to reproduce its counterexamp
      - 2 slices, 2 buckets, 3 lines in one set of one normal way and one reserve entry, 2 ports, 2 write-back
        buffer entries, 1 hold queue
      - single placement, a line only in its bucket's slice, read returns the latest accepted write, exact
-       in-flight counters, flip with nothing in flight, power-off with no line or bucket, no hang
-     - 2,945,452
-     - 86 s
+       in-flight counters, flip with nothing in flight, no request through a hold queue after the flip beyond
+       those bound for it at the flip, power-off with no line or bucket, no hang
+     - 4,330,618
+     - 243 s on a machine under a load of about 20 on 8 cores
    * - ``model/slice_pipe.m``
      - 1 set of 2 ways, 3 lines of 2 words, 2 miss entries of 2 targets, 2 write-back buffer entries, a
        two-cycle data array, 2 requests from 96 start states with both ways allowed and 12 with way 0 only
@@ -1057,6 +1071,15 @@ and each fix has a constant that can be turned off to reproduce its counterexamp
        walker, every request completes (liveness)
      - 1,862,833
      - 92 s (one thread)
+   * - ``model/drain_line.m``
+     - 1 line of 2 words in a bucket that drains throughout, 4 requests, 1 miss entry of 2 targets per round, 2
+       write-back buffer entries, a walk of 2 slots that need 2 entries each, from 3 start states with 0 to 2
+       entries held by write-backs of other sets
+     - read returns the latest accepted write, final image holds every accepted write, a fill answers every
+       request that waits for its line in the replay table, the walker never takes two freed entries in a row
+       while a request or miss entry waits for one, every request completes and the walk ends (liveness)
+     - 69,411
+     - 3 s
 
 The handoff model leaves out atomics, partial writes and ECC, miss merging (a same-line request replays
 instead), the counter update pipeline (counters change at once), crossbar queue depth and a full hold queue,
@@ -1071,11 +1094,20 @@ entry that serves a line outside the model is a line of the same set, which need
 once. An uncorrectable ECC result empties its way at once, and the way stays locked until the write has run
 again.
 
+The drain model follows one hot line of a draining bucket through the replay table, its miss entry and the
+write-back buffer while the power-down walk collects entries. It leaves out the tag array and installs (the
+bucket drains from the start), every other line of the slice (a walker slot stands for a set whose dirty lines
+are not tracked), atomics, ECC, the data array's latency, more than one miss entry, stages 1 to 3 and the steal
+rate (a walker slot reaches stage 4 whenever the miss file presents nothing), and the memory port tracker (a
+memory access is atomic). A round that waits for its write-back entry is not presented to stage 4 until an
+entry is kept for it.
+
 Counterexamples
 ~~~~~~~~~~~~~~~
 
-Each case below is the trace the model found with one fix off, the first six in ``model/handoff.m`` and the
-rest in ``model/slice_pipe.m``. Each one becomes a directed top-level test under the name given.
+Each case below is the trace the model found with one fix off, the first seven in ``model/handoff.m``, the
+last two in ``model/drain_line.m`` and the rest in ``model/slice_pipe.m``. Each one becomes a directed
+top-level test under the name given.
 
 .. list-table::
    :header-rows: 1
@@ -1123,6 +1155,11 @@ rest in ``model/slice_pipe.m``. Each one becomes a directed top-level test under
        with X pushed to reserve storage by another bucket's install.
      - the swap replays until the unit is walked, and X is written back and invalidated
      - X is swapped into the walked normal set, escapes the walk, and stays in slice 0 after the flip
+   * - ``hold_busy_bucket_return``
+     - lookup wait after the flip (``FIX_DR14``)
+     - Move b to slice 1 and let it flip with its hold queue empty. Read a line of b before b is NORMAL.
+     - the read waits at its lookup until b is NORMAL, then goes to slice 1
+     - the read joins the hold queue after the flip, so a steady stream of such reads keeps b HELD
    * - ``dr1_replay_order``
      - replay table searched by younger requests (``FIX_DR1``)
      - Partial write W1 to clean line X whose other word is uncorrectable. W1 is sent back to the replay
@@ -1174,5 +1211,18 @@ rest in ``model/slice_pipe.m``. Each one becomes a directed top-level test under
        fill.
      - the fill answers both reads and does not install
      - the fill installs X behind the walker, and the slice holds a line of a walked bucket
+   * - ``drain_hot_line_reads``
+     - rounds of a fill that does not install (``FIX_DR28``)
+     - Line X of a draining bucket. Three reads of X, the first two joining one miss entry of two targets and
+       the third replaying for want of a target.
+     - the fill answers the first two reads, the entry reopens, and the third read joins the next round and
+       is answered from the same buffer
+     - the fill answers two reads and frees the entry, and the third read needs a second memory round trip
+   * - ``dr13_wbb_turns``
+     - freed write-back entries shared in turn (``FIX_DR13``)
+     - The write-back buffer holds two write-backs of other sets and a walker slot needs two entries. A full
+       write to X, which is not cached, waits for an entry. The memory port takes both write-backs.
+     - the first freed entry goes to the slot and the second to the write
+     - both freed entries go to the slot, and the write keeps waiting while the walk goes on
 
 .. end of specification

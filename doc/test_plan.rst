@@ -4,8 +4,8 @@ Test plan
 The block is verified at two levels. The hardest units have SystemVerilog testbenches of their own, each with
 an independent model of its unit written from the unit's contract. The whole block is run in a C++ harness
 against a transaction-level reference model written from the interface specification. Every bound checker in
-``rtl/check/`` is active in both. The Murphi models of the bucket handoff and the slice pipeline are run by
-``make model``.
+``rtl/check/`` is active in both. The Murphi models of the bucket handoff, the slice pipeline and one hot line
+of a draining bucket are run by ``make model``.
 
 Unit testbenches
 ----------------

@@ -16,6 +16,7 @@ const
   FIX_MASK_HELD: true;
   FIX_HOLD_BOUND: true;
   FIX_WALK_UNIT: true;
+  FIX_DR14: true;
 
 type
   Slice: 0..SLICES-1;
@@ -32,7 +33,8 @@ type
   BucketState: enum { NORMAL, DRAINING, HELD };
   Place: enum { ABSENT, IN_NORMAL, IN_RESERVE };
   Opcode: enum { READ, WRITE };
-  ReqState: enum { IDLE, TO_SLICE, TO_HOLD, IN_HOLD, MEM_QUEUED, FILL_BACK };
+  ReqState: enum { IDLE, LOOKUP_WAIT, TO_SLICE, TO_HOLD, IN_HOLD, MEM_QUEUED,
+                   FILL_BACK };
   WalkState: enum { WALK_IDLE, WALK_NORMAL, WALK_RESERVE, WALK_FENCE, WALK_INIT };
   SeqState: enum { SEQ_IDLE, SEQ_DOWN, SEQ_QREQ, SEQ_INIT, SEQ_RETURN };
 
@@ -46,6 +48,8 @@ type
     in_walk: boolean;
     walked: boolean;
     flipped: boolean;
+    -- requests that may still leave the hold queue after the flip
+    drain_left: HoldLen;
   end;
 
   Copy: record
@@ -421,29 +425,48 @@ end;
 
 -- ports and bucket lookup
 
+-- a lookup that finds its bucket flipped but not yet NORMAL waits there
+procedure lookup(p: Port);
+var b: Bucket;
+begin
+  b := bucket_of(port[p].line);
+  if FIX_DR14 & bucket[b].state = HELD & bucket[b].flipped then
+    port[p].state := LOOKUP_WAIT;
+  elsif bucket[b].state = HELD then
+    port[p].state := TO_HOLD;
+    if FIX_HOLD_BOUND then
+      if bucket[b].hold_bound = PORTS then
+        error "hold-bound counter overflow";
+      endif;
+      bucket[b].hold_bound := bucket[b].hold_bound + 1;
+    endif;
+  else
+    port[p].state := TO_SLICE;
+    port[p].slice := bucket[b].slice;
+    count_up(b);
+  endif;
+end;
+
 ruleset p: Port; l: Line; o: Opcode do
   rule "issue"
     !quiesce & port[p].state = IDLE & (o = READ | l < WRITTEN_LINES)
   ==>
-  var b: Bucket;
   begin
-    b := bucket_of(l);
     port[p].op := o;
     port[p].line := l;
     port[p].from_hold := false;
-    if bucket[b].state = HELD then
-      port[p].state := TO_HOLD;
-      if FIX_HOLD_BOUND then
-        if bucket[b].hold_bound = PORTS then
-          error "hold-bound counter overflow";
-        endif;
-        bucket[b].hold_bound := bucket[b].hold_bound + 1;
-      endif;
-    else
-      port[p].state := TO_SLICE;
-      port[p].slice := bucket[b].slice;
-      count_up(b);
-    endif;
+    lookup(p);
+  end;
+end;
+
+ruleset p: Port do
+  rule "lookup wait ends"
+    port[p].state = LOOKUP_WAIT
+    & !(bucket[bucket_of(port[p].line)].state = HELD
+        & bucket[bucket_of(port[p].line)].flipped)
+  ==>
+  begin
+    lookup(p);
   end;
 end;
 
@@ -491,6 +514,10 @@ ruleset h: HoldId do
     endfor;
     hold[h].len := hold[h].len - 1;
     undefine hold[h].slot[hold[h].len];
+    if bucket[b].drain_left = 0 then
+      error "hold queue still takes requests after the flip, so its return is unbounded";
+    endif;
+    bucket[b].drain_left := bucket[b].drain_left - 1;
     port[p].state := TO_SLICE;
     port[p].slice := bucket[b].slice;
     port[p].from_hold := true;
@@ -822,6 +849,13 @@ ruleset b: Bucket do
     undefine bucket[b].target;
     bucket[b].mask := false;
     bucket[b].flipped := true;
+    bucket[b].drain_left := 0;
+    for q: Port do
+      if (port[q].state = TO_HOLD | port[q].state = IN_HOLD)
+         & bucket_of(port[q].line) = b then
+        bucket[b].drain_left := bucket[b].drain_left + 1;
+      endif;
+    endfor;
   end;
 
   rule "return to normal"
@@ -843,6 +877,7 @@ ruleset b: Bucket do
     endfor;
     bucket[b].state := NORMAL;
     bucket[b].flipped := false;
+    undefine bucket[b].drain_left;
   end;
 end;
 
@@ -1017,6 +1052,9 @@ cover "return held off by a request bound for the hold queue"
         !hold[h].used | hold[h].owner != b | hold[h].len = 0
       endforall
   endexists;
+
+cover "lookup waits for a flipped bucket"
+  exists p: Port do port[p].state = LOOKUP_WAIT endexists;
 
 cover "slice off while traffic runs"
   exists s: Slice do !slice[s].powered endexists

@@ -1,16 +1,17 @@
 MODEL_SOURCE_DIR := model
 MODEL_BUILD_DIR := build/model
-MODEL_NAMES := handoff slice_pipe
+MODEL_NAMES := handoff slice_pipe drain_line
 MODEL_THREADS ?= 2
 MODEL_TIME_LIMIT := 300
 RUMUR ?= rumur
 MODEL_CC ?= cc
 
 # the handoff model stops its stimulus before it checks progress, so a state
-# without a successor is a hang; the pipeline model checks progress as
+# without a successor is a hang; the pipeline models check progress as
 # liveness instead
 MODEL_FLAGS_handoff := --deadlock-detection stuck
 MODEL_FLAGS_slice_pipe := --deadlock-detection off
+MODEL_FLAGS_drain_line := --deadlock-detection off
 
 MODEL_SOURCES := $(MODEL_NAMES:%=$(MODEL_BUILD_DIR)/%.c)
 MODEL_VERIFIERS := $(MODEL_NAMES:%=$(MODEL_BUILD_DIR)/%)

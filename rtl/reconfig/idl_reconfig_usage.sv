@@ -159,8 +159,8 @@ module idl_reconfig_usage
   end
 
   // slice and sequence state, two cycles after the period end
-  // A command that reached the controller by the period's last cycle has raised seq_busy by
-  // then, so the decision sees its sequence. The scan and the decision use only this sample,
+  // A CMD write completed in the period's last cycle has raised seq_busy by then, so the
+  // decision sees its sequence. The scan and the decision use only this sample,
   // so a sequence that ends during the scan cannot mix two views of the slices.
   logic period_end_q;
   logic state_sample;

@@ -10,8 +10,7 @@ module tb_reconfig;
   localparam int MaxHeld = 4;
   localparam int HomeCount = NUM_BUCKETS / SLICES;
   // a policy decision reaches the command checks SLICES + 5 cycles after the period's last cycle,
-  // and the policy holds the sequencer from the command checks of the period's first APB
-  // access cycle, SLICES + 3 cycles before it
+  // and the policy holds the sequencer in the SLICES + 3 cycles before it
   localparam int DecisionAfterEnd = SLICES + 5;
   localparam int HoldFirst = -(SLICES + 3);
   // holds of the flip target test are taken only in the first cycles of a period

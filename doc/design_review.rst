@@ -263,8 +263,8 @@ issues of the README.
      - Specification changed. The scan of the slices makes the decision n + 4 cycles after the period's
        last cycle (20 for 16 slices), from the service and sequence state of the third cycle after it. With
        ENABLE set and no sequence running then, the policy holds the sequencer from the cycle after the
-       period's last cycle to the decision, and a ``CMD`` write in those cycles is refused or rejected as if a
-       sequence ran. A ``WALK_CTRL`` write there is taken, and a power-down of its slice waits for the walk as
+       period's last cycle up to the decision, and a ``CMD`` write in those n + 3 cycles is refused or
+       rejected as if a sequence ran. A ``WALK_CTRL`` write there is taken, and a power-down of its slice waits for the walk as
        DR-17 states. A ``CMD`` or ``WALK_CTRL`` write in the decision cycle is taken after the decision, and
        is refused or rejected as if its sequence were already running.
      - ``unit-reconfig``, with a power-down of another slice, a power-down and a walk of the policy's slice

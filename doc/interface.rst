@@ -1063,7 +1063,7 @@ and each fix has a constant that can be turned off to reproduce its counterexamp
        in-flight counters, flip with nothing in flight, no request through a hold queue after the flip beyond
        those bound for it at the flip, power-off with no line or bucket, no hang
      - 4,330,618
-     - 243 s on a machine under a load of about 20 on 8 cores
+     - 243 to 293 s on a machine under a load of about 20 on 8 cores
    * - ``model/slice_pipe.m``
      - 1 set of 2 ways, 3 lines of 2 words, 2 miss entries of 2 targets, 2 write-back buffer entries, a
        two-cycle data array, 2 requests from 96 start states with both ways allowed and 12 with way 0 only

@@ -4,7 +4,8 @@ interface idl_walk_slot_if;
   logic valid;
   logic ready;
   walk_slot_t slot;
+  logic hold;
 
-  modport walker(output valid, output slot, input ready);
-  modport pipe(input valid, input slot, output ready);
+  modport walker(output valid, output slot, input ready, input hold);
+  modport pipe(input valid, input slot, output ready, output hold);
 endinterface

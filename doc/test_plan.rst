@@ -235,7 +235,9 @@ again and travels with a move. The unit testbench of the data array uses the sam
      - the reconfiguration target on the reduced build, with the drain budget scaled by sets per slice plus
        2,000 cycles
    * - ``reconfig_under_traffic``
-     - reconfiguration-under-traffic target, full size, with a slice whose 12 normal ways are all dirty
+     - reconfiguration-under-traffic target, full size, with a slice whose 12 normal ways and four reserve
+       ways of every set hold dirty lines, which a read of all 16,384 lines without a miss or a write-back
+       confirms before the drain
    * - ``random_reserve``
      - random bursts of every shape with backpressure over lines packed into a few fellow groups of four
        slices, with reserve storage as reset leaves it

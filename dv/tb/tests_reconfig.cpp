@@ -832,8 +832,8 @@ IDL_TEST(sr3_hold_bound_in_crossbar, 413, false) {
 
 namespace {
 
-// Target 3 of the requirements, and its reduced-build version: a fully dirty slice (its 12 normal ways,
-// reserve storage is not filled) drains and powers down under eight ports of 50% writes.
+// Target 3 of the requirements, and its reduced-build version: a fully dirty slice (its 12 normal ways and
+// its four reserve ways of every set) drains and powers down under eight ports of 50% writes.
 void drain_under_traffic(Sim& sim, uint64_t drain_target, uint64_t steady_window, int pool_lines, bool readback) {
   constexpr int kSlice = 9;
   constexpr uint64_t kWaitTarget = 2000;  // cycles any accepted request may wait
@@ -874,10 +874,21 @@ void drain_under_traffic(Sim& sim, uint64_t drain_target, uint64_t steady_window
   traffic.enabled = false;
   quiesce(sim);
 
-  // then every set of the slice filled with 12 dirty lines; full-line writes need no fetch
+  // Then the slice is emptied by a clean-and-invalidate walk and 16 dirty lines are written to every
+  // set. Full-line writes need no fetch. The first 12 lines of a set take its invalid normal ways, and
+  // each later one pushes a normal victim into the group's reserve row, whose 16 entries take the four
+  // sets' victims without an eviction. A read of every filled line without a miss or a write-back shows
+  // that the slice holds all of them, so it is full of dirty lines.
+  WalkSpec empty;
+  empty.op = IDL_WALK_OP_CLEAN_INV;
+  empty.filter = IDL_WALK_FILTER_ALL;
+  empty.slice = kSlice;
+  sim.start_walk(empty);
+  sim.wait_walk_done(kSlice, kSequenceLimit);
+  const int per_set = kWays + kRsvEntries / kGroupSets;
   std::vector<uint64_t> fill;
-  for (int set = 0; set < sim.opt.sets; set++) {
-    for (int way = 0; way < 12; way++) fill.push_back(slice_set_line(sim, kSlice, set, way, kFillLines));
+  for (int k = 0; k < per_set; k++) {
+    for (int set = 0; set < sim.opt.sets; set++) fill.push_back(slice_set_line(sim, kSlice, set, k, kFillLines));
   }
   for (size_t i = 0; i < fill.size(); i++) {
     const int port = static_cast<int>(i % kPorts);
@@ -885,7 +896,24 @@ void drain_under_traffic(Sim& sim, uint64_t drain_target, uint64_t steady_window
     sim.submit(sim.write(port, static_cast<int>(i % 16), fill[i] * kLineBytes, 1, 5, kIncr, 0, sim.rng, 100));
   }
   quiesce(sim);
+  const uint32_t misses0 = sim.apb_read(reg_event(kSlice, kEvMiss));
+  const uint32_t read_writebacks0 = sim.apb_read(reg_event(kSlice, kEvWriteback));
+  for (size_t i = 0; i < fill.size(); i++) {
+    const int port = static_cast<int>(i % kPorts);
+    while (sim.masters[port].outstanding() >= 32) sim.step();
+    sim.submit(sim.read(port, static_cast<int>(i % 16), fill[i] * kLineBytes, 1, 5));
+  }
+  quiesce(sim);
+  const uint32_t fill_misses = sim.apb_read(reg_event(kSlice, kEvMiss)) - misses0;
   const uint32_t writebacks0 = sim.apb_read(reg_event(kSlice, kEvWriteback));
+  const uint32_t fill_writebacks = writebacks0 - read_writebacks0;
+  const size_t capacity = static_cast<size_t>(sim.opt.sets) * per_set;
+  printf("slice %d filled with %zu dirty lines of its %zu places; reading them back missed %u times and wrote "
+         "back %u lines (both must be 0)\n",
+         kSlice, fill.size(), capacity, fill_misses, fill_writebacks);
+  if (fill_misses != 0 || fill_writebacks != 0) {
+    fail("slice %d is not full of dirty lines before the drain", kSlice);
+  }
 
   // the drain under the same traffic, the slice's own lines included
   traffic.enabled = true;
@@ -925,8 +953,9 @@ void drain_under_traffic(Sim& sim, uint64_t drain_target, uint64_t steady_window
 
 }  // namespace
 
-// the reduced-build version of the drain target: the 30,000-cycle budget scaled by sets per slice, plus a
-// fixed allowance for the walk's end, the fence and the Q-channel handshake
+// the reduced-build version of the drain target: both builds fill 16 lines per set, so the 30,000-cycle
+// budget of 16,384 lines is scaled by sets per slice, plus a fixed allowance for the walk's end, the fence
+// and the Q-channel handshake
 IDL_TEST(perf_drain_under_traffic, 414, false) {
   constexpr uint64_t kFixedAllowance = 2000;
   const uint64_t target = 30000ull * static_cast<uint64_t>(sim.opt.sets) / 1024 + kFixedAllowance;

@@ -411,17 +411,3 @@ issues of the README.
      - Specification changed. A power-up or return shows the lowest home bucket of its slice until its
        first bucket moves.
      - ``deny_then_return``
-   * - DR-34
-     - A fully dirty slice of 16,384 lines powers down under eight ports of 50% writes. Each walker slot held
-       stage 5 while it issued its write-backs, one per cycle, and the cycles behind it stayed empty, so the
-       walk took about 20,000 of the 30,000 cycles of the pipeline. A slot that lacked write-back entries was
-       presented again every few cycles and replayed, which cost four more cycles each time. The slice's own
-       requests, about 0.3 to 0.5 per cycle, backed up into the crossbar, and through the per-ID order of
-       their ports they held back the requests to every other slice.
-     - high
-     - A passed slot hands its write-backs to a queue that issues them in the cycles stage 5 leaves free,
-       while ops of the slot's fellow group replay and its fills and re-runs wait. The next slot enters only
-       when at most three write-backs are left, and a slot that collects entries is not presented until it
-       holds them all.
-     - ``reconfig_under_traffic``, ``perf_drain_under_traffic``, ``unit-tag_pipe`` (walker slots under
-       traffic, write-backs in free cycles)

@@ -31,12 +31,11 @@ module idl_tag_pipe_chk
     input logic walk_valid,
     input logic walk_ready,
 
-    // walker slots in stage 5, their write-backs and the walk unit lock
+    // walker slots in stage 5 and the walk unit lock
+    input logic s5_hold,
+    input logic s5_valid,
     input logic walk_block,
-    input logic s5_walk_load,
-    input logic pending_valid,
-    input logic pending_issue,
-    input logic wbb_alloc_valid,
+    input logic walk_evicting,
     input logic [WBB_IDX_W:0] walk_need,
     input logic [WBB_IDX_W:0] walk_held,
     input logic unit_locked,
@@ -49,19 +48,15 @@ module idl_tag_pipe_chk
     (s4_valid && s4_dec.replay) |-> ((s4_op.src == PSRC_NEW) || (s4_op.src == PSRC_REPLAY) ||
     ((s4_op.src == PSRC_WALK) && (s4_op.walk.op != WALK_INIT))));
 
+  // a walker slot issues its write-backs from stage 5 with nothing behind it
+  walk_hold_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) s5_hold |-> !s4_valid);
+
   walk_hold_blocks_issue :
   assert property (@(posedge clk) disable iff (!rst_n) walk_block |-> !issue);
 
-  // the write-backs of one walker slot are all issued before the next slot writes its row
-  walk_pending_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) s5_walk_load |-> !pending_valid);
-
-  walk_pending_in_buffer :
-  assert property (@(posedge clk) disable iff (!rst_n) pending_issue |-> wbb_alloc_valid);
-
-  // a slot's write-backs are issued within a bounded time of its row write
-  walk_pending_progress :
-  assert property (@(posedge clk) disable iff (!rst_n) s5_walk_load |-> ##[1:256] !pending_valid);
+  walk_evicting_in_stage5 :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_evicting |-> s5_valid);
 
   walk_claim_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) walk_need <= (WBB_IDX_W + 1)'(NUM_WAYS));
@@ -137,11 +132,10 @@ bind idl_tag_pipe idl_tag_pipe_chk #(
     .req_ready     (req_in.ready),
     .walk_valid    (walk.valid),
     .walk_ready    (walk.ready),
+    .s5_hold       (s5_hold),
+    .s5_valid      (s5_valid),
     .walk_block    (walk_block),
-    .s5_walk_load  (s5_walk_load),
-    .pending_valid (pending_valid),
-    .pending_issue (pending_issue),
-    .wbb_alloc_valid(wbb_alloc.valid),
+    .walk_evicting (walk_evicting),
     .walk_need     (walk_need),
     .walk_held     (walk_held),
     .unit_locked   (unit_locked),

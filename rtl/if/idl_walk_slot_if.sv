@@ -4,8 +4,7 @@ interface idl_walk_slot_if;
   logic valid;
   logic ready;
   walk_slot_t slot;
-  logic hold;
 
-  modport walker(output valid, output slot, input ready, input hold);
-  modport pipe(input valid, input slot, output ready, output hold);
+  modport walker(output valid, output slot, input ready);
+  modport pipe(input valid, input slot, output ready);
 endinterface

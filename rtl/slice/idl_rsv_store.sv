@@ -28,7 +28,8 @@ module idl_rsv_store
     output rsv_plan_t    s4_plan,
     input  logic         s4_commit,
 
-    // stage 5: row write
+    // stage 5: row write, held while a walker slot issues its write-backs
+    input  logic       s5_hold,
     output logic       s5_write,
     output line_addr_t s5_lines [RSV_ROW_ENTRIES],
     output set_idx_t   s5_sets  [RSV_ROW_ENTRIES],
@@ -351,13 +352,15 @@ module idl_rsv_store
     if (!rst_n) begin
       s5_write_q <= 1'b0;
     end else begin
-      s5_write_q <= s4_valid && s4_commit && s4_plan.row_write && !s4_plan.replay;
+      s5_write_q <= !s5_hold && s4_valid && s4_commit && s4_plan.row_write && !s4_plan.replay;
     end
   end
 
   always_ff @(posedge clk) begin
-    s5_group <= s4_group;
-    s5_row   <= s4_new_row;
+    if (!s5_hold) begin
+      s5_group <= s4_group;
+      s5_row <= s4_new_row;
+    end
   end
 
   always_comb begin

@@ -70,8 +70,7 @@ module idl_tag_pipe
   localparam int unsigned InflightW = 3;
   localparam int unsigned EvictCountW = $clog2(RSV_ROW_ENTRIES + 1);
   localparam int unsigned WayEvictW = $clog2(NUM_WAYS + 1);
-  // a build of four sets or fewer has one fellow group
-  localparam int unsigned GroupW = (SetW > 2) ? SetW - 2 : 1;
+  localparam int unsigned WalkBubbles = 4;
 
   typedef struct packed {
     logic valid;
@@ -127,6 +126,10 @@ module idl_tag_pipe
   pipe_decision_t s5_dec;
   /* verilator lint_on UNUSEDSIGNAL */
   tag_row_t s5_row;
+  logic s5_first;
+  rsv_mask_t s5_evict_mask;
+  logic [EvictCountW-1:0] s5_evict_count;
+  logic s5_hold;
 
   logic s5_row_write;
 
@@ -144,55 +147,24 @@ module idl_tag_pipe
 
   assign s5_row_write = s5_valid && s5_dec.row_write;
 
+  // A walker slot stays in stage 5 while it issues its write-backs, one per cycle.
+  assign s5_hold = s5_valid && (s5_evict_count > EvictCountW'(1));
+
   // walker bubbles
-  // The cycles behind a walker slot stay empty until it has written its row.
+  // Nothing may reach stage 5 while a walker slot still issues write-backs there. The
+  // count is known at stage 4 only, so the cycles behind a slot stay empty until then.
   logic s2_walk;
   logic s3_walk;
   logic s4_walk;
   logic walk_block;
+  logic [WBB_IDX_W:0] evict_extra;
 
   assign s2_walk = s2_valid && (s2_op.src == PSRC_WALK) && (s2_op.walk.op != WALK_INIT);
   assign s3_walk = s3_valid && (s3_op.src == PSRC_WALK) && (s3_op.walk.op != WALK_INIT);
   assign s4_walk = s4_valid && (s4_op.src == PSRC_WALK) && (s4_op.walk.op != WALK_INIT);
-
-  // write-backs of the last walker slot that are not issued yet
-  localparam int unsigned PendingW = $clog2(RSV_ROW_ENTRIES + 1);
-  localparam int unsigned PendingPatience = 4;
-  localparam int unsigned PendingWaitW = $clog2(PendingPatience + 1);
-
-  logic s5_walk_load;
-  logic pending_valid;
-  logic pending_issue;
-  logic pending_clear;
-  logic [PendingW-1:0] pending_count;
-  logic [GroupW-1:0] pending_group;
-  line_addr_t pending_line;
-  set_idx_t pending_set;
-  way_t pending_way;
-  line_addr_t s5_walk_lines[RSV_ROW_ENTRIES];
-  set_idx_t s5_walk_sets[RSV_ROW_ENTRIES];
-  way_t s5_walk_ways[RSV_ROW_ENTRIES];
-  logic [WBB_IDX_W:0] evict_extra;
-
-  logic [PendingWaitW-1:0] pending_wait;
-  logic [EvictCountW-1:0] s5_walk_count;
-
-  assign s5_walk_load = s5_valid && (s5_op.src == PSRC_WALK) && (s5_dec.walk_evict != '0);
-  assign evict_extra = (WBB_IDX_W + 1)'(pending_count) +
-      (s5_walk_load ? (WBB_IDX_W + 1)'(s5_walk_count) : '0);
-
-  // A stream of ops that use the array at stage 5 would keep the write-backs out, so after
-  // a few cycles of waiting the pipe skips grants until one goes.
-  always_ff @(posedge clk) begin
-    if (!rst_n || !pending_valid || pending_issue) begin
-      pending_wait <= '0;
-    end else if (pending_wait != PendingWaitW'(PendingPatience)) begin
-      pending_wait <= pending_wait + 1'b1;
-    end
-  end
-
   assign walk_block = s2_walk || s3_walk || s4_walk ||
-      (pending_wait == PendingWaitW'(PendingPatience));
+      (s5_valid && (s5_evict_count > EvictCountW'(WalkBubbles)));
+  assign evict_extra = s5_hold ? (WBB_IDX_W + 1)'(s5_evict_count - 1'b1) : '0;
 
   always_comb begin
     inflight_s2_s4 = InflightW'(s2_valid) + InflightW'(s3_valid) + InflightW'(s4_valid);
@@ -351,6 +323,9 @@ module idl_tag_pipe
       2'(s3_valid && (s3_op.src == PSRC_SWAP)) + 2'(s4_valid && (s4_op.src == PSRC_SWAP));
 
   // fellow group of a set
+  // a build of four sets or fewer has one group
+  localparam int unsigned GroupW = (SetW > 2) ? SetW - 2 : 1;
+
   // only the group bits are read
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [GroupW-1:0] group_of(set_idx_t set);
@@ -392,23 +367,14 @@ module idl_tag_pipe
   assign ecc_group_busy = s2_valid && (ecc_head.way >= WAY_W'(NUM_WAYS)) &&
       (group_of(s2_set) == group_of(set_idx_t'(ecc_head.req.line)));
 
-  // the fellow group whose walker write-backs are not all in the buffer yet
-  logic evict_group_valid;
-  logic [GroupW-1:0] evict_group;
-
-  assign evict_group_valid = s5_walk_load || pending_valid;
-  assign evict_group = s5_walk_load ? group_of(s5_set) : pending_group;
-
   // ECC re-runs and fills never replay, so they enter only when every op ahead of
   // them could take its share of the write-back buffer, MSHRs and bank queues.
   // While one waits, the lower sources stay out so that the pipe drains for it.
   always_comb begin
     ecc_ok = !ecc_empty && !ecc_group_busy &&
-        !(evict_group_valid && (group_of(set_idx_t'(ecc_head.req.line)) == evict_group)) &&
         (mshr_cmd.free_count > (MSHR_IDX_W + 1)'(inflight_s2_s5)) &&
         (wbb_alloc.free_count > (WBB_IDX_W + 1)'(inflight_s2_s5) + evict_extra);
     fill_ok = fill.valid && !fill_line_busy && !fill_set_busy &&
-        !(evict_group_valid && (group_of(set_idx_t'(fill.fill.line)) == evict_group)) &&
         (wbb_alloc.free_count > (WBB_IDX_W + 1)'(inflight_s2_s5) + evict_extra);
     for (int b = 0; b < DA_BANKS; b++) begin
       if (bank_credit[b] <= BankCreditW'(inflight_s2_s4)) begin
@@ -524,7 +490,7 @@ module idl_tag_pipe
       s2_valid <= issue;
       s3_valid <= s2_valid;
       s4_valid <= s3_valid;
-      s5_valid <= s4_valid;
+      s5_valid <= s4_valid || s5_hold;
     end
   end
 
@@ -654,11 +620,10 @@ module idl_tag_pipe
   // An op in stage 5 changed tags that this op compared in stage 3. A fill or a
   // re-run changes only its own line and its victim, but a walker slot rewrites the
   // whole row, so the op replays rather than acting on a stale hit.
-  assign s4_s5_block = (s5_valid &&
+  assign s4_s5_block = s5_valid &&
       ((s5_dec.tag_change && (s5_set == s4_set)) ||
        (s5_dec.line_effect && (s5_op.req.line == s4_op.req.line)) ||
-       (s5_dec.victim_valid && (s5_dec.victim_line == s4_op.req.line)))) ||
-      (evict_group_valid && (group_of(s4_set) == evict_group));
+       (s5_dec.victim_valid && (s5_dec.victim_line == s4_op.req.line)));
 
   always_comb begin
     for (int b = 0; b < DA_BANKS; b++) begin
@@ -671,10 +636,9 @@ module idl_tag_pipe
   logic [WBB_IDX_W:0] walk_need;
   logic [WBB_IDX_W:0] walk_held;
   logic [WBB_IDX_W:0] walk_held_new;
-  logic walk_hold;
 
-  assign wbb_room = wbb_alloc.free_count - evict_extra -
-      (WBB_IDX_W + 1)'(s5_valid && s5_dec.wbb_valid && !s5_dec.wbb_merge && !s5_walk_load);
+  assign wbb_room = wbb_alloc.free_count -
+      (WBB_IDX_W + 1)'(s5_valid && s5_dec.wbb_valid && !s5_dec.wbb_merge);
 
   // A walker slot may still be issuing write-backs at stage 5 while this op is at stages 3
   // and 4, so an allocation of its line in either cycle counts as a match too.
@@ -752,25 +716,8 @@ module idl_tag_pipe
       .need           (walk_need),
       .held           (walk_held),
       .held_new       (walk_held_new),
-      .hold           (walk_hold),
-      .pending_load      (s5_walk_load),
-      .pending_load_mask (s5_dec.walk_evict),
-      .pending_load_line (s5_walk_lines),
-      .pending_load_set  (s5_walk_sets),
-      .pending_load_way  (s5_walk_ways),
-      .pending_load_group(group_of(s5_set)),
-      .pending_issue     (pending_issue),
-      .pending_valid     (pending_valid),
-      .pending_line      (pending_line),
-      .pending_set       (pending_set),
-      .pending_way       (pending_way),
-      .pending_count     (pending_count),
-      .pending_group     (pending_group),
-      .pending_clear     (pending_clear),
       .unit_locked    (unit_locked)
   );
-
-  assign walk.hold = walk_hold;
 
   // reserve storage
   // The reserve row of the set's group is read beside the normal row, and the reserve
@@ -823,6 +770,7 @@ module idl_tag_pipe
       .s4_evict_count    (s4_evict_count),
       .s4_evict_bank     (s4_evict_bank),
       .walk_room_ok      (rsv_room_ok),
+      .s5_hold           (s5_hold),
       .s5_lines          (rsv_s5_lines),
       .s5_sets           (rsv_s5_sets),
       .s5_ways           (rsv_s5_ways)
@@ -851,11 +799,11 @@ module idl_tag_pipe
       .walk_covered(s4_walk_covered),
       .rsv(rsv_plan),
       .rsv_walk_room_ok(rsv_room_ok),
-      .rsv_walk_busy(!lock_empty || !pending_clear),
+      .rsv_walk_busy(!lock_empty),
       .swap_room(swap_room),
       .walk_evict(s4_walk_evict),
       .walk_room_ok(s4_walk_room_ok),
-      .walk_set_busy((lock_ways != '0) || s4_walk_mshr_busy || s4_walk_stale || !pending_clear),
+      .walk_set_busy((lock_ways != '0) || s4_walk_mshr_busy || s4_walk_stale),
       .alloc_mask(cfg.alloc_mask[s4_op.req.part]),
       .draining(cfg.draining[s4_op.req.bucket]),
       .entry_install(install_flag[s4_op.fill_idx]),
@@ -912,41 +860,71 @@ module idl_tag_pipe
     end
   end
 
+  rsv_mask_t s5_evict_next;
+  rsv_mask_t s5_evict_pick;
+  logic [EvictCountW-1:0] s4_pass_evicts;
+
+  assign s5_evict_pick = s5_evict_mask & ~(s5_evict_mask - 1'b1);
+  assign s5_evict_next = s5_evict_mask & ~s5_evict_pick;
+  assign s4_pass_evicts = (s4_valid && s4_dec.pass) ? s4_evict_count : '0;
+
   always_ff @(posedge clk) begin
-    s5_op  <= s4_op;
-    s5_set <= s4_set;
-    s5_dec <= s4_dec;
-    s5_row <= s4_new_row;
-    s5_walk_count <= (s4_valid && s4_walk && s4_dec.pass) ? s4_evict_count : '0;
+    if (!rst_n) begin
+      s5_evict_count <= '0;
+      s5_first <= 1'b0;
+    end else if (s5_hold) begin
+      s5_evict_count <= s5_evict_count - 1'b1;
+      s5_first <= 1'b0;
+    end else begin
+      s5_evict_count <= (s4_valid && s4_walk) ? s4_pass_evicts : '0;
+      s5_first <= s4_valid;
+    end
   end
 
-  // lines of the walker slot in stage 5, for its write-backs
+  always_ff @(posedge clk) begin
+    if (s5_hold) begin
+      s5_evict_mask <= s5_evict_next;
+      s5_dec.row_write <= 1'b0;
+      s5_dec.tag_change <= 1'b0;
+    end else begin
+      s5_op <= s4_op;
+      s5_set <= s4_set;
+      s5_dec <= s4_dec;
+      s5_row <= s4_new_row;
+      s5_evict_mask <= s4_dec.walk_evict;
+    end
+  end
+
+  // line of the walker write-back in stage 5
+  line_addr_t s5_evict_line;
+  set_idx_t s5_evict_set;
+  way_t s5_evict_way;
+
   always_comb begin
+    s5_evict_line = '0;
+    s5_evict_set  = s5_set;
+    s5_evict_way  = '0;
     for (int e = 0; e < RSV_ROW_ENTRIES; e++) begin
-      s5_walk_lines[e] = '0;
-      s5_walk_sets[e]  = s5_set;
-      s5_walk_ways[e]  = WAY_W'(e % NUM_WAYS);
-      if (s5_op.walk.rsv_row) begin
-        s5_walk_lines[e] = rsv_s5_lines[e];
-        s5_walk_sets[e]  = rsv_s5_sets[e];
-        s5_walk_ways[e]  = rsv_s5_ways[e];
-      end else if (e < NUM_WAYS) begin
-        s5_walk_lines[e] = LINE_ADDR_W'({s5_row.way[e%NUM_WAYS].tag, s5_set[SetW-1:0]});
+      if (s5_evict_pick[e]) begin
+        if (s5_op.walk.rsv_row) begin
+          s5_evict_line = rsv_s5_lines[e];
+          s5_evict_set  = rsv_s5_sets[e];
+          s5_evict_way  = rsv_s5_ways[e];
+        end else if (e < NUM_WAYS) begin
+          s5_evict_line = LINE_ADDR_W'({s5_row.way[e].tag, s5_set[SetW-1:0]});
+          s5_evict_way  = WAY_W'(e);
+        end
       end
     end
   end
 
-  // the walker's write-backs take the array and the buffer in cycles that stage 5 leaves free
-  assign pending_issue = pending_valid &&
-      !(s5_valid && !s5_walk_load && (s5_dec.da_valid || s5_dec.wbb_valid));
-
-  assign walk_result_valid = s5_valid && (s5_op.src == PSRC_WALK);
+  assign walk_result_valid = s5_valid && s5_first && (s5_op.src == PSRC_WALK);
   assign walk_result_replay = s5_dec.replay;
-  assign walk_evicting = pending_valid || s5_walk_load;
+  assign walk_evicting = s5_valid && (s5_evict_count != '0);
 
   // stage 5: write the row and issue
   always_comb begin
-    da_cmd.valid = (s5_valid && s5_dec.da_valid && !s5_walk_load) || pending_issue;
+    da_cmd.valid = s5_valid && s5_dec.da_valid;
     da_cmd.cmd = '0;
     da_cmd.cmd.op = s5_dec.da_op;
     da_cmd.cmd.set = s5_dec.da_set_valid ? s5_dec.da_set : s5_set;
@@ -957,13 +935,10 @@ module idl_tag_pipe
     da_cmd.cmd.wbb = wbb_alloc.alloc_idx;
     da_cmd.cmd.evict_line = s5_dec.victim_line;
     da_cmd.cmd.req = s5_op.req;
-    if (pending_issue) begin
-      da_cmd.cmd = '0;
-      da_cmd.cmd.op = DA_EVICT;
-      da_cmd.cmd.set = pending_set;
-      da_cmd.cmd.way = pending_way;
-      da_cmd.cmd.wbb = wbb_alloc.alloc_idx;
-      da_cmd.cmd.evict_line = pending_line;
+    if (walk_evicting) begin
+      da_cmd.cmd.set = s5_evict_set;
+      da_cmd.cmd.way = s5_evict_way;
+      da_cmd.cmd.evict_line = s5_evict_line;
     end
 
     mshr_cmd.valid = s5_valid && s5_dec.mshr_valid;
@@ -972,7 +947,7 @@ module idl_tag_pipe
     mshr_cmd.cmd.install = s5_dec.mshr_install;
     mshr_cmd.cmd.req = s5_op.req;
 
-    wbb_alloc.valid = (s5_valid && s5_dec.wbb_valid && !s5_walk_load) || pending_issue;
+    wbb_alloc.valid = s5_valid && s5_dec.wbb_valid;
     wbb_alloc.alloc.line = s5_dec.wbb_line;
     wbb_alloc.alloc.data_valid = s5_dec.wbb_data_valid;
     wbb_alloc.alloc.poison = 1'b0;
@@ -984,14 +959,9 @@ module idl_tag_pipe
     wbb_alloc.overlay = s5_dec.wbb_overlay;
     wbb_alloc.merge = s5_dec.wbb_merge;
     wbb_alloc.merge_idx = s5_dec.wbb_merge_idx;
-    if (pending_issue) begin
-      wbb_alloc.alloc = '0;
-      wbb_alloc.alloc.line = pending_line;
-      wbb_alloc.alloc.writeback = 1'b1;
-      wbb_alloc.alloc.bucket = bucket_of(pending_line);
-      wbb_alloc.alloc.strobe = '1;
-      wbb_alloc.overlay = 1'b0;
-      wbb_alloc.merge = 1'b0;
+    if (walk_evicting) begin
+      wbb_alloc.alloc.line   = s5_evict_line;
+      wbb_alloc.alloc.bucket = bucket_of(s5_evict_line);
     end
 
     fill.done_valid = s5_valid && s5_dec.fill_done;
@@ -1053,6 +1023,6 @@ module idl_tag_pipe
   end
 
   assign busy = s2_valid || s3_valid || s4_valid || s5_valid || !table_empty || !ecc_empty ||
-      swap_valid || !lock_empty || !credits_home || pending_valid;
+      swap_valid || !lock_empty || !credits_home;
 
 endmodule

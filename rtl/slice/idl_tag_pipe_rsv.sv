@@ -70,6 +70,7 @@ module idl_tag_pipe_rsv
     output logic                                          walk_room_ok,
 
     // stage 5: the entries of the row written, for a walker slot's write-backs
+    input  logic       s5_hold,
     output line_addr_t s5_lines[RSV_ROW_ENTRIES],
     output set_idx_t   s5_sets [RSV_ROW_ENTRIES],
     output way_t       s5_ways [RSV_ROW_ENTRIES]
@@ -186,6 +187,7 @@ module idl_tag_pipe_rsv
       .s4_request  (request),
       .s4_plan     (s4_plan),
       .s4_commit   (s4_commit),
+      .s5_hold     (s5_hold),
       .s5_write    (s5_write),
       .s5_lines    (s5_lines),
       .s5_sets     (s5_sets),

@@ -1,6 +1,5 @@
 module idl_tag_pipe_walk
   import idl_pkg::*;
-  import idl_rsv_store_pkg::*;
 #(
     parameter int unsigned SETS = 1024,
     localparam int unsigned SetW = $clog2(SETS),
@@ -8,8 +7,7 @@ module idl_tag_pipe_walk
     localparam int unsigned WaysW = NUM_WAYS * (TagW + 2),
     localparam int unsigned EvictCountW = $clog2(NUM_WAYS + 1),
     localparam int unsigned BankCreditW = $clog2(DA_QUEUE_DEPTH + 1),
-    localparam int unsigned GroupW = (SetW > 2) ? SetW - 2 : 1,
-    localparam int unsigned PendingW = $clog2(RSV_ROW_ENTRIES + 1)
+    localparam int unsigned GroupW = (SetW > 2) ? SetW - 2 : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -55,23 +53,6 @@ module idl_tag_pipe_walk
     output logic      [    WBB_IDX_W:0]                  need,
     output logic      [    WBB_IDX_W:0]                  held,
     output logic      [    WBB_IDX_W:0]                  held_new,
-    output logic                                         hold,
-
-    // write-backs of the slot that passed stage 5, issued in cycles that stage 5 leaves free
-    input  logic                       pending_load,
-    input  rsv_mask_t                  pending_load_mask,
-    input  line_addr_t                 pending_load_line [RSV_ROW_ENTRIES],
-    input  set_idx_t                   pending_load_set  [RSV_ROW_ENTRIES],
-    input  way_t                       pending_load_way  [RSV_ROW_ENTRIES],
-    input  logic       [   GroupW-1:0] pending_load_group,
-    input  logic                       pending_issue,
-    output logic                       pending_valid,
-    output line_addr_t                 pending_line,
-    output set_idx_t                   pending_set,
-    output way_t                       pending_way,
-    output logic       [ PendingW-1:0] pending_count,
-    output logic       [   GroupW-1:0] pending_group,
-    output logic                       pending_clear,
 
     // the set in stage 4 belongs to the group under the walk unit lock
     output logic unit_locked
@@ -164,13 +145,6 @@ module idl_tag_pipe_walk
   assign requests_waiting = (request_recent != '0);
   assign claim_step = slot_waiting && !request_turn && (claim < need) && (wbb_room > claim);
 
-  // The walker keeps the slot back until it holds every entry it needs and the write-backs
-  // of the last slot are nearly out, because each early try takes four pipeline cycles from
-  // requests and replays anyway.
-  localparam int unsigned PendingLead = 3;
-
-  assign hold = (slot_waiting && (claim < need)) || (pending_count > PendingW'(PendingLead));
-
   // On the requests' turn the open entry goes to a request that comes back from the replay
   // table, so that a new request does not take it ahead of one that has waited.
   always_comb begin
@@ -212,54 +186,6 @@ module idl_tag_pipe_walk
         request_turn <= requests_waiting;
       end else if (request_turn && (request_take || !requests_waiting)) begin
         request_turn <= 1'b0;
-      end
-    end
-  end
-
-  // write-backs of a passed slot
-  // Its lines are already out of the tags, so ops of its fellow group wait until every
-  // one of them has its write-back entry. Stage 5 keeps priority on the array and the
-  // buffer, and a slot may pass stage 4 only if the last one's write-backs are out by its
-  // own stage 5.
-  rsv_mask_t pending_mask;
-  rsv_mask_t pending_pick;
-  line_addr_t pending_lines[RSV_ROW_ENTRIES];
-  set_idx_t pending_sets[RSV_ROW_ENTRIES];
-  way_t pending_ways[RSV_ROW_ENTRIES];
-
-  assign pending_pick  = pending_mask & ~(pending_mask - 1'b1);
-  assign pending_valid = (pending_mask != '0);
-  assign pending_count = PendingW'($countones(pending_mask));
-  assign pending_clear = !pending_valid || (pending_issue && (pending_mask == pending_pick));
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pending_mask <= '0;
-    end else if (pending_load) begin
-      pending_mask <= pending_load_mask;
-    end else if (pending_issue) begin
-      pending_mask <= pending_mask & ~pending_pick;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pending_load) begin
-      pending_lines <= pending_load_line;
-      pending_sets  <= pending_load_set;
-      pending_ways  <= pending_load_way;
-      pending_group <= pending_load_group;
-    end
-  end
-
-  always_comb begin
-    pending_line = '0;
-    pending_set  = '0;
-    pending_way  = '0;
-    for (int e = 0; e < RSV_ROW_ENTRIES; e++) begin
-      if (pending_pick[e]) begin
-        pending_line = pending_lines[e];
-        pending_set  = pending_sets[e];
-        pending_way  = pending_ways[e];
       end
     end
   end

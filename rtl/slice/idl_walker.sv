@@ -213,7 +213,7 @@ module idl_walker
     if ((state == WALK_NORMAL) || (state == WALK_RESERVE)) begin
       slot_if.valid = 1'b1;
     end else if (state == WALK_PRESENT) begin
-      slot_if.valid = (steal_wait == '0) && !slot_if.hold;
+      slot_if.valid = (steal_wait == '0);
       slot_if.slot.op = op;
       slot_if.slot.set = walk_set;
       slot_if.slot.rsv_row = (member == MemberW'(GROUP_SETS));

@@ -23,6 +23,7 @@ module tb_rsv_store;
   rsv_request_t s4_request;
   rsv_plan_t s4_plan;
   logic s4_commit;
+  logic s5_hold;
   logic s5_write;
   line_addr_t s5_lines[Entries];
   set_idx_t s5_sets[Entries];
@@ -44,6 +45,7 @@ module tb_rsv_store;
       .s4_request(s4_request),
       .s4_plan   (s4_plan),
       .s4_commit (s4_commit),
+      .s5_hold   (s5_hold),
       .s5_write  (s5_write),
       .s5_lines  (s5_lines),
       .s5_sets   (s5_sets),
@@ -625,6 +627,7 @@ module tb_rsv_store;
       request = make_request(stage[4]);
       s4_valid = stage[4].valid;
       s4_request = request;
+      s5_hold = 1'b0;
       #1;
       stale = model_s5_write && stage[4].valid && (model_s5_group == op_group(stage[4]));
       wrote = 1'b0;
@@ -693,6 +696,7 @@ module tb_rsv_store;
     s4_valid = 1'b0;
     s4_request = '0;
     s4_commit = 1'b0;
+    s5_hold = 1'b0;
     for (int s = 1; s <= 5; s++) begin
       stage[s] = '{default: 0};
     end

@@ -399,8 +399,6 @@ module tb_tag_pipe;
 
   wbb_t wbb[WBB_ENTRIES];
   int wbb_cap = WBB_ENTRIES;
-  // the pipe decides on the room of a few cycles back
-  int cap_change_cycle = -100;
   int unsigned wbb_order = 0;
   int wbb_take_rate = 50;
 
@@ -553,7 +551,7 @@ module tb_tag_pipe;
       end else if (cyc - install_cycle[set] <= 2) begin
         // an install into the set right ahead of the slot changed a tag that it filtered
         walk_other_replays++;
-      end else if (wbb_cap - wbb_used() < wanted + 2 || cyc - cap_change_cycle <= 3 ||
+      end else if (wbb_cap - wbb_used() < wanted + 2 ||
                    bank_queue[0].size() + bank_need[0] + 2 > BANK_DEPTH ||
                    bank_queue[1].size() + bank_need[1] + 2 > BANK_DEPTH) begin
         walk_room_replays++;
@@ -592,14 +590,14 @@ module tb_tag_pipe;
     end
   endtask
 
-  // the walker's write-backs leave in way order in cycles that stage 5 leaves free
-  logic walk_wb_now;
-
-  function automatic logic walk_writeback_seen();
-    return walking && walk_writebacks.size() != 0 && da_if.valid && wbb_if.valid &&
-        da_if.cmd.op == DA_EVICT && int'(da_if.cmd.way) == walk_writebacks[0] &&
-        wbb_if.alloc.line == walk_wb_line[0];
-  endfunction
+  task automatic observe_walk_writeback_first();
+    if (walk_writebacks.size() != 0) begin
+      observe_walk_writeback();
+    end else begin
+      expect_true(!da_if.valid && !wbb_if.valid && !mshr_if.valid && !ack_valid,
+                  "walker slot without write-backs issued commands");
+    end
+  endtask
 
   task automatic observe_walk_writeback();
     int way;
@@ -619,6 +617,7 @@ module tb_tag_pipe;
                     wbb_if.alloc.writeback && wbb_if.alloc.retire_count == '0 &&
                     wbb_if.alloc.bucket == bucket_of(line) && wbb_if.alloc.strobe == '1,
         $sformatf("walker write-back of line %h", line));
+    expect_true(!mshr_if.valid && !ack_valid && !fill_if.done_valid, "extra commands in a walk");
     wbb_take_alloc(wbb_if.alloc);
     push_bank(da_if.cmd);
     walk_evictions++;
@@ -640,17 +639,13 @@ module tb_tag_pipe;
     a = ack_valid;
     expect_events = '0;
 
-    walk_wb_now = !walk_result_valid && walk_writeback_seen();
-    if (walk_wb_now) begin
-      observe_walk_writeback();
-      d = 1'b0;
-      w = 1'b0;
-    end
-
     if (walk_result_valid && walking) begin
       observe_walk_result();
-      expect_true(!da_if.valid && !wbb_if.valid && !mshr_if.valid && !ack_valid,
-                  "walker slot issued commands at stage 5");
+      if (!walk_result_replay) begin
+        observe_walk_writeback_first();
+      end
+    end else if (walk_evicting && walking) begin
+      observe_walk_writeback();
     end else if (fill_retry) begin
       // a fill whose victim choice went stale is presented again
       int idx = int'(fill_if.done_idx);
@@ -762,7 +757,7 @@ module tb_tag_pipe;
       ref_tag[set][victim] = line[LINE_ADDR_W-1:SET_W];
       ref_plru[set] = ref_touch(ref_plru[set], victim);
     end else begin
-      expect_true(walk_wb_now || !da_if.valid, "non-installing fill writes the array");
+      expect_true(!da_if.valid, "non-installing fill writes the array");
       fills_kept_out++;
       if (mshr[idx].error ? (mshr[idx].wmask != '0) : mshr[idx].dirty) begin
         expect_true(
@@ -777,7 +772,7 @@ module tb_tag_pipe;
           wbb_take_alloc(wbb_if.alloc);
         end
       end else begin
-        expect_true(walk_wb_now || !wbb_if.valid, "write-back buffer use of a clean fill");
+        expect_true(!wbb_if.valid, "write-back buffer use of a clean fill");
       end
     end
     mshr[idx].done = 1'b1;
@@ -891,7 +886,7 @@ module tb_tag_pipe;
     logic fetch;
     int idx;
     is_rerun = !ack_valid && (req.op != LREQ_READ);
-    expect_true(walk_wb_now || (!da_if.valid && !wbb_if.valid), "extra commands on a miss");
+    expect_true(!da_if.valid && !wbb_if.valid, "extra commands on a miss");
     if (is_rerun) begin
       // the failed merge goes to memory as a miss after its way is invalidated
       int way;
@@ -1798,8 +1793,7 @@ module tb_tag_pipe;
           @(negedge clk);
           cfg_draining = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
                           $urandom} & {8{$urandom}};
-          wbb_cap = ($urandom_range(0, 2) == 0) ? 2 : WBB_ENTRIES;
-          cap_change_cycle = cyc;
+          wbb_cap = ($urandom_range(0, 2) == 0) ? 6 : WBB_ENTRIES;
         end
       end
     join

@@ -2,6 +2,10 @@ module idl_mem_port_chk
   import idl_pkg::*;
 #(
     parameter int unsigned NUM_SLICES = 16,
+    parameter int unsigned QUEUE_DEPTH = 2,
+    localparam int unsigned NumSlots = NUM_SLICES * QUEUE_DEPTH,
+    localparam int unsigned SlotW = (NumSlots > 1) ? $clog2(NumSlots) : 1,
+    localparam int unsigned SliceW = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1,
     localparam int unsigned TrackW = $clog2(MEM_TRACKERS),
     localparam int unsigned CountW = $clog2(MEM_TRACKERS + 1)
 ) (
@@ -12,17 +16,29 @@ module idl_mem_port_chk
     input logic     [NUM_SLICES-1:0] req_valid,
     input mem_req_t                  req_data  [NUM_SLICES],
     input logic     [NUM_SLICES-1:0] req_ready,
-    input logic     [NUM_SLICES-1:0] head_valid,
-    input logic     [NUM_SLICES-1:0] pop,
-    input logic     [NUM_SLICES-1:0] waiting,
-    input logic     [NUM_SLICES-1:0] wait_track,
-    input logic     [NUM_SLICES-1:0] in_pipe,
-    input logic     [    TrackW-1:0] wait_idx  [NUM_SLICES],
+    input logic     [NUM_SLICES-1:0] cand_valid,
+    input logic     [     SlotW-1:0] cand_slot [NUM_SLICES],
+    input logic     [  NumSlots-1:0] pop_slot,
+    input logic     [  NumSlots-1:0] waiting,
+    input logic     [  NumSlots-1:0] wait_track,
+    input logic     [  NumSlots-1:0] wait_queue,
+    input logic     [  NumSlots-1:0] in_pipe,
+    input logic     [    TrackW-1:0] wait_idx  [NumSlots],
+    input logic     [     SlotW-1:0] wait_slot [NumSlots],
     input logic     [NUM_SLICES-1:0] arb_grant,
+    input logic                      arb_valid,
+    input logic     [    SliceW-1:0] arb_idx,
+    input logic     [     SlotW-1:0] decide_slot,
+    input logic     [  NumSlots-1:0] decide_hot,
+    input logic                      check_valid,
+    input logic     [     SlotW-1:0] check_slot,
+    input logic     [  NumSlots-1:0] check_hot,
+    input logic     [    SliceW-1:0] decide_slice,
 
     input logic                    alloc_valid,
     input logic       [TrackW-1:0] alloc_idx,
     input line_addr_t              alloc_line,
+    input mem_req_t                alloc_req,
     input logic                    alloc_write,
     input logic                    alloc_drain,
     input logic                    decide_valid,
@@ -118,6 +134,80 @@ module idl_mem_port_chk
     end
   end
 
+  // shadow of the queued requests in acceptance order, lower slices first within a cycle
+  mem_req_t queued_req[NumSlots];
+  longint unsigned queued_seq[NumSlots];
+  logic [NumSlots-1:0] queued;
+  longint unsigned next_seq;
+  logic alloc_found;
+  logic alloc_oldest_of_line;
+  logic [SlotW-1:0] alloc_entry;
+  int unsigned push_count;
+  int unsigned free_entries;
+
+  always_comb begin
+    longint unsigned oldest;
+    alloc_found = 1'b0;
+    alloc_entry = '0;
+    oldest = '1;
+    for (int unsigned e = 0; e < NumSlots; e++) begin
+      if (queued[e] && (queued_req[e].line == alloc_line) && (queued_seq[e] < oldest)) begin
+        oldest = queued_seq[e];
+        alloc_entry = SlotW'(e);
+        alloc_found = 1'b1;
+      end
+    end
+    alloc_oldest_of_line = alloc_found && (queued_req[alloc_entry] == alloc_req);
+    push_count = 0;
+    for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+      push_count += 32'(req_valid[s] && req_ready[s]);
+    end
+    free_entries = 0;
+    for (int unsigned e = 0; e < NumSlots; e++) begin
+      free_entries += 32'(!queued[e]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queued   <= '0;
+      next_seq <= 0;
+    end else begin
+      logic [NumSlots-1:0] taken;
+      longint unsigned number;
+      taken  = queued;
+      number = next_seq;
+      if (alloc_valid && alloc_found) begin
+        taken[alloc_entry] = 1'b0;
+      end
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        if (req_valid[s] && req_ready[s]) begin
+          logic placed;
+          placed = 1'b0;
+          for (int unsigned e = 0; e < NumSlots; e++) begin
+            if (!placed && !queued[e] && !taken[e]) begin
+              queued_req[e] <= req_data[s];
+              queued_seq[e] <= number;
+              taken[e] = 1'b1;
+              placed = 1'b1;
+            end
+          end
+          number++;
+        end
+      end
+      queued   <= taken;
+      next_seq <= number;
+    end
+  end
+
+  // Same-line order: a request takes its tracker entry only as the oldest queued request
+  // of its line, and only while no entry of its line is live (alloc_line_unique).
+  alloc_in_line_order :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> alloc_oldest_of_line);
+
+  shadow_room :
+  assert property (@(posedge clk) disable iff (!rst_n) push_count <= free_entries);
+
   // slice handshakes
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
     mem_req_t req_now;
@@ -130,17 +220,48 @@ module idl_mem_port_chk
         req_now
     ));
 
-    pop_has_head :
-    assert property (@(posedge clk) disable iff (!rst_n) pop[s] |-> head_valid[s]);
-
     grant_eligible :
     assert property (@(posedge clk) disable iff (!rst_n)
-        arb_grant[s] |-> head_valid[s] && !waiting[s] && !in_pipe[s]);
+        arb_grant[s] |-> cand_valid[s] && !waiting[cand_slot[s]] && !in_pipe[cand_slot[s]]);
+  end
 
+  for (genvar k = 0; k < NumSlots; k++) begin : g_slot
     waits_on_live :
     assert property (@(posedge clk) disable iff (!rst_n)
-        wait_track[s] |-> shadow_live[wait_idx[s]]);
+        wait_track[k] |-> shadow_live[wait_idx[k]]);
+
+    // the slot waited on is never the waiting slot itself
+    waits_on_other :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wait_queue[k] |-> wait_slot[k] != SlotW'(k));
+
+    waits_once :
+    assert property (@(posedge clk) disable iff (!rst_n) !(wait_track[k] && wait_queue[k]));
+
+    // a slot that waits holds no tracker and takes no place in the pipeline
+    waiting_out_of_pipe :
+    assert property (@(posedge clk) disable iff (!rst_n) waiting[k] |-> !in_pipe[k]);
   end
+
+  grant_is_pick :
+  assert property (@(posedge clk) disable iff (!rst_n) arb_valid |-> arb_grant[arb_idx]);
+
+  decide_slot_of_slice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decide_valid |-> 32'(decide_slot) / QUEUE_DEPTH == 32'(decide_slice));
+
+  // the one-hot slot flags follow the slot numbers of the stages
+  check_hot_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_hot == (check_valid ? (NumSlots'(1) << check_slot) : '0));
+
+  decide_hot_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decide_hot == (decide_valid ? (NumSlots'(1) << decide_slot) : '0));
+
+  pop_from_decide :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pop_slot != '0) |-> alloc_valid && pop_slot == (NumSlots'(1) << decide_slot));
 
   no_ready_in_reset :
   assert property (@(posedge clk) !running |-> req_ready == '0 && !m_axi_rready && !m_axi_bready);
@@ -230,7 +351,8 @@ module idl_mem_port_chk
 endmodule
 
 bind idl_mem_port_chan idl_mem_port_chk #(
-    .NUM_SLICES(NUM_SLICES)
+    .NUM_SLICES (NUM_SLICES),
+    .QUEUE_DEPTH(QUEUE_DEPTH)
 ) u_mem_port_chk (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -238,16 +360,28 @@ bind idl_mem_port_chan idl_mem_port_chk #(
     .req_valid    (req_valid),
     .req_data     (req_data),
     .req_ready    (req_ready),
-    .head_valid   (head_valid),
-    .pop          (pop),
+    .cand_valid   (cand_valid),
+    .cand_slot    (cand_slot),
+    .pop_slot     (pop_slot),
     .waiting      (waiting),
     .wait_track   (wait_track),
+    .wait_queue   (wait_queue),
     .in_pipe      (in_pipe),
     .wait_idx     (wait_idx),
+    .wait_slot    (wait_slot),
     .arb_grant    (arb_grant),
+    .arb_valid    (arb_valid),
+    .arb_idx      (arb_idx),
+    .decide_slot  (s2_slot),
+    .decide_hot   (s2_hot),
+    .check_valid  (s1_valid),
+    .check_slot   (s1_slot),
+    .check_hot    (s1_hot),
+    .decide_slice (s2_slice),
     .alloc_valid  (alloc_valid),
     .alloc_idx    (alloc_idx),
     .alloc_line   (s2_req.line),
+    .alloc_req    (s2_req),
     .alloc_write  (s2_write),
     .alloc_drain  (s2_drain),
     .decide_valid (s2_valid),

@@ -115,10 +115,16 @@ module idl_mem_port_chan
   logic running;
 
   // queues
-  logic [NUM_SLICES-1:0] head_valid;
-  mem_req_t head_req[NUM_SLICES];
-  logic [SlotW-1:0] head_slot[NUM_SLICES];
-  logic [NUM_SLICES-1:0] pop;
+  logic [NumSlots-1:0] cand_hot;
+  logic [NUM_SLICES-1:0] cand_valid;
+  mem_req_t cand_req[NUM_SLICES];
+  logic [SlotW-1:0] cand_slot[NUM_SLICES];
+  logic [NumSlots-1:0] slot_valid;
+  logic [NumSlots-1:0] slot_write;
+  logic [NumSlots-1:0] slot_ready;
+  logic [NumSlots-1:0] slot_ok;
+  logic [NumSlots-1:0] slot_drain;
+  mem_req_t read_req;
   logic probe_older_match;
   logic [SlotW-1:0] probe_older_slot;
   logic [NumSlots-1:0] pop_slot;
@@ -139,18 +145,19 @@ module idl_mem_port_chan
   slice_idx_t b_slice;
 
   // arbitration
-  logic [NUM_SLICES-1:0] waiting;
-  logic [NUM_SLICES-1:0] wait_track;
-  logic [NUM_SLICES-1:0] wait_queue;
-  logic [NUM_SLICES-1:0] in_pipe;
-  track_idx_t wait_idx[NUM_SLICES];
-  logic [SlotW-1:0] wait_slot[NUM_SLICES];
+  logic [NumSlots-1:0] waiting;
+  logic [NumSlots-1:0] wait_track;
+  logic [NumSlots-1:0] wait_queue;
+  logic [NumSlots-1:0] in_pipe;
+  track_idx_t wait_idx[NumSlots];
+  logic [SlotW-1:0] wait_slot[NumSlots];
   logic [NUM_SLICES-1:0] eligible;
   logic [NUM_SLICES-1:0] drain_head;
   logic [NUM_SLICES-1:0] drain_request;
   logic [NUM_SLICES-1:0] any_request;
   logic [NUM_SLICES-1:0] arb_request;
   logic [NUM_SLICES-1:0] arb_grant;
+  logic [NumSlots-1:0] grant_slots;
   logic [SliceW-1:0] arb_idx;
   logic arb_valid;
   logic [CountW-1:0] reserve_level;
@@ -164,6 +171,7 @@ module idl_mem_port_chan
 
   // check stage
   logic s1_valid;
+  logic [NumSlots-1:0] s1_hot;
   logic [SliceW-1:0] s1_slice;
   logic [SlotW-1:0] s1_slot;
   line_addr_t s1_line;
@@ -172,7 +180,9 @@ module idl_mem_port_chan
 
   // decide stage
   logic s2_valid;
+  logic [NumSlots-1:0] s2_hot;
   logic [SliceW-1:0] s2_slice;
+  logic [SlotW-1:0] s2_slot;
   mem_req_t s2_req;
   logic s2_drain;
   logic s2_match;
@@ -263,10 +273,15 @@ module idl_mem_port_chan
       .req_valid        (req_valid),
       .req_data         (req_data),
       .req_ready        (req_ready),
-      .head_valid       (head_valid),
-      .head_req         (head_req),
-      .head_slot        (head_slot),
-      .pop              (pop),
+      .slot_valid       (slot_valid),
+      .slot_write       (slot_write),
+      .slot_ready       (slot_ready),
+      .cand_hot         (cand_hot),
+      .cand_valid       (cand_valid),
+      .cand_req         (cand_req),
+      .cand_slot        (cand_slot),
+      .read_slot        (s1_slot),
+      .read_req         (read_req),
       .probe_slot       (s1_slot),
       .probe_line       (s1_line),
       .probe_older_match(probe_older_match),
@@ -299,9 +314,10 @@ module idl_mem_port_chan
       .b_slice    (b_slice)
   );
 
-  // eligible heads
-  // A head that waits for an older entry of its line, or that is already in
-  // the check pipeline, stays out, so it never holds back the other slices.
+  // eligible candidates
+  // A slot that waits for an older entry of its line, or that is already in
+  // the check pipeline, stays out, so it never holds back the other slots of
+  // its slice or the other slices.
   assign reserve_level = reserve_active ? CountW'(MEM_RSV_TRACKERS) : '0;
   assign pipe_count = PipeCountW'(s1_valid) + PipeCountW'(s2_valid);
   assign normal_room = free_count > reserve_level + CountW'(pipe_count);
@@ -316,12 +332,24 @@ module idl_mem_port_chan
   assign read_room = read_pending < (OutCountW + 1)'(OUT_DEPTH);
   assign write_room = write_pending < (OutCountW + 1)'(OUT_DEPTH);
 
+  // The requests to the arbiter come from the slots directly, and the age
+  // pick among a slice's slots runs beside the arbiter, to keep it off the
+  // path into the check stage.
+  assign in_pipe = s1_hot | s2_hot;
+
+  always_comb begin
+    for (int unsigned k = 0; k < NumSlots; k++) begin
+      slot_ok[k] = slot_valid[k] && !waiting[k] && !in_pipe[k] &&
+          (slot_write[k] ? write_room : read_room);
+      slot_drain[k] = slot_ok[k] && slot_write[k] && reserve_active &&
+          slice_draining[k/QUEUE_DEPTH];
+    end
+  end
+
   always_comb begin
     for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-      eligible[s] = head_valid[s] && !waiting[s] && !in_pipe[s] &&
-          ((head_req[s].op == MREQ_WRITE) ? write_room : read_room);
-      drain_head[s] = eligible[s] && reserve_active && slice_draining[s] &&
-          (head_req[s].op == MREQ_WRITE);
+      eligible[s] = |slot_ok[s*QUEUE_DEPTH+:QUEUE_DEPTH];
+      drain_head[s] = |slot_drain[s*QUEUE_DEPTH+:QUEUE_DEPTH];
       drain_request[s] = drain_head[s] && drain_room;
       any_request[s] = drain_request[s] || (eligible[s] && normal_room);
     end
@@ -357,7 +385,8 @@ module idl_mem_port_chan
       .grant_valid(arb_valid)
   );
 
-  assign pick_drain = |(arb_grant & drain_head);
+  assign slot_ready = priority_mode ? slot_drain : slot_ok;
+  assign pick_drain = |(cand_hot & grant_slots & slot_drain);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -368,21 +397,31 @@ module idl_mem_port_chan
   end
 
   // check stage
+  // The slots in the pipeline are kept one-hot, so the next pick masks them
+  // without decoding a slot number.
+  always_comb begin
+    for (int unsigned k = 0; k < NumSlots; k++) begin
+      grant_slots[k] = arb_grant[k/QUEUE_DEPTH];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s1_valid <= 1'b0;
+      s1_hot   <= '0;
     end else begin
       s1_valid <= arb_valid;
+      s1_hot   <= cand_hot & grant_slots;
     end
   end
 
   always_ff @(posedge clk) begin
     if (arb_valid) begin
       s1_slice <= arb_idx;
-      s1_slot  <= head_slot[arb_idx];
-      s1_line  <= head_req[arb_idx].line;
+      s1_slot  <= cand_slot[arb_idx];
+      s1_line  <= cand_req[arb_idx].line;
       s1_drain <= pick_drain;
-      s1_write <= (head_req[arb_idx].op == MREQ_WRITE);
+      s1_write <= (cand_req[arb_idx].op == MREQ_WRITE);
     end
   end
 
@@ -390,15 +429,18 @@ module idl_mem_port_chan
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s2_valid <= 1'b0;
+      s2_hot   <= '0;
     end else begin
       s2_valid <= s1_valid;
+      s2_hot   <= s1_hot;
     end
   end
 
   always_ff @(posedge clk) begin
     if (s1_valid) begin
       s2_slice <= s1_slice;
-      s2_req <= head_req[s1_slice];
+      s2_slot <= s1_slot;
+      s2_req <= read_req;
       s2_drain <= s1_drain;
       s2_match <= probe_match;
       s2_match_idx <= probe_idx;
@@ -414,43 +456,32 @@ module idl_mem_port_chan
   assign s2_track_room = s2_drain ? (free_count != '0) : (free_count > reserve_level);
   assign alloc_valid = s2_valid && !s2_blocked && s2_track_room && alloc_ready;
 
-  always_comb begin
-    pop = '0;
-    if (alloc_valid) begin
-      pop[s2_slice] = 1'b1;
-    end
-  end
+  assign pop_slot = alloc_valid ? s2_hot : '0;
 
-  // pipeline occupancy and same-line waits
-  // A head behind a live entry of its line waits for that entry's response.
-  // A head behind an older queued request of its line, in another slice,
-  // waits until that request leaves its queue, then checks again.
+  // same-line waits
+  // A slot behind a live entry of its line waits for that entry's response.
+  // A slot behind an older queued request of its line, in its own slice or
+  // another, waits until that request leaves its queue, then checks again.
   assign s2_wait_track = s2_valid && s2_match && !s2_free_hit;
   assign s2_wait_queue = s2_valid && s2_queue_block && !s2_wait_track;
   assign waiting = wait_track | wait_queue;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      in_pipe <= '0;
       wait_track <= '0;
       wait_queue <= '0;
     end else begin
-      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-        if (arb_grant[s]) begin
-          in_pipe[s] <= 1'b1;
-        end else if (s2_valid && (s2_slice == SliceW'(s))) begin
-          in_pipe[s] <= 1'b0;
+      for (int unsigned k = 0; k < NumSlots; k++) begin
+        if (s2_wait_track && s2_hot[k]) begin
+          wait_track[k] <= 1'b1;
+        end else if ((r_free && (r_free_idx == wait_idx[k])) ||
+                     (b_free && (b_id_q == wait_idx[k]))) begin
+          wait_track[k] <= 1'b0;
         end
-        if (s2_wait_track && (s2_slice == SliceW'(s))) begin
-          wait_track[s] <= 1'b1;
-        end else if ((r_free && (r_free_idx == wait_idx[s])) ||
-                     (b_free && (b_id_q == wait_idx[s]))) begin
-          wait_track[s] <= 1'b0;
-        end
-        if (s2_wait_queue && (s2_slice == SliceW'(s))) begin
-          wait_queue[s] <= 1'b1;
-        end else if (pop_slot[wait_slot[s]]) begin
-          wait_queue[s] <= 1'b0;
+        if (s2_wait_queue && s2_hot[k]) begin
+          wait_queue[k] <= 1'b1;
+        end else if (pop_slot[wait_slot[k]]) begin
+          wait_queue[k] <= 1'b0;
         end
       end
     end
@@ -458,10 +489,10 @@ module idl_mem_port_chan
 
   always_ff @(posedge clk) begin
     if (s2_wait_track) begin
-      wait_idx[s2_slice] <= s2_match_idx;
+      wait_idx[s2_slot] <= s2_match_idx;
     end
     if (s2_wait_queue) begin
-      wait_slot[s2_slice] <= s2_queue_slot;
+      wait_slot[s2_slot] <= s2_queue_slot;
     end
   end
 

@@ -15,11 +15,18 @@ module idl_mem_port_queue
     input  mem_req_t                  req_data [NUM_SLICES],
     output logic     [NUM_SLICES-1:0] req_ready,
 
-    // heads
-    output logic     [NUM_SLICES-1:0] head_valid,
-    output mem_req_t                  head_req  [NUM_SLICES],
-    output logic     [     SlotW-1:0] head_slot [NUM_SLICES],
-    input  logic     [NUM_SLICES-1:0] pop,
+    // oldest slot of each slice that may be picked
+    output logic     [  NumSlots-1:0] slot_valid,
+    output logic     [  NumSlots-1:0] slot_write,
+    input  logic     [  NumSlots-1:0] slot_ready,
+    output logic     [  NumSlots-1:0] cand_hot,
+    output logic     [NUM_SLICES-1:0] cand_valid,
+    output mem_req_t                  cand_req  [NUM_SLICES],
+    output logic     [     SlotW-1:0] cand_slot [NUM_SLICES],
+
+    // request of the slot in the check stage
+    input  logic     [SlotW-1:0] read_slot,
+    output mem_req_t             read_req,
 
     // older queued entry of the same line
     input  logic       [SlotW-1:0] probe_slot,
@@ -28,29 +35,20 @@ module idl_mem_port_queue
     output logic       [SlotW-1:0] probe_older_slot,
 
     // slots that leave in this cycle
-    output logic [NumSlots-1:0] pop_slot
+    input logic [NumSlots-1:0] pop_slot
 );
 
-  localparam int unsigned PtrW = (QUEUE_DEPTH > 1) ? $clog2(QUEUE_DEPTH) : 1;
-  localparam logic [PtrW-1:0] LastPtr = PtrW'(QUEUE_DEPTH - 1);
-
   mem_req_t slot_req[NumSlots];
-  logic [PtrW-1:0] head_ptr[NUM_SLICES];
-  logic [PtrW-1:0] tail_ptr[NUM_SLICES];
   logic [NUM_SLICES-1:0] full;
   logic [NUM_SLICES-1:0] push;
-  logic [NumSlots-1:0] slot_valid;
   logic [NumSlots-1:0] push_slot;
+  logic [SlotW-1:0] free_slot[NUM_SLICES];
+  logic [NumSlots-1:0] pickable;
 
   // older[j][i] is set when slot i was queued before slot j
   logic [NumSlots-1:0] older[NumSlots];
   logic [NumSlots-1:0] same_line;
   logic [NumSlots-1:0] older_same_line;
-
-  // slot of a slice and pointer
-  function automatic logic [SlotW-1:0] slot_of(int unsigned slice, logic [PtrW-1:0] ptr);
-    return SlotW'(slice * QUEUE_DEPTH) + SlotW'(ptr);
-  endfunction
 
   // slots of the slices below a slice, which win a tie between pushes in one cycle
   function automatic logic [NumSlots-1:0] lower_slices(int unsigned slice);
@@ -62,10 +60,21 @@ module idl_mem_port_queue
     return mask;
   endfunction
 
-  // pointers and flags
+  // slots of one slice
+  function automatic logic [NumSlots-1:0] slice_slots(int unsigned slice);
+    logic [NumSlots-1:0] mask;
+    mask = '0;
+    for (int unsigned k = 0; k < QUEUE_DEPTH; k++) begin
+      mask[slice*QUEUE_DEPTH+k] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  // push into the lowest free slot
+  // Slots leave out of order, because a request may pass an older one of its
+  // slice that waits for another line, so the order comes from the age matrix.
   always_comb begin
     push_slot = '0;
-    pop_slot  = '0;
     for (int unsigned s = 0; s < NUM_SLICES; s++) begin
       full[s] = 1'b1;
       for (int unsigned k = 0; k < QUEUE_DEPTH; k++) begin
@@ -73,14 +82,14 @@ module idl_mem_port_queue
       end
       req_ready[s] = running && !full[s];
       push[s] = req_valid[s] && req_ready[s];
-      head_slot[s] = slot_of(s, head_ptr[s]);
-      head_valid[s] = slot_valid[head_slot[s]];
-      head_req[s] = slot_req[head_slot[s]];
-      if (push[s]) begin
-        push_slot[slot_of(s, tail_ptr[s])] = 1'b1;
+      free_slot[s] = '0;
+      for (int k = QUEUE_DEPTH - 1; k >= 0; k--) begin
+        if (!slot_valid[s*QUEUE_DEPTH+k]) begin
+          free_slot[s] = SlotW'(s * QUEUE_DEPTH + k);
+        end
       end
-      if (pop[s]) begin
-        pop_slot[head_slot[s]] = 1'b1;
+      if (push[s]) begin
+        push_slot[free_slot[s]] = 1'b1;
       end
     end
   end
@@ -88,27 +97,15 @@ module idl_mem_port_queue
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slot_valid <= '0;
-      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-        head_ptr[s] <= '0;
-        tail_ptr[s] <= '0;
-      end
     end else begin
       slot_valid <= (slot_valid & ~pop_slot) | push_slot;
-      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-        if (push[s]) begin
-          tail_ptr[s] <= (tail_ptr[s] == LastPtr) ? '0 : tail_ptr[s] + 1'b1;
-        end
-        if (pop[s]) begin
-          head_ptr[s] <= (head_ptr[s] == LastPtr) ? '0 : head_ptr[s] + 1'b1;
-        end
-      end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int unsigned s = 0; s < NUM_SLICES; s++) begin
       if (push[s]) begin
-        slot_req[slot_of(s, tail_ptr[s])] <= req_data[s];
+        slot_req[free_slot[s]] <= req_data[s];
       end
     end
   end
@@ -132,6 +129,41 @@ module idl_mem_port_queue
       end
     end
   end
+
+  // candidate of each slice
+  // The oldest pickable slot goes, so a slot that waits for its line lets a
+  // younger one of its slice pass. A younger slot of the same line is held by
+  // the same-line probe, not here.
+  assign pickable = slot_valid & slot_ready;
+
+  always_comb begin
+    for (int unsigned j = 0; j < NumSlots; j++) begin
+      cand_hot[j] = pickable[j] && !(|(older[j] & pickable & slice_slots(j / QUEUE_DEPTH)));
+    end
+  end
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+      cand_valid[s] = 1'b0;
+      cand_slot[s] = '0;
+      cand_req[s] = '0;
+      for (int unsigned k = 0; k < QUEUE_DEPTH; k++) begin
+        if (cand_hot[s*QUEUE_DEPTH+k]) begin
+          cand_valid[s] = 1'b1;
+          cand_slot[s] = cand_slot[s] | SlotW'(s * QUEUE_DEPTH + k);
+          cand_req[s] = cand_req[s] | slot_req[s*QUEUE_DEPTH+k];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned j = 0; j < NumSlots; j++) begin
+      slot_write[j] = (slot_req[j].op == MREQ_WRITE);
+    end
+  end
+
+  assign read_req = slot_req[read_slot];
 
   // same-line probe
   always_comb begin

@@ -193,6 +193,8 @@ module tb_mem_port;
   logic line_busy[NumPorts][line_addr_t];
   int rsp_txn_r[NumPorts];
   int rsp_txn_b[NumPorts];
+  int ar_sent[line_addr_t];
+  int aw_sent[line_addr_t];
 
   // traffic knobs
   int gen_rate;
@@ -203,6 +205,12 @@ module tb_mem_port;
   int write_error_permille;
   logic traffic_on;
 
+  // write channel stalls: held by a directed case, or random runs of stalled cycles
+  logic [NumPorts-1:0] w_hold;
+  int w_stall_permille;
+  int w_stall_left[NumPorts];
+  int w_stalls;
+
   // counters
   int accepted;
   int issued;
@@ -211,6 +219,8 @@ module tb_mem_port;
   int injected_write_errors;
   int logged_write_errors;
   int injected_read_errors;
+  int passes;
+  int last_issued[NumSlices][NumPorts];
   int drain_grants[NumPorts];
   int total_grants[NumPorts];
   longint last_progress;
@@ -269,16 +279,32 @@ module tb_mem_port;
     end
   endfunction
 
-  // a line that maps to port p, from a pool of pool_size lines per port
-  function automatic line_addr_t pick_line(int p, int pool_size);
-    line_addr_t  line;
-    int unsigned pick;
-    pick = $urandom_range(pool_size - 1);
+  // line number pick of port p
+  function automatic line_addr_t fixed_line(int p, int unsigned pick);
+    line_addr_t line;
     line = '0;
     line[LINE_ADDR_W-1:12] = (LINE_ADDR_W - 12)'(pick * 32'h9e37);
     line[11:2] = 10'(pick);
     line[1:0] = 2'(p) ^ line[11:10];
     return line;
+  endfunction
+
+  // a line that maps to port p, from a pool of pool_size lines per port
+  function automatic line_addr_t pick_line(int p, int pool_size);
+    return fixed_line(p, $urandom_range(pool_size - 1));
+  endfunction
+
+  // a request issued ahead of an older one of its slice and port
+  function automatic void note_issue(int idx);
+    int s;
+    int p;
+    s = records[idx].slice;
+    p = records[idx].port;
+    if (idx < last_issued[s][p]) begin
+      passes++;
+    end else begin
+      last_issued[s][p] = idx;
+    end
   endfunction
 
   function automatic int free_mshr(int s);
@@ -339,6 +365,9 @@ module tb_mem_port;
       line_busy[p].delete();
       rsp_txn_r[p] = -1;
       rsp_txn_b[p] = -1;
+      for (int s = 0; s < NumSlices; s++) begin
+        last_issued[s][p] = -1;
+      end
     end
     foreach (expect_werr[k]) begin
       expect_werr[k] = 1'b0;
@@ -452,6 +481,8 @@ module tb_mem_port;
           txn.data = mem_image[line];
           txns[p][id] = txn;
           line_busy[p][line] = 1'b1;
+          ar_sent[line] = ar_sent.exists(line) ? ar_sent[line] + 1 : 1;
+          note_issue(idx);
           issued++;
           total_grants[p]++;
         end
@@ -495,6 +526,8 @@ module tb_mem_port;
           txns[p][id] = txn;
           aw_waiting[p].push_back(id);
           line_busy[p][line] = 1'b1;
+          aw_sent[line] = aw_sent.exists(line) ? aw_sent[line] + 1 : 1;
+          note_issue(idx);
           issued++;
           total_grants[p]++;
           if (slice_draining[records[idx].slice] && drain_share_enable) begin
@@ -650,9 +683,15 @@ module tb_mem_port;
   // memory models: random ready, random latency, responses in any order
   task automatic drive_memories();
     for (int p = 0; p < NumPorts; p++) begin
+      if (w_stall_left[p] > 0) begin
+        w_stall_left[p]--;
+      end else if ($urandom_range(999) < w_stall_permille) begin
+        w_stall_left[p] = $urandom_range(300, 20);
+        w_stalls++;
+      end
       arready[p] <= ($urandom_range(99) < ready_percent);
       awready[p] <= ($urandom_range(99) < ready_percent);
-      wready[p]  <= ($urandom_range(99) < ready_percent);
+      wready[p]  <= !w_hold[p] && (w_stall_left[p] == 0) && ($urandom_range(99) < ready_percent);
 
       // read data: hold until taken, else pick a due read at random
       if (rvalid[p] && rready[p]) begin
@@ -720,6 +759,19 @@ module tb_mem_port;
     return !busy;
   endfunction
 
+  // memory against the image of every accepted write, in acceptance order per line
+  function automatic void check_memory(string phase);
+    int lines;
+    lines = 0;
+    foreach (ref_image[line]) begin
+      line_data_t now;
+      now = mem_image.exists(line) ? mem_image[line] : initial_line(line);
+      check(now == ref_image[line], $sformatf("%s: memory of line %h", phase, line));
+      lines++;
+    end
+    check(lines > 0, $sformatf("%s: no line to compare", phase));
+  endfunction
+
   task automatic wait_idle(string phase);
     longint start;
     traffic_on = 1'b0;
@@ -732,6 +784,7 @@ module tb_mem_port;
       end
     end
     repeat (4) @(posedge clk);
+    check_memory(phase);
   endtask
 
   task automatic run_traffic(int cycles);
@@ -752,6 +805,136 @@ module tb_mem_port;
         make_request(q, s, p, line, (s % 2) == 0);
       end
     end
+  endtask
+
+  task automatic wait_taken(int q);
+    longint start;
+    start = cycle;
+    @(negedge clk);
+    while (drv_valid[q] && (cycle - start < 1000)) begin
+      @(negedge clk);
+    end
+    check(!drv_valid[q], $sformatf("request of queue %0d not taken in 1,000 cycles", q));
+  endtask
+
+  // The holder sends a read of the busy line. Slice 1 then queues a write of that line, which
+  // waits for the read's response, a read of another line, which must go down while the write
+  // still waits, and a read of the busy line, which must follow the write. The holder is slice 0
+  // or slice 1 itself.
+  task automatic pass_waiting_head(int p, int holder);
+    line_addr_t busy_line;
+    line_addr_t other_line;
+    line_addr_t line;
+    int q_first;
+    int q_second;
+    logic passed;
+    logic write_seen;
+    logic reread_seen;
+    longint start;
+    busy_line = fixed_line(p, 1000 + 2 * holder);
+    other_line = fixed_line(p, 1001 + 2 * holder);
+    q_first = holder * NumPorts + p;
+    q_second = NumPorts + p;
+    passed = 1'b0;
+    write_seen = 1'b0;
+    reread_seen = 1'b0;
+
+    @(negedge clk);
+    make_request(q_first, holder, p, busy_line, 1'b0);
+    start = cycle;
+    while (!line_busy[p].exists(busy_line) && (cycle - start < 1000)) begin
+      @(negedge clk);
+    end
+    check(line_busy[p].exists(busy_line), "pass: first read of the busy line was not sent");
+    make_request(q_second, 1, p, busy_line, 1'b1);
+    wait_taken(q_second);
+    make_request(q_second, 1, p, other_line, 1'b0);
+    wait_taken(q_second);
+    make_request(q_second, 1, p, busy_line, 1'b0);
+
+    start = cycle;
+    while (!(passed && write_seen && reread_seen) && (cycle - start < 5000)) begin
+      @(negedge clk);
+      if (arvalid[p] && arready[p]) begin
+        line = araddr[p][ADDR_W-1:OFFSET_W];
+        if (line == other_line) begin
+          check(line_busy[p].exists(busy_line) && !write_seen,
+                "pass: the other line went down only after the wait ended");
+          passed = 1'b1;
+        end
+        if (line == busy_line) begin
+          check(write_seen, "pass: the second read of the busy line passed the waiting write");
+          reread_seen = 1'b1;
+        end
+      end
+      if (awvalid[p] && awready[p] && (awaddr[p][ADDR_W-1:OFFSET_W] == busy_line)) begin
+        check(passed, "pass: the write went down before the other line");
+        write_seen = 1'b1;
+      end
+    end
+    check(passed && write_seen && reread_seen, "pass: not every request of the case was sent");
+  endtask
+
+  // write of one line with a given strobe
+  function automatic void make_write(int q, line_addr_t line, line_mask_t strobe);
+    mem_req_t req;
+    req = '0;
+    req.op = MREQ_WRITE;
+    req.line = line;
+    req.data = random_line();
+    req.strobe = strobe;
+    req.mshr = mshr_idx_t'($urandom);
+    drv_req[q] <= req;
+    drv_valid[q] <= 1'b1;
+  endfunction
+
+  // Two write-backs of one line from one slice while the write channel is stalled: the
+  // first has its AW taken and its data held. A read of another line and a read of the
+  // written line follow. The other line goes down during the stall, the second write
+  // only after the first one's response, and the read of the line after both.
+  task automatic stalled_write_pair(int p);
+    line_addr_t busy_line;
+    line_addr_t other_line;
+    line_mask_t partial;
+    int q;
+    longint start;
+    busy_line = fixed_line(p, 2000);
+    other_line = fixed_line(p, 2001);
+    q = 3 * NumPorts + p;
+    partial = '0;
+    partial[23:16] = '1;
+    ar_sent.delete();
+    aw_sent.delete();
+
+    @(negedge clk);
+    w_hold[p] = 1'b1;
+    make_write(q, busy_line, '1);
+    wait_taken(q);
+    make_write(q, busy_line, partial);
+    wait_taken(q);
+    make_request(q, 3, p, other_line, 1'b0);
+    wait_taken(q);
+    make_request(q, 3, p, busy_line, 1'b0);
+    wait_taken(q);
+
+    // stalled: one AW of the line and no data, while the other line goes down
+    repeat (400) @(negedge clk);
+    check(aw_sent.exists(busy_line) && aw_sent[busy_line] == 1,
+          "stalled pair: not exactly one AW of the line during the stall");
+    check(ar_sent.exists(other_line), "stalled pair: the other line waited for the write channel");
+    check(!ar_sent.exists(busy_line), "stalled pair: the read of the line went down in the stall");
+    check(line_busy[p].exists(busy_line) && aw_waiting[p].size() == 1,
+          "stalled pair: the first write's data was not held");
+
+    // Released, the second write and then the read follow in line order, which the
+    // downstream checks hold against acceptance order.
+    w_hold[p] = 1'b0;
+    start = cycle;
+    while (!ar_sent.exists(busy_line) && (cycle - start < 5000)) begin
+      @(negedge clk);
+    end
+    check(ar_sent.exists(busy_line) && aw_sent[busy_line] == 2,
+          "stalled pair: the second write or the read of the line was not sent");
   endtask
 
   // stall watchdog and cycle limit
@@ -779,6 +962,13 @@ module tb_mem_port;
     injected_write_errors = 0;
     logged_write_errors = 0;
     injected_read_errors = 0;
+    passes = 0;
+    w_hold = '0;
+    w_stall_permille = 0;
+    w_stalls = 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      w_stall_left[p] = 0;
+    end
     last_progress = 0;
     traffic_on = 1'b0;
     gen_rate = 30;
@@ -817,10 +1007,64 @@ module tb_mem_port;
     wait_idle("same line");
     $display("same line: accepted %0d issued %0d fills %0d", accepted, issued, fills);
 
+    // a request passes a waiting one of its slice to another line
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int holder = 0; holder < 2; holder++) begin
+        int passes_before;
+        passes_before = passes;
+        pass_waiting_head(p, holder);
+        check(passes > passes_before, "pass: no request went ahead of an older one of its slice");
+      end
+    end
+    wait_idle("pass");
+    $display("pass: accepted %0d issued %0d passes %0d", accepted, issued, passes);
+
+    // two write-backs of a line behind a stalled write channel
+    for (int p = 0; p < NumPorts; p++) begin
+      stalled_write_pair(p);
+    end
+    wait_idle("stalled pair");
+    $display("stalled pair: accepted %0d issued %0d", accepted, issued);
+
     // random traffic on a small line pool, frequent collisions
     run_traffic(4000);
     wait_idle("collisions");
     $display("collisions: accepted %0d issued %0d fills %0d", accepted, issued, fills);
+
+    // a few lines per port at a high rate, so most slices queue behind a busy line
+    begin
+      int passes_before;
+      passes_before = passes;
+      gen_rate = 70;
+      line_pool = 6;
+      run_traffic(4000);
+      wait_idle("slice collisions");
+      $display("slice collisions: accepted %0d issued %0d passes %0d", accepted, issued,
+               passes - passes_before);
+      check(passes > passes_before, "slice collisions: no request passed a waiting one");
+      gen_rate = 30;
+      line_pool = 16;
+    end
+
+    // same-line collisions with runs of stalled write data
+    begin
+      int passes_before;
+      passes_before = passes;
+      gen_rate = 60;
+      line_pool = 4;
+      write_percent = 60;
+      w_stall_permille = 20;
+      run_traffic(6000);
+      w_stall_permille = 0;
+      wait_idle("write stalls");
+      $display("write stalls: accepted %0d issued %0d passes %0d stalls %0d", accepted, issued,
+               passes - passes_before, w_stalls);
+      check(passes > passes_before, "write stalls: no request passed a waiting one");
+      check(w_stalls > 10, "write stalls: too few stalls");
+      gen_rate = 30;
+      line_pool = 16;
+      write_percent = 50;
+    end
 
     // heavy traffic over many lines, slice 5 draining
     gen_rate = 90;

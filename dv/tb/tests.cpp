@@ -702,6 +702,9 @@ IDL_TEST(dr2, 121, false) {
   sim.drain();
   sim.bound_check = !sim.opt.no_bound;
   bool x_written = false;
+  // The partial write was answered before its fetch, which waits for the held write-back. A read of X
+  // completes only after that fetch has filled X, so the pushers below find X in its set.
+  run_one(sim, sim.read(0, 3, x * kLineBytes, 0, 5));
   // push X out again and check memory's copy
   for (int i = 61; i <= 120; i++) sim.submit(sim.read(1 + i % 7, i % 8, line_in(sim, slice, set, i) * kLineBytes, 0, 5));
   sim.drain();

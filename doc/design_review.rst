@@ -381,9 +381,13 @@ issues of the README.
        cycles against bounds near 2,100, or 3,900 when a whole slice drains for a power-down.
      - high
      - Specification changed. A request that waits for an older request to its line holds back no request to
-       another line. The memory port does not do this yet.
-     - ``dr6_hold_departure_count``, ``sr3_hold_bound_in_crossbar`` and ``access_after_flip`` (completion bound
-       on every transaction), all known failures until the memory port changes
+       another line. Each queue slot of the memory port waits on its own, and a slice offers the arbiter its
+       oldest slot that is not waiting. A slice has two slots per downstream port, so while both wait, its
+       next request to that port waits for a slot.
+     - ``unit-mem_port`` (a request passing a waiting one of its slice, two write-backs of one line behind a
+       stalled write channel, same-line traffic with write stalls), ``dr2`` and ``access_after_flip``.
+       ``dr6_hold_departure_count`` and ``sr3_hold_bound_in_crossbar`` still miss the completion bound by up
+       to 40 cycles, as before the change, so their overrun does not come from the head-of-line wait
    * - DR-31
      - Firmware writes ``WALK_CTRL`` and reads ``SLICE_SERVICE`` at once to see the walk running. The write
        passes a register stage in the register block and one in the controller before the walk is owned, and

@@ -41,7 +41,11 @@ watchdog.
      - ``idl_mem_port``
      - 16 slices by 4 ports of reads and writes with same-line collisions, 150 to 300 cycles of memory
        latency, backpressure on every channel, out-of-order responses and injected errors, same-line order
-       downstream, trackers, drain share, error log
+       downstream, trackers, drain share, error log, memory against the testbench's image after every
+       phase, a request sent ahead of an older one of its slice that waits on a tracker entry of its own
+       slice or another while a later request of that line stays behind it, two write-backs of one line
+       behind a write channel that holds the first one's data, and same-line traffic with runs of stalled
+       write data
    * - ``unit-regs``
      - ``idl_regs``, ``idl_regs_status``
      - every register against a model of the specification: reset values, every writable bit under PSTRB,

@@ -45,7 +45,7 @@ watchdog.
        phase, a request sent ahead of an older one of its slice that waits on a tracker entry of its own
        slice or another while a later request of that line stays behind it, two write-backs of one line
        behind a write channel that holds the first one's data, and same-line traffic with runs of stalled
-       write data
+       write data and read addresses
    * - ``unit-regs``
      - ``idl_regs``, ``idl_regs_status``
      - every register against a model of the specification: reset values, every writable bit under PSTRB,

@@ -205,11 +205,13 @@ module tb_mem_port;
   int write_error_permille;
   logic traffic_on;
 
-  // write channel stalls: held by a directed case, or random runs of stalled cycles
+  // write data and read address stalls: held by a directed case, or random runs of stalled cycles
   logic [NumPorts-1:0] w_hold;
   int w_stall_permille;
   int w_stall_left[NumPorts];
   int w_stalls;
+  int ar_stall_permille;
+  int ar_stall_left[NumPorts];
 
   // counters
   int accepted;
@@ -689,7 +691,12 @@ module tb_mem_port;
         w_stall_left[p] = $urandom_range(300, 20);
         w_stalls++;
       end
-      arready[p] <= ($urandom_range(99) < ready_percent);
+      if (ar_stall_left[p] > 0) begin
+        ar_stall_left[p]--;
+      end else if ($urandom_range(999) < ar_stall_permille) begin
+        ar_stall_left[p] = $urandom_range(100, 10);
+      end
+      arready[p] <= (ar_stall_left[p] == 0) && ($urandom_range(99) < ready_percent);
       awready[p] <= ($urandom_range(99) < ready_percent);
       wready[p]  <= !w_hold[p] && (w_stall_left[p] == 0) && ($urandom_range(99) < ready_percent);
 
@@ -966,8 +973,10 @@ module tb_mem_port;
     w_hold = '0;
     w_stall_permille = 0;
     w_stalls = 0;
+    ar_stall_permille = 0;
     for (int p = 0; p < NumPorts; p++) begin
-      w_stall_left[p] = 0;
+      w_stall_left[p]  = 0;
+      ar_stall_left[p] = 0;
     end
     last_progress = 0;
     traffic_on = 1'b0;
@@ -1046,7 +1055,7 @@ module tb_mem_port;
       line_pool = 16;
     end
 
-    // same-line collisions with runs of stalled write data
+    // same-line collisions with runs of stalled write data and read addresses
     begin
       int passes_before;
       passes_before = passes;
@@ -1054,8 +1063,10 @@ module tb_mem_port;
       line_pool = 4;
       write_percent = 60;
       w_stall_permille = 20;
+      ar_stall_permille = 20;
       run_traffic(6000);
       w_stall_permille = 0;
+      ar_stall_permille = 0;
       wait_idle("write stalls");
       $display("write stalls: accepted %0d issued %0d passes %0d stalls %0d", accepted, issued,
                passes - passes_before, w_stalls);
@@ -1066,10 +1077,12 @@ module tb_mem_port;
       write_percent = 50;
     end
 
-    // heavy traffic over many lines, slice 5 draining
+    // heavy traffic over many lines, slice 5 draining, with runs of stalled read addresses that
+    // fill the output queues
     gen_rate = 90;
     line_pool = 1 << 20;
     ready_percent = 90;
+    ar_stall_permille = 5;
     slice_draining = 16'h0020;
     for (int p = 0; p < NumPorts; p++) begin
       drain_grants[p] = 0;
@@ -1085,6 +1098,7 @@ module tb_mem_port;
     $display("drain share: %0d of %0d grants to the draining slice", drain_total, grant_total);
     check(drain_total * 5 >= grant_total, "draining slice got less than one grant in five");
     slice_draining = '0;
+    ar_stall_permille = 0;
     wait_idle("heavy");
 
     // reset in mid-traffic, then an access in the first cycle after it

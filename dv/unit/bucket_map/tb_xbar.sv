@@ -247,6 +247,7 @@ module tb_xbar;
   int wait_stalls;
   int waited_cycles;
   int late_routes;
+  int port_delivered[NUM_PORTS];
 
   // traffic knobs
   int port_percent;
@@ -258,6 +259,8 @@ module tb_xbar;
   int write_percent;
   int cmd_percent;
   int force_bucket;
+  int sink_period;
+  logic [NUM_PORTS-1:0] read_only;
   logic [SLICES-1:0] sink_blocked;
   logic [SLICES-1:0] retire_blocked;
   logic [NUM_PORTS-1:0] port_enable;
@@ -327,7 +330,7 @@ module tb_xbar;
     req = line_req_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
     req.line[31:0] = 32'(next_id);
     req.port = port_idx_t'(port);
-    if (int'($urandom_range(99, 0)) >= write_percent) begin
+    if (read_only[port] || int'($urandom_range(99, 0)) >= write_percent) begin
       req.op = LREQ_READ;
     end else begin
       req.op = ($urandom_range(3, 0) == 0) ? LREQ_ATOMIC : LREQ_WRITE;
@@ -621,6 +624,7 @@ module tb_xbar;
           continue;
         end
         expected = bucket_expect[sent[id].port][bucket].pop_front();
+        port_delivered[sent[id].port]++;
         if (expected != id) begin
           fail($sformatf(
                "slice %0d got request %0d of port %0d bucket %0d, expected %0d",
@@ -848,7 +852,11 @@ module tb_xbar;
     end
 
     for (int s = 0; s < SLICES; s++) begin
-      sink_ready[s] = !sink_blocked[s] && int'($urandom_range(99, 0)) < sink_percent;
+      if (sink_period > 0) begin
+        sink_ready[s] = !sink_blocked[s] && (cycle % sink_period == 0);
+      end else begin
+        sink_ready[s] = !sink_blocked[s] && int'($urandom_range(99, 0)) < sink_percent;
+      end
 
       rsp_offer(s, in_reset);
 
@@ -1266,6 +1274,38 @@ module tb_xbar;
   endtask
 
   // a full hold queue holds back only the ports whose next request is for its bucket
+  // A slice that takes one request in eight and that the reads of seven ports keep busy still
+  // takes the writes of the eighth port. A write needs its port's offer, which must come in a
+  // cycle where the slice loads, and the slice never loads after a cycle without a stall.
+  task automatic slow_slice_writes();
+    int bucket;
+    int writes;
+    bucket = 8'h21;
+    sink_percent = 100;
+    source_percent = 100;
+    rsp_ready_percent = 100;
+    retire_percent = 100;
+    force_bucket = bucket;
+    write_percent = 100;
+    read_only = 8'b0111_1111;
+    sink_period = 8;
+    port_percent = 100;
+    writes = port_delivered[NUM_PORTS-1];
+    run(2400);
+    writes = port_delivered[NUM_PORTS-1] - writes;
+    checks++;
+    // 300 loads shared by eight ports, and one in eight of them at least for the writing port
+    if (writes < 2400 / 8 / NUM_PORTS / 2) begin
+      fail($sformatf("slow slice: %0d writes of port %0d delivered in 2400 cycles", writes,
+                     NUM_PORTS - 1));
+    end
+    sink_period = 0;
+    read_only = '0;
+    write_percent = 50;
+    force_bucket = -1;
+    drain(2000);
+  endtask
+
   task automatic full_hold_queue();
     int bucket;
     int earlier;
@@ -1361,6 +1401,11 @@ module tb_xbar;
     write_percent = 50;
     cmd_percent = 0;
     force_bucket = -1;
+    sink_period = 0;
+    read_only = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_delivered[p] = 0;
+    end
     order_valid = 1'b0;
     order_op = BCMD_DRAIN;
     order_bucket = '0;
@@ -1420,6 +1465,7 @@ module tb_xbar;
     sr2_mask_until_flip();
     sr3_hold_bound_in_crossbar();
     full_hold_queue();
+    slow_slice_writes();
 
     // one held port, then another, with the other ports' responses flowing
     rsp_stalled_port(0);

@@ -74,7 +74,7 @@ module idl_hold_queue_formal
   assign traced_in_head = u_hold_queue.head_valid && u_hold_queue_prop.ahead == '0;
   assign traced_slot = u_hold_queue.read_ptr + PtrW'(u_hold_queue_prop.ahead) -
       PtrW'(u_hold_queue.head_valid);
-  assign slot_req = line_req_t'(u_hold_queue.u_store.store[traced_slot]);
+  assign slot_req = line_req_t'(u_hold_queue.u_store.g_store.store[traced_slot]);
 
   always_comb begin
     if (traced_in_head) begin
@@ -82,7 +82,7 @@ module idl_hold_queue_formal
           head_req.port == u_hold_queue_prop.traced.port &&
           head_req.txn == u_hold_queue_prop.traced.txn;
     end else begin
-      traced_placed = u_hold_queue.u_store.fresh[traced_slot] &&
+      traced_placed = u_hold_queue.u_store.g_store.fresh[traced_slot] &&
           slot_req.bucket == u_hold_queue_prop.traced.bucket &&
           slot_req.port == u_hold_queue_prop.traced.port &&
           slot_req.txn == u_hold_queue_prop.traced.txn;
@@ -105,6 +105,6 @@ module idl_hold_queue_formal
   assert property (@(posedge clk) !rst_n || !u_hold_queue_prop.tracing || traced_placed);
 
   powered_after_reset :
-  assert property (@(posedge clk) !rst_n || u_hold_queue.u_store.was_powered);
+  assert property (@(posedge clk) !rst_n || u_hold_queue.u_store.g_store.was_powered);
 
 endmodule

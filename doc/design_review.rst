@@ -6,7 +6,7 @@ failing case that the review showed, its severity, the change made, and the run 
 DR-1 to DR-12 come from the review of the first plan, rows SR-1 to SR-5 from the review of the bucket handoff,
 rows SR-6 to SR-9 from later changes to the slice, and rows DR-13 to DR-28 from the review of the register
 map, usage policy, sequencer, walks, hold queues and atomics. Rows DR-29, DR-31, DR-32 and DR-33 settle cases that tests needed,
-and row DR-30 comes from the analysis of a failing test. ``make model`` runs the Murphi models, and each fix
+and rows DR-30, DR-34, DR-35 and DR-36 come from the analysis of failing tests. ``make model`` runs the Murphi models, and each fix
 in them has a constant that reproduces its counterexample when turned off. Tests named as planned are directed
 top-level tests that are not yet in the suite. A fix that the RTL does not carry yet is listed among the known
 issues of the README.
@@ -411,3 +411,32 @@ issues of the README.
      - Specification changed. A power-up or return shows the lowest home bucket of its slice until its
        first bucket moves.
      - ``deny_then_return``
+   * - DR-34
+     - Eight ports read and write the lines of one bucket while it drains for a move. The draining slice takes
+       a request about every nine cycles, so its crossbar output register loads only in cycles that follow a
+       stall. A port offered its queued write only to a slice that had not stalled in the last cycle, so the
+       write never reached the slice while other ports' reads kept it busy, and the port's later requests
+       waited behind it for over 600 cycles.
+     - high
+     - A port offers its write to a slice whose output register loads in the same cycle. The crossbar checker
+       bounds the wait of every queued head, not only of a head that requests.
+     - ``unit-bucket_map`` (a slice that takes one request in eight, seven reading ports and one writing
+       port), ``dr6_hold_departure_count``
+   * - DR-35
+     - A bucket flips to a slice that the misses of four ports saturate. Its hold queue won one grant in nine
+       at the slice input and drained its 16 requests over about 480 cycles, while the bucket's new requests
+       held their ports at the lookup (DR-14).
+     - medium
+     - The hold queues and the ports take turns at each slice input while both request. A flipped queue
+       holds only requests that saw HELD before the flip, so the ports' wait stays bounded.
+     - ``unit-bucket_map`` (grant fairness of each kind), ``sr3_hold_bound_in_crossbar``
+   * - DR-36
+     - A bucket-mask walk holds the walk unit lock of a fellow group. A miss of another bucket to set 48 of
+       that group has its fill back, and its victim must move into the group's reserve row, so the fill
+       replays on the unit lock. The walker slot of set 48 replays while that miss entry is open, so the walk
+       and the fill wait for each other. In ``sr2_mask_until_flip`` the slot replayed for 1,700 cycles until
+       the completion bound stopped the test.
+     - high
+     - None yet. Either the walker slot need not wait for a miss entry of a bucket that the walk does not
+       cover, or such a fill evicts its victim instead of moving it while the unit is locked.
+     - ``sr2_mask_until_flip`` (known failure)

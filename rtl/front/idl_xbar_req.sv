@@ -468,7 +468,7 @@ module idl_xbar_req
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         out_valid[s] <= 1'b0;
-        out_hold[s] <= '0;
+        out_hold[s]  <= '0;
       end else begin
         if (load[s]) begin
           out_valid[s] <= grant_valid;

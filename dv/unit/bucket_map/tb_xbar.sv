@@ -1296,8 +1296,8 @@ module tb_xbar;
     checks++;
     // 300 loads shared by eight ports, and one in eight of them at least for the writing port
     if (writes < 2400 / 8 / NUM_PORTS / 2) begin
-      fail($sformatf("slow slice: %0d writes of port %0d delivered in 2400 cycles", writes,
-                     NUM_PORTS - 1));
+      fail($sformatf(
+           "slow slice: %0d writes of port %0d delivered in 2400 cycles", writes, NUM_PORTS - 1));
     end
     sink_period = 0;
     read_only = '0;

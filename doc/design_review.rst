@@ -427,9 +427,10 @@ issues of the README.
        at the slice input and drained its 16 requests over about 480 cycles, while the bucket's new requests
        held their ports at the lookup (DR-14).
      - medium
-     - The hold queues and the ports take turns at each slice input while both request. A flipped queue
-       holds only requests that saw HELD before the flip, so the ports' wait stays bounded.
-     - ``unit-bucket_map`` (grant fairness of each kind), ``sr3_hold_bound_in_crossbar``
+     - None yet. Letting the hold queues and the ports take turns at each slice input cut that drain to
+       about 190 cycles, but together with the fix of DR-34 it made ``write_in_flip_cycle`` miss the
+       completion bound by 6 cycles, so it was taken out again.
+     - ``sr3_hold_bound_in_crossbar`` (known failure)
    * - DR-36
      - A bucket-mask walk holds the walk unit lock of a fellow group. A miss of another bucket to set 48 of
        that group has its fill back, and its victim must move into the group's reserve row, so the fill

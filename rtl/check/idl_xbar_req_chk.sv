@@ -55,11 +55,8 @@ module idl_xbar_req_chk
 
   localparam int unsigned SliceW = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1;
 
-  // Ports and hold queues take turns while both request, so a waiting source sees each other
-  // source of its kind granted once at most, with a grant of the other kind between any two.
-  localparam int unsigned FairGrants = 2 * ((NUM_PORTS > NUM_HOLD) ? NUM_PORTS : NUM_HOLD);
-  localparam int unsigned WaitW = $clog2(FairGrants + 1);
-  localparam int unsigned HeadWaitW = $clog2(FairGrants * NUM_SLICES + 1);
+  localparam int unsigned WaitW = $clog2(NUM_SOURCES + 1);
+  localparam int unsigned HeadWaitW = $clog2(NUM_SOURCES * NUM_SLICES + 1);
 
   // failed assertions, read by the unit testbenches
   int unsigned failures = 0;
@@ -347,10 +344,8 @@ module idl_xbar_req_chk
       $error("grant to requester");
     end
 
-    // a waiting source sees at most one grant to each other source of its kind before its own,
-    // and one grant of the other kind before each of those and its own
+    // a waiting source sees at most one grant to each other source before its own
     for (genvar i = 0; i < NUM_SOURCES; i++) begin : g_wait
-      localparam int unsigned KindSources = (i < NUM_PORTS) ? NUM_PORTS : NUM_HOLD;
       logic [WaitW-1:0] passed;
 
       always_ff @(posedge clk) begin
@@ -364,7 +359,7 @@ module idl_xbar_req_chk
       end
 
       grant_fair :
-      assert property (@(posedge clk) disable iff (!rst_n) int'(passed) < int'(2 * KindSources))
+      assert property (@(posedge clk) disable iff (!rst_n) int'(passed) < int'(NUM_SOURCES))
       else begin
         failures++;
         $error("grant fair");
@@ -389,7 +384,7 @@ module idl_xbar_req_chk
 
       head_served :
       assert property (@(posedge clk) disable iff (!rst_n)
-          int'(passed) < int'(FairGrants * NUM_SLICES))
+          int'(passed) < int'(NUM_SOURCES * NUM_SLICES))
       else begin
         failures++;
         $error("head served");

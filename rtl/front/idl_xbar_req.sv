@@ -45,6 +45,7 @@ module idl_xbar_req
 
   localparam int unsigned ReqW = $bits(line_req_t);
   localparam int unsigned CountW = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned GrantIdxW = (NumSources > 1) ? $clog2(NumSources) : 1;
   localparam int unsigned PortIdxW = $clog2(NUM_PORTS);
   localparam int unsigned SliceIdxW = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1;
   localparam int unsigned WriteIdxW = (WRITE_DEPTH > 1) ? $clog2(WRITE_DEPTH) : 1;
@@ -380,24 +381,13 @@ module idl_xbar_req
     end
   end
 
-  // grant per slice into an output register, round-robin among the ports and among the hold
-  // queues, and alternating between the two while both request
-  // A flipped bucket's new requests wait at their lookup, holding back their ports, until its
-  // hold queue is empty, so a queue must not wait for its turn among eight busy ports. It holds
-  // only requests that saw HELD before the flip, so its share costs the ports a bounded wait.
+  // round-robin grant per slice into an output register
   logic [NUM_SLICES-1:0][NumSources-1:0] grant;
   logic [NUM_SLICES-1:0][NUM_HOLD-1:0] out_hold;
-  logic [NUM_SLICES-1:0] hold_turn;
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
     logic [NumSources-1:0] request;
-    logic [NUM_PORTS-1:0] port_grant;
-    logic [PortIdxW-1:0] port_grant_idx;
-    logic port_any;
-    logic [NUM_HOLD-1:0] queue_grant;
-    logic [HoldIdxW-1:0] queue_grant_idx;
-    logic queue_any;
-    logic pick_queue;
+    logic [GrantIdxW-1:0] grant_idx;
     logic grant_valid;
     logic [HeadW-1:0] selected_head;
     logic [PayloadW-1:0] selected_payload;
@@ -415,40 +405,16 @@ module idl_xbar_req
     assign load[s] = !out_valid[s] || out_ready[s];
 
     idl_rr_arb #(
-        .N(NUM_PORTS)
-    ) u_port_arb (
+        .N(NumSources)
+    ) u_arb (
         .clk        (clk),
         .rst_n      (rst_n),
-        .request    (request[NUM_PORTS-1:0]),
-        .advance    (load[s] && !pick_queue),
-        .grant      (port_grant),
-        .grant_idx  (port_grant_idx),
-        .grant_valid(port_any)
+        .request    (request),
+        .advance    (load[s]),
+        .grant      (grant[s]),
+        .grant_idx  (grant_idx),
+        .grant_valid(grant_valid)
     );
-
-    idl_rr_arb #(
-        .N(NUM_HOLD)
-    ) u_queue_arb (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .request    (request[NUM_PORTS+:NUM_HOLD]),
-        .advance    (load[s] && pick_queue),
-        .grant      (queue_grant),
-        .grant_idx  (queue_grant_idx),
-        .grant_valid(queue_any)
-    );
-
-    assign pick_queue = queue_any && (hold_turn[s] || !port_any);
-    assign grant[s] = pick_queue ? {queue_grant, NUM_PORTS'(0)} : {NUM_HOLD'(0), port_grant};
-    assign grant_valid = port_any || queue_any;
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        hold_turn[s] <= 1'b0;
-      end else if (load[s] && grant_valid) begin
-        hold_turn[s] <= !pick_queue;
-      end
-    end
 
     // reads leave with zero data and strobes
     always_comb begin
@@ -483,10 +449,10 @@ module idl_xbar_req
       end
     end
 
-    // the one-hot grants drive the mux
+    // the one-hot grant drives the mux
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_grant_idx;
-    assign unused_grant_idx = ^{port_grant_idx, queue_grant_idx};
+    assign unused_grant_idx = ^grant_idx;
     /* verilator lint_on UNUSEDSIGNAL */
   end
 

@@ -56,6 +56,7 @@ module idl_xbar_req_chk
   localparam int unsigned SliceW = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1;
 
   localparam int unsigned WaitW = $clog2(NUM_SOURCES + 1);
+  localparam int unsigned HeadWaitW = $clog2(NUM_SOURCES * NUM_SLICES + 1);
 
   // failed assertions, read by the unit testbenches
   int unsigned failures = 0;
@@ -362,6 +363,31 @@ module idl_xbar_req_chk
       else begin
         failures++;
         $error("grant fair");
+      end
+    end
+
+    // A queued head with data requests only while its port offers it, and the offer may serve
+    // the port's other slices first, each within its own fairness window. So a head waits at
+    // most that many grants of its slice to other sources, whatever the slice's stall pattern.
+    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_head
+      logic [HeadWaitW-1:0] passed;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n || queue_empty[p][s]) begin
+          passed <= '0;
+        end else if (load[s] && grant[s][p]) begin
+          passed <= '0;
+        end else if (load[s] && grant[s] != '0) begin
+          passed <= passed + 1'b1;
+        end
+      end
+
+      head_served :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          int'(passed) < int'(NUM_SOURCES * NUM_SLICES))
+      else begin
+        failures++;
+        $error("head served");
       end
     end
   end

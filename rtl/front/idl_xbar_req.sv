@@ -175,7 +175,9 @@ module idl_xbar_req
   // write storage per port
   // A queued write or atomic keeps its data and strobes here until its slice takes it. Each
   // port offers at most one such head per cycle, round-robin over the slices whose output
-  // was not stalled in the last cycle, so one read port per storage serves every slice.
+  // register loads in this cycle, so one read port per storage serves every slice. The offer
+  // must follow the load itself: a slice that reads keep busy loads only in cycles that follow
+  // a stall, and a write offered after unstalled cycles only would never reach it.
   logic [NUM_PORTS-1:0][WRITE_DEPTH-1:0] write_free;
   logic [NUM_PORTS-1:0] write_room;
   logic [NUM_PORTS-1:0][WriteIdxW-1:0] write_alloc;
@@ -185,7 +187,7 @@ module idl_xbar_req
   logic [NUM_PORTS-1:0] offer_done;
   logic [NUM_PORTS-1:0][WriteIdxW-1:0] offer_idx;
   req_payload_t offer_payload[NUM_PORTS];
-  logic [NUM_SLICES-1:0] slice_stalled;
+  logic [NUM_SLICES-1:0] load;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     logic [NUM_SLICES-1:0] dest;
@@ -270,7 +272,7 @@ module idl_xbar_req
 
     // one data-carrying head offered per cycle
     for (genvar s = 0; s < NUM_SLICES; s++) begin : g_offer_request
-      assign offer_request[s] = head_carries[p][s] && !slice_stalled[s];
+      assign offer_request[s] = head_carries[p][s] && load[s];
     end
 
     idl_rr_arb #(
@@ -380,7 +382,6 @@ module idl_xbar_req
   end
 
   // round-robin grant per slice into an output register
-  logic [NUM_SLICES-1:0] load;
   logic [NUM_SLICES-1:0][NumSources-1:0] grant;
   logic [NUM_SLICES-1:0][NUM_HOLD-1:0] out_hold;
 
@@ -433,14 +434,12 @@ module idl_xbar_req
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         out_valid[s] <= 1'b0;
-        out_hold[s] <= '0;
-        slice_stalled[s] <= 1'b0;
+        out_hold[s]  <= '0;
       end else begin
         if (load[s]) begin
           out_valid[s] <= grant_valid;
           out_hold[s]  <= grant[s][NUM_PORTS+:NUM_HOLD];
         end
-        slice_stalled[s] <= out_valid[s] && !out_ready[s];
       end
     end
 

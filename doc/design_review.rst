@@ -453,6 +453,7 @@ issues of the README.
        and the fill wait for each other. In ``sr2_mask_until_flip`` the slot replayed for 1,700 cycles until
        the completion bound stopped the test.
      - high
-     - None yet. Either the walker slot need not wait for a miss entry of a bucket that the walk does not
-       cover, or such a fill evicts its victim instead of moving it while the unit is locked.
-     - ``sr2_mask_until_flip`` (known failure)
+     - Specification changed. While a walk unit holds the group, an install evicts its valid normal victim,
+       written back if dirty, instead of moving it into the reserve row, so the fill completes and the slot
+       that waits for its miss entry can pass.
+     - ``sr2_mask_until_flip``

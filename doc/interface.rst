@@ -900,10 +900,11 @@ bucket that enters DRAINING during a walk waits for the next walk.
 
 The walk visits each fellow group as one unit, its four normal-set slots followed by the slot of its reserve
 row. From the stage 4 pass of the first slot of a unit until the stage 4 pass of its last slot, every operation
-that would move a line between the normal sets and the reserve row of that group replays. These are the swap of
-an indirect hit, of any bucket, and the move of a normal victim into reserve storage on an install. After a
-unit, no line of a covered bucket is in the group, and none can come back because the mask bit stops every
-install.
+that would move a line between the normal sets and the reserve row of that group is held back. The swap of
+an indirect hit, of any bucket, replays. An install evicts its valid normal victim instead of moving it into
+reserve storage, and writes it back if it is dirty, because the walk's slot of that set may be waiting for the
+install's miss entry. After a unit, no line of a covered bucket is in the group, and none can come back because
+the mask bit stops every install.
 
 A walker slot passes stage 4 only when the write-back buffer can take every dirty line that it writes back, and a
 slot that cannot reserve them replays. A waiting slot collects the entries that free up. While requests also replay

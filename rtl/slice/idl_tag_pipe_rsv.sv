@@ -164,7 +164,9 @@ module idl_tag_pipe_rsv
     request.victim_valid = s4_choice.valid;
     request.victim_dirty = s4_choice.dirty;
     request.victim_line = s4_choice.line;
-    request.enable = enable;
+    // A fill whose group a walk unit holds evicts its victim rather than moving it, because
+    // the walk's slot of that set may be waiting for this fill's miss entry.
+    request.enable = enable && !((s4_op.src == PSRC_FILL) && unit_locked);
     request.unit_locked = unit_locked;
     request.place_locked = s4_place_locked;
     request.walk_invalidate = (s4_op.walk.op != WALK_CLEAN);

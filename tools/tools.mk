@@ -12,10 +12,24 @@ SV_SIM_BUILD_ONLY ?= poppy sim --lint-only
 # simulator: C++ harness build, Verilator-compatible options
 CXX_SIM ?= poppy verilate
 
-# synthesis lint of the whole design: refuses latches, combinational loops, undriven and multiply driven
-# nets, also in logic that no output reads (portable); the clock gate wrapper stays a black box
+# synthesis lint of the whole design, in two passes; any warning that is not waived fails it.
+# The first pass refuses latches, combinational loops, undriven and multiply driven nets, also in logic
+# that no output reads (portable), with the clock gate wrapper as a black box. The second builds the
+# wrapper, whose latch the first would refuse, and so sees the clock behind it.
+#
+# Waived in the first pass: SV-258 at the Q-channel state. The box hides the wrapper's latch, so the
+# lint takes the gate enable (the slice's powered, decoded from that state) as reaching the slice clock
+# at once and calls it a race with the registers of the same edge. The latch holds the enable while the
+# clock is high, so a change at one edge gates the next edge and nothing races. The second pass, which
+# builds the latch, must report no warning at all, so a real race anywhere still fails.
 ELAB_TOOL ?= gatesyn
-ELAB = $(ELAB_TOOL) lint --top $(1) --rules chip --no-latches --portable --blackbox idl_clock_gate -f $(2)
+ELAB_WAIVED := '\[SV-258\] rtl/reconfig/idl_qch_ctrl\.sv:'
+ELAB = mkdir -p $(BUILD) && set -o pipefail && \
+  $(ELAB_TOOL) lint --top $(1) --rules chip --no-latches --portable --blackbox idl_clock_gate -f $(2) 2>&1 \
+    | tee $(BUILD)/elab_boxed.log && \
+  $(ELAB_TOOL) lint --top $(1) --rules chip --portable -f $(2) 2>&1 | tee $(BUILD)/elab_built.log && \
+  { ! grep '^Warning' $(BUILD)/elab_boxed.log | grep -v $(ELAB_WAIVED) && ! grep '^Warning' $(BUILD)/elab_built.log; } \
+  || { echo "elab: the synthesis lint failed or gave a warning that is not waived"; exit 1; }
 
 # simulator: start every flop of a module and its children from a random value of the given seed
 SV_SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module $(2)

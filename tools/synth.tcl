@@ -1,7 +1,8 @@
 # gatesyn script: one block of the full-size design, with the units named in KEPT kept and each built
 # once, and those named in BOXES left as black boxes
-# words: OUT TOP SDC FILE_LIST THREADS KEPT BOXES CELL_LIBS MACRO_LIBS LEFS
-lassign $argv out top sdc file_list threads units boxes cell_libs macro_libs lefs
+# words: OUT TOP SDC FILE_LIST THREADS KEPT BOXES CELL_LIBS MACRO_LIBS LEFS [PARAMETERS]
+# PARAMETERS, as NAME=VALUE words, set parameters of the top
+lassign $argv out top sdc file_list threads units boxes cell_libs macro_libs lefs parameters
 file mkdir $out
 set_thread_count $threads
 
@@ -25,7 +26,11 @@ set box_options {}
 foreach box $boxes {
   lappend box_options -blackbox $box
 }
-read_rtl -top $top -define IDL_RAM_MACROS {*}$box_options {*}$files
+set parameter_options {}
+foreach parameter $parameters {
+  lappend parameter_options -parameter $parameter
+}
+read_rtl -top $top -define IDL_RAM_MACROS {*}$box_options {*}$parameter_options {*}$files
 
 if {[llength $units] > 0} {
   set_keep_hierarchy -ports {*}$units

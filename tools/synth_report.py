@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Summary of a gatesyn run of tools/synth.tcl: per unit cells, area, flip-flops, macros and
 worst slack by the layout estimate, then the 20 worst estimated paths of the design.
-usage: synth_report.py LOG SUMMARY UNIT..."""
+usage: synth_report.py [--size=TEXT] LOG SUMMARY TOP UNIT..."""
 import re
 import sys
 
@@ -97,7 +97,11 @@ def instance_counts(modules, top, units):
 
 
 def main():
-    log, summary, top, units = sys.argv[1], sys.argv[2], sys.argv[3], set(sys.argv[4:])
+    arguments = sys.argv[1:]
+    size = "full size"
+    if arguments and arguments[0].startswith("--size="):
+        size = arguments.pop(0)[len("--size="):]
+    log, summary, top, units = arguments[0], arguments[1], arguments[2], set(arguments[3:])
     text = open(log).read()
     parts = split_sections(text)
     # every report must be there, and all but the memory list must say something
@@ -120,7 +124,7 @@ def main():
     places = instance_counts(modules, top, units)
 
     out = []
-    out.append(f"Synthesis of {top} at full size, slow corner, clock 1875 ps")
+    out.append(f"Synthesis of {top} at {size}, slow corner, clock 1875 ps")
     out.append("")
     out.append("Whole design: " + note.group(1))
     latest = re.search(r"\[FLOW-046\] the latest path runs from (\S+) to (\S+?)[,;]", text)

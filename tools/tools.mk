@@ -34,11 +34,11 @@ ELAB = mkdir -p $(BUILD) && set -o pipefail && \
 # simulator: start every flop of a module and its children from a random value of the given seed
 SV_SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module $(2)
 
-# synthesis of one block of the full-size design with the settings of syn/synth.mk: folder, top,
-# units kept inside it, units left as black boxes. The log goes to synth.log in the folder, the
-# summary by unit to summary.txt.
+# synthesis of one block of the design with the settings of syn/synth.mk: folder, top, units kept
+# inside it, units left as black boxes, and parameters of the top (NAME=VALUE, full size if none).
+# The log goes to synth.log in the folder, the summary by unit to summary.txt.
 SYNTH_TOOL ?= gatesyn
 SYNTH_RUN = $(SYNTH_TOOL) tools/synth.tcl $(1) $(2) $(SYNTH_SDC) $(SYNTH_FILES) $(SYNTH_THREADS) \
-  "$(3)" "$(4)" "$(SYNTH_CELL_LIBS)" "$(SYNTH_MACRO_LIBS)" "$(SYNTH_LEFS)" >$(1)/synth.log 2>&1 \
+  "$(3)" "$(4)" "$(SYNTH_CELL_LIBS)" "$(SYNTH_MACRO_LIBS)" "$(SYNTH_LEFS)" "$(5)" >$(1)/synth.log 2>&1 \
   || { tail -n 20 $(1)/synth.log; exit 1; }
-SYNTH_REPORT = python3 tools/synth_report.py $(1)/synth.log $(1)/summary.txt $(2) $(3)
+SYNTH_REPORT = python3 tools/synth_report.py $(if $(4),--size="$(4)") $(1)/synth.log $(1)/summary.txt $(2) $(3)

@@ -22,3 +22,21 @@ SYNTH_MACROS := fakeram7_2048x39 fakeram7_256x256 fakeregfile_128x64 fakeregfile
 SYNTH_MACRO_LIBS := $(addprefix $(ASAP7_LIB)/,$(addsuffix .lib,$(SYNTH_MACROS)))
 SYNTH_LEFS := $(ASAP7_LEF)/asap7_tech_1x_201209.lef $(ASAP7_LEF)/asap7sc7p5t_28_R_1x_220121a.lef \
   $(addprefix $(ASAP7_LEF)/,$(addsuffix .lef,$(SYNTH_MACROS)))
+
+# the top with every unit but the slices kept, so that the paths between those units are timed whole;
+# each slice is a black box, whose pins the synthesis times by its default guess
+SYNTH_JOINED_UNITS := $(filter-out idl_slice,$(SYNTH_UNITS))
+
+.PHONY: synth-joined
+synth-joined: synth-check-flow
+	@mkdir -p $(SYNTH_DIR)/joined
+	$(call SYNTH_RUN,$(SYNTH_DIR)/joined,$(TOP),$(SYNTH_JOINED_UNITS),idl_slice)
+	$(call SYNTH_REPORT,$(SYNTH_DIR)/joined,$(TOP),$(SYNTH_JOINED_UNITS))
+
+# the whole design with two full-size slices and every unit kept, so that the paths between the
+# slices and their neighbours are timed whole, with crossbars and memory port sized for two slices
+.PHONY: synth-two-slices
+synth-two-slices: synth-check-flow
+	@mkdir -p $(SYNTH_DIR)/two_slices
+	$(call SYNTH_RUN,$(SYNTH_DIR)/two_slices,$(TOP),$(SYNTH_UNITS),,NUM_SLICES=2)
+	$(call SYNTH_REPORT,$(SYNTH_DIR)/two_slices,$(TOP),$(SYNTH_UNITS),two slices of full size)

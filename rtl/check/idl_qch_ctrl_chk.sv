@@ -8,6 +8,7 @@ module idl_qch_ctrl_chk (
     input logic stop_req,
     input logic running,
     input logic stopped,
+    input logic stopped_decoded,
     input logic denied
 );
 
@@ -43,6 +44,9 @@ module idl_qch_ctrl_chk (
   stopped_means_accepted :
   assert property (@(posedge clk) disable iff (!rst_n) stopped && !qreqn |-> !qacceptn);
 
+  stopped_flag_follows_state :
+  assert property (@(posedge clk) disable iff (!rst_n) stopped == stopped_decoded);
+
   // power controller side, after the synchronizers
   no_accept_and_deny :
   assert property (@(posedge clk) disable iff (!rst_n) !(!qacceptn && qdeny));
@@ -62,14 +66,15 @@ module idl_qch_ctrl_chk (
 endmodule
 
 bind idl_qch_ctrl idl_qch_ctrl_chk u_qch_ctrl_chk (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .qreqn   (qreqn),
-    .qactive (qactive),
-    .qacceptn(qacceptn),
-    .qdeny   (qdeny),
-    .stop_req(stop_req),
-    .running (running),
-    .stopped (stopped),
-    .denied  (denied)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .qreqn          (qreqn),
+    .qactive        (qactive),
+    .qacceptn       (qacceptn),
+    .qdeny          (qdeny),
+    .stop_req       (stop_req),
+    .running        (running),
+    .stopped        (stopped),
+    .stopped_decoded((state == Q_STOPPED) || (state == Q_EXIT)),
+    .denied         (denied)
 );

@@ -29,6 +29,7 @@ module idl_qch_ctrl (
   qch_state_e state_next;
   logic qreqn_q;
   logic qactive_q;
+  logic stopped_q;
 
   // channel state
   always_comb begin
@@ -74,10 +75,12 @@ module idl_qch_ctrl (
       state     <= Q_RUN;
       qreqn_q   <= 1'b1;
       qactive_q <= 1'b1;
+      stopped_q <= 1'b0;
     end else begin
       state     <= state_next;
       qreqn_q   <= !(state_next == Q_REQUEST || state_next == Q_STOPPED || state_next == Q_DENIED);
       qactive_q <= (state_next != Q_STOPPED);
+      stopped_q <= (state_next == Q_STOPPED) || (state_next == Q_EXIT);
     end
   end
 
@@ -89,7 +92,9 @@ module idl_qch_ctrl (
   assign running = (state == Q_RUN);
   assign denied  = (state == Q_DENIED);
 
-  // the slice stays in reset until the power controller confirms the exit
-  assign stopped = (state == Q_STOPPED) || (state == Q_EXIT);
+  // The slice stays in reset until the power controller confirms the exit. The flag has a flop
+  // of its own because it becomes the slice's powered input, which gates its reset, clock and
+  // response path, and the state decode would add to that path.
+  assign stopped = stopped_q;
 
 endmodule

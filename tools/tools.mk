@@ -17,8 +17,8 @@ CXX_SIM ?= poppy verilate
 # that no output reads (portable), with the clock gate wrapper as a black box. The second builds the
 # wrapper, whose latch the first would refuse, and so sees the clock behind it.
 #
-# Waived in the first pass: SV-258 at the Q-channel state. The box hides the wrapper's latch, so the
-# lint takes the gate enable (the slice's powered, decoded from that state) as reaching the slice clock
+# Waived in the first pass: SV-258 in the Q-channel controller. The box hides the wrapper's latch, so the
+# lint takes the gate enable (the slice's powered, from the stopped flag) as reaching the slice clock
 # at once and calls it a race with the registers of the same edge. The latch holds the enable while the
 # clock is high, so a change at one edge gates the next edge and nothing races. The second pass, which
 # builds the latch, must report no warning at all, so a real race anywhere still fails.

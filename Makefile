@@ -120,3 +120,4 @@ formal:
 	    { tail -n 20 $(BUILD)/formal/$${file}_$$task.log; exit 1; }; \
 	  grep -h "summary: Elapsed clock\|DONE" $(BUILD)/formal/$${file}_$$task.log; \
 	done
+include dv/coverage/coverage.mk

@@ -385,5 +385,32 @@ Cover points
 
 Each unit testbench fails unless its named scenarios were each reached at least once (for example a merge into
 an entry with four targets, a fetch held by the write-back buffer, a stalled port bypassed, a clean-line
-merge replayed by its ECC result). The Murphi models fail on a cover point not reached. Line and branch
-coverage of the RTL is not measured yet.
+merge replayed by its ECC result). The Murphi models fail on a cover point not reached.
+
+Line and branch coverage
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make coverage`` measures line and branch coverage of the RTL with Verilator, because the simulator of the
+other targets counts neither. The reduced top-level harness (16 slices of 64 sets) and the unit testbenches
+named in ``COV_UNITS`` are built with line coverage and user cover points in ``build/cov``, with assertions
+on. The reduced top-level tests named in ``COV_TOP_TESTS`` and every recipe of the listed units are run,
+and their counts are merged into one file. The unit testbenches keep their own cover point checks, so a
+unit scenario that is not reached fails the target as it fails ``make test``.
+
+Only files under ``rtl/`` are counted. A line is covered when the merged count of its statement is not
+zero. A branch is one arm of an ``if``, ``else``, case item or conditional operator, and is covered when
+that arm was taken, in any instance of its module. The target fails when either total is below 90%, when a
+tool is missing, when a unit recipe does not build or fails, or when a listed top-level test leaves no
+counts (a test stopped at its CPU limit writes none). A top-level test that fails its checks still counts.
+The summary in ``build/cov/summary.txt`` gives lines and branches per file and in total, the lines that
+each exclusion removed, and the checkers' cover points that no test reached.
+
+Exclusions are listed in ``dv/coverage/exclude.txt``, one rule per line, as a file pattern with an optional
+line range followed by its reason. The rules are these:
+
+- The bound checkers and property modules of ``rtl/check`` hold assertions and cover points only.
+- The simulation models of the PDK's SRAM and register file macros are replaced in the layout. They are
+  not built by the measured configurations, so the rules remove no line today.
+
+No line of a design module is excluded. A new exclusion needs a reason that an engineer can check, such as
+logic that a build parameter removes from every shipped configuration.

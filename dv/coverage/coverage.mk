@@ -11,7 +11,9 @@ COV_MIN_LINE ?= 90
 COV_MIN_BRANCH ?= 90
 
 # reduced top-level build, with a bound module that writes the counts when the harness ends the model
-COV_TOP_FLAGS := --cc --exe --build -j $(COV_JOBS) --top-module idl_top -O2 --x-assign unique --x-initial unique \
+# Modules are kept as classes of their own (-fno-inline), because with every slice inlined the counters
+# made some 2 GB of C++ that did not compile in useful time.
+COV_TOP_FLAGS := --cc --exe --build -j $(COV_JOBS) --top-module idl_top -O2 -fno-inline --x-assign unique --x-initial unique \
   --assert $(COV_FLAGS)
 COV_TOP_SV := dv/coverage/idl_cov_dump.sv
 COV_TOP_CXX := $(abspath dv/coverage/cov_dump.cpp)
@@ -22,8 +24,8 @@ $(COV_BUILD)/top/tb: $(TOP_DEPS) $(COV_TOP_SV) $(COV_TOP_CXX)
 	  $(TOP_PARAMS_small) -Mdir $(COV_BUILD)/top -o tb $(TOP_CXX) $(COV_TOP_CXX) \
 	  -CFLAGS "-O2 -I$(abspath dv/tb) -I$(abspath dv/model) -I$(abspath rtl/include) $(TOP_DEFS_small)"
 
-# unit testbenches that build and pass under Verilator, each run by its own recipe
-COV_UNITS ?= atomic
+# unit testbenches, each run by its own recipe; one that does not build or pass under Verilator fails the target
+COV_UNITS ?= atomic bucket_map data_array ingress mem_port mshr ram reconfig regs rsv_store slice tag_pipe wbb
 
 # Reduced top-level tests that pass, from every unit's area, chosen for about 4,200 CPU seconds in all by
 # the times of the ordinary build; coverage counting adds to that. Each stops after COV_TOP_CPU seconds.

@@ -400,8 +400,9 @@ unit scenario that is not reached fails the target as it fails ``make test``.
 Only files under ``rtl/`` are counted. A line is covered when the merged count of its statement is not
 zero. A branch is one arm of an ``if``, ``else``, case item or conditional operator, and is covered when
 that arm was taken, in any instance of its module. The target fails when either total is below 90%, when a
-tool is missing, when a unit recipe does not build or fails, or when a listed top-level test leaves no
-counts (a test stopped at its CPU limit writes none). A top-level test that fails its checks still counts.
+tool is missing, when a unit recipe does not build or fails, when a listed top-level test leaves no
+counts (a test stopped at its CPU limit writes none), or when a file of the design's file list that holds
+procedural code or assignments has no counts at all. A top-level test that fails its checks still counts.
 The summary in ``build/cov/summary.txt`` gives lines and branches per file and in total, the lines that
 each exclusion removed, and the checkers' cover points that no test reached.
 
@@ -409,8 +410,10 @@ Exclusions are listed in ``dv/coverage/exclude.txt``, one rule per line, as a fi
 line range followed by its reason. The rules are these:
 
 - The bound checkers and property modules of ``rtl/check`` hold assertions and cover points only.
-- The simulation models of the PDK's SRAM and register file macros are replaced in the layout. They are
-  not built by the measured configurations, so the rules remove no line today.
+- The simulation models of the PDK's SRAM and register file macros are replaced in the layout. Only the
+  macro run of the RAM wrapper testbench builds them.
+- The constant functions of the RAM wrappers that pick the macro kind run at elaboration, so simulation
+  never counts them.
 
-No line of a design module is excluded. A new exclusion needs a reason that an engineer can check, such as
-logic that a build parameter removes from every shipped configuration.
+Every other line of a design module counts. A new exclusion needs a reason that an engineer can check.
+Because the line ranges follow the files, a change to a wrapper's functions must move its rule too.

@@ -68,6 +68,6 @@ coverage: $(COV_TOP_RESULTS) $(COV_UNIT_RUNS)
 	$(COV_TOOL) --write $(COV_BUILD)/merged.dat $(COV_TOP_TESTS:%=$(COV_BUILD)/data/%.dat) \
 	  $(foreach unit,$(COV_UNITS),$(wildcard $(COV_BUILD)/unit/$(unit)/*/coverage.dat))
 	$(COV_TOOL) --write-info $(COV_BUILD)/merged.info $(COV_BUILD)/merged.dat
-	@python3 dv/coverage/summary.py --exclude $(COV_EXCLUDE) --min-line $(COV_MIN_LINE) \
+	@python3 dv/coverage/summary.py --design $(TOP_RTL_F) --exclude $(COV_EXCLUDE) --min-line $(COV_MIN_LINE) \
 	  --min-branch $(COV_MIN_BRANCH) $(COV_BUILD)/merged.dat $(COV_BUILD)/merged.info >$(COV_BUILD)/summary.txt; \
 	  status=$$?; cat $(COV_BUILD)/summary.txt; exit $$status

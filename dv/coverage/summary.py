@@ -3,15 +3,18 @@
 
 Lines are those of the lcov file that verilator_coverage writes from the merged counts. Branches are
 the arms of every if, else, case item and conditional operator, counted from the merged points.
-Exits 1 when either total is below its minimum, and 2 when the inputs cannot be read.
+Exits 1 when either total is below its minimum or a design file with code has no counts, and 2 when
+the inputs cannot be read.
 """
 
 import argparse
 import fnmatch
+import re
 import sys
 from collections import defaultdict
 
 ARMS = {"if", "elsif", "else", "case", "cond_then", "cond_else"}
+CODE = re.compile(r"^\s*(always\w*|assign|function|task)\b", re.MULTILINE)
 
 
 def read_points(path):
@@ -84,6 +87,7 @@ def main():
     parser.add_argument("--min-line", type=float, required=True)
     parser.add_argument("--min-branch", type=float, required=True)
     parser.add_argument("--root", default="rtl/")
+    parser.add_argument("--design", required=True)
     parser.add_argument("data")
     parser.add_argument("info")
     options = parser.parse_args()
@@ -92,6 +96,14 @@ def main():
         points, user = read_points(options.data)
         lines = read_lines(options.info)
         rules = read_exclusions(options.exclude)
+        with open(options.design, encoding="utf-8") as listing:
+            design = [name.strip() for name in listing if name.strip().endswith(".sv")]
+        unmeasured = []
+        for source in design:
+            with open(source, encoding="utf-8") as text:
+                has_code = CODE.search(text.read()) is not None
+            if has_code and excluded_by(rules, source, 0) is None:
+                unmeasured.append(source)
     except (OSError, ValueError) as error:
         print(f"coverage: cannot read the inputs: {error}")
         return 2
@@ -115,6 +127,7 @@ def main():
     if not per_file:
         print(f"coverage: no points under {options.root} in {options.data}")
         return 2
+    unmeasured = [source for source in unmeasured if source not in per_file]
 
     print(f"{'file':<48} {'lines':>15} {'branches':>15}")
     totals = [0, 0, 0, 0]
@@ -132,6 +145,9 @@ def main():
     for count, rule in zip(removed, rules):
         print(f"{count:>6}  {rule[4]}")
 
+    for source in unmeasured:
+        print(f"not measured: {source}, which no run built")
+
     missed = sorted(key for key, count in user.items() if count == 0)
     print(f"\ncover points: {len(user) - len(missed)} of {len(user)} reached")
     for source, line, name in missed:
@@ -140,10 +156,10 @@ def main():
     worst = sorted(per_file.items(), key=lambda item: item[1][0] - item[1][1] + item[1][2] - item[1][3])[:5]
     print("\nmost lines and branches missed: " + ", ".join(source for source, _ in worst))
 
-    failed = line_total < options.min_line or arm_total < options.min_branch
+    failed = line_total < options.min_line or arm_total < options.min_branch or bool(unmeasured)
     verdict = "FAIL" if failed else "PASS"
     print(f"\n{verdict} coverage: lines {line_total:.1f}% (minimum {options.min_line:g}%), "
-          f"branches {arm_total:.1f}% (minimum {options.min_branch:g}%)")
+          f"branches {arm_total:.1f}% (minimum {options.min_branch:g}%), {len(unmeasured)} design files not measured")
     return 1 if failed else 0
 
 

@@ -12,7 +12,7 @@ COV_MIN_BRANCH ?= 90
 
 # reduced top-level build, with a bound module that writes the counts when the harness ends the model
 # Modules are kept as classes of their own (-fno-inline), because with every slice inlined the counters
-# made some 2 GB of C++ that did not compile in useful time.
+# made hundreds of C++ files of up to 8 MB each, too large to compile in useful time.
 COV_TOP_FLAGS := --cc --exe --build -j $(COV_JOBS) --top-module idl_top -O2 -fno-inline --x-assign unique --x-initial unique \
   --assert $(COV_FLAGS)
 COV_TOP_SV := dv/coverage/idl_cov_dump.sv

@@ -414,6 +414,7 @@ line range followed by its reason. The rules are these:
   macro run of the RAM wrapper testbench builds them.
 - The constant functions of the RAM wrappers that pick the macro kind run at elaboration, so simulation
   never counts them.
+- Verilator places no counters in the functions of a package, so the packages' lines cannot be counted.
 
 Every other line of a design module counts. A new exclusion needs a reason that an engineer can check.
 Because the line ranges follow the files, a change to a wrapper's functions must move its rule too.

@@ -559,7 +559,28 @@ void Sim::step() {
     for (auto& m : masters) oldest = std::min(oldest, m.oldest_live(now));
     model.collect_garbage(oldest);
   }
+  if (opt.progress && now % opt.progress == 0) print_progress();
   if (per_cycle) per_cycle();
+}
+
+// what the models see, without an APB access, so that the run goes on exactly as without it
+void Sim::print_progress() {
+  static const char kStates[] = "RQSXDC";
+  std::string qstates;
+  for (const auto& q : qch) qstates += kStates[q.state()];
+  uint64_t oldest = now;
+  size_t open = 0;
+  for (const auto& m : masters) {
+    oldest = std::min(oldest, m.oldest_live(now));
+    open += m.outstanding();
+  }
+  size_t memory = 0;
+  for (const auto& m : mems) memory += m.outstanding();
+  printf("progress %llu: q %s, %zu open, oldest %llu cycles, %llu done, memory %zu open, %llu reads %llu writes\n",
+         (unsigned long long)now, qstates.c_str(), open, (unsigned long long)(now - oldest),
+         (unsigned long long)completed, memory, (unsigned long long)(mems[0].reads_done + mems[1].reads_done +
+         mems[2].reads_done + mems[3].reads_done), (unsigned long long)(mems[0].writes_done + mems[1].writes_done +
+         mems[2].writes_done + mems[3].writes_done));
 }
 
 void Sim::run(uint64_t cycles) {

@@ -278,6 +278,7 @@ struct Options {
   bool verbose = false;
   bool no_bound = false;
   bool zero_init = false;
+  uint64_t progress = 0;  // cycles between progress lines, 0 for none
 };
 
 class Sim {
@@ -364,6 +365,7 @@ class Sim {
   void drive_apb();
   void sample_apb();
   void check_reset_outputs();
+  void print_progress();
   void note_bucket_word(int word, uint32_t value);
 
   uint64_t next_uid_ = 1;

@@ -52,7 +52,7 @@ static void on_terminate(int signal) {
 }
 
 static int usage() {
-  fprintf(stderr, "usage: tb TEST [--seed N] [--max-cycles N] [--verbose] | --list\n");
+  fprintf(stderr, "usage: tb TEST [--seed N] [--max-cycles N] [--progress N] [--verbose] | --list\n");
   return 2;
 }
 
@@ -86,6 +86,8 @@ int main(int argc, char** argv) {
       opt.zero_init = true;
     } else if (!strcmp(argv[i], "--no-bound")) {
       opt.no_bound = true;
+    } else if (!strcmp(argv[i], "--progress") && i + 1 < argc) {
+      opt.progress = strtoull(argv[++i], nullptr, 0);
     } else if (!strcmp(argv[i], "--max-cycles") && i + 1 < argc) {
       opt.max_cycles = strtoull(argv[++i], nullptr, 0);
     }

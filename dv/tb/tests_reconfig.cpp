@@ -282,6 +282,7 @@ IDL_TEST(power_cycle_many, 402, false) {
       std::advance(it, r.range(0, static_cast<int>(off.size()) - 1));
       const int slice = *it;
       snprintf(what, sizeof what, "round %d power-up of slice %d", round, slice);
+      printf("cycle %llu: %s\n", (unsigned long long)sim.now, what);
       power_up_and_check(sim, slice, what);
       off.erase(slice);
     } else {
@@ -289,6 +290,7 @@ IDL_TEST(power_cycle_many, 402, false) {
       do slice = r.range(0, sim.opt.num_slices - 1);
       while (off.count(slice));
       snprintf(what, sizeof what, "round %d power-down of slice %d", round, slice);
+      printf("cycle %llu: %s\n", (unsigned long long)sim.now, what);
       const uint32_t service = sim.in_service();
       const uint64_t denies = sim.qch[slice].denies;
       sim.power_down(slice);
@@ -349,7 +351,9 @@ IDL_TEST(policy_skew, 403, false) {
   while (__builtin_popcount(service) > kMinLive) {
     if (sim.now - start > 40ull * kPeriod) fail("policy powered down only to SLICE_SERVICE %#x", service);
     sim.run(512);
-    service = sim.in_service();
+    const uint32_t seen = sim.in_service();
+    if (seen != service) printf("cycle %llu: SLICE_SERVICE %#x\n", (unsigned long long)sim.now, seen);
+    service = seen;
   }
   // usage counters: the cold slices counted nothing, the total is the sum of the last period
   for (int attempt = 0; attempt < 3; attempt++) {
@@ -378,6 +382,8 @@ IDL_TEST(policy_skew, 403, false) {
   while ((service = sim.in_service()) != all_slices(sim)) {
     if (sim.now - phase2 > 60ull * kPeriod) fail("policy brought back only SLICE_SERVICE %#x", service);
     sim.run(512);
+    const uint32_t seen = sim.in_service();
+    if (seen != service) printf("cycle %llu: SLICE_SERVICE %#x\n", (unsigned long long)sim.now, seen);
   }
   sim.apb_write(IDL_REG_POLICY_CTRL, policy(0, 20) & ~IDL_POLICY_ENABLE);
   sim.wait_seq_idle(kSequenceLimit);

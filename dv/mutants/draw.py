@@ -317,7 +317,14 @@ def main():
     parser.add_argument("--total", type=int, default=30)
     parser.add_argument("--seed", default="idabel-llc")
     parser.add_argument("--dry-run", action="store_true", help="print the new rows only")
+    parser.add_argument("--unit", help="draw only for this unit")
+    parser.add_argument("--rows", type=int,
+                        help="with --unit: rows to add beyond those it has, half control, for killed rows retired as gone")
     args = parser.parse_args()
+    if args.rows is not None and not args.unit:
+        parser.error("--rows needs --unit")
+    if args.unit and args.unit not in [name for name, _, _ in UNITS]:
+        parser.error(f"no unit {args.unit}")
 
     header, rows, dropped = read_table(args.table)
     taken = {(row[1], row[4]) for row in rows + dropped}
@@ -333,10 +340,14 @@ def main():
         if count % 2:
             control += 1 if odd % 2 == 0 else 0
             odd += 1
+        if args.unit and name != args.unit:
+            continue
         wanted = {"control": control, "data": count - control}
         have = [row for row in rows if row[0].rsplit("-", 1)[0] == name]
         for row in have:
             wanted[row[3]] = wanted.get(row[3], 0) - 1
+        if args.rows is not None:
+            wanted = {"control": args.rows - args.rows // 2, "data": args.rows // 2}
         pool = candidates(name, patterns, args.seed)
         by_key = {f"{row['file']}:{row['line']}": row for row in pool}
         order = [by_key[key] for key in shuffle(list(by_key), f"{args.seed}:{name}")]

@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cstdarg>
 #include <cstdio>
+#include <ctime>
 #include <set>
 
 #include "idl_regs.h"
@@ -576,8 +577,8 @@ void Sim::print_progress() {
   }
   size_t memory = 0;
   for (const auto& m : mems) memory += m.outstanding();
-  printf("progress %llu: q %s, %zu open, oldest %llu cycles, %llu done, memory %zu open, %llu reads %llu writes\n",
-         (unsigned long long)now, qstates.c_str(), open, (unsigned long long)(now - oldest),
+  printf("progress %llu at %.0f s of CPU: q %s, %zu open, oldest %llu cycles, %llu done, memory %zu open, %llu reads %llu writes\n",
+         (unsigned long long)now, static_cast<double>(clock()) / CLOCKS_PER_SEC, qstates.c_str(), open, (unsigned long long)(now - oldest),
          (unsigned long long)completed, memory, (unsigned long long)(mems[0].reads_done + mems[1].reads_done +
          mems[2].reads_done + mems[3].reads_done), (unsigned long long)(mems[0].writes_done + mems[1].writes_done +
          mems[2].writes_done + mems[3].writes_done));

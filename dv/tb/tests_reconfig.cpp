@@ -23,8 +23,9 @@ constexpr uint64_t kSequenceLimit = 200000;  // cycles for one power-down, power
 constexpr uint64_t kStopLimit = 20000;       // cycles from RECONFIG_DONE of a power-down to Q_STOPPED
 constexpr uint64_t kRejectLimit = 400;       // cycles from a rejected CMD write to MOVE_REJECTED
 constexpr uint64_t kStallCycles = 2500;      // cycles a memory write stall holds a handoff
-// the usage period is set beyond any test, so every USAGE_LAST stays zero and the flip target of a
-// power-down is the lowest-numbered slice in service
+// The usage period is set beyond any test. It takes effect after the first period, which keeps the reset
+// length of 100,000 cycles, so up to then every USAGE_LAST stays zero and the flip target of a power-down is
+// the lowest-numbered slice in service.
 constexpr uint32_t kLongPeriod = 0xFFFFFFFFu;
 
 void begin(Sim& sim) {
@@ -68,7 +69,10 @@ SeqWatch wait_sequence(Sim& sim, uint64_t limit, const char* what) {
   const uint64_t start = sim.now;
   for (;;) {
     const uint32_t seq = sim.apb_read(IDL_REG_SEQ_STATUS);
-    if (watch.statuses.empty() || watch.statuses.back() != seq) watch.statuses.push_back(seq);
+    if (watch.statuses.empty() || watch.statuses.back() != seq) {
+      watch.statuses.push_back(seq);
+      if (sim.opt.progress) printf("cycle %llu: SEQ_STATUS %#x\n", (unsigned long long)sim.now, seq);
+    }
     const uint32_t irq = sim.apb_read(IDL_REG_IRQ_STATUS);
     if (irq & (IDL_IRQ_CMD_REFUSED | IDL_IRQ_MOVE_REJECTED)) fail("%s: refused or rejected (IRQ_STATUS %#x)", what, irq);
     if (irq & IDL_IRQ_RECONFIG_DONE) {
@@ -118,9 +122,12 @@ void check_return_order(const SeqWatch& watch, int slice, int slices, const char
   }
 }
 
-// after a power-down of s with every USAGE_LAST zero
-void check_after_power_down(Sim& sim, int slice, uint32_t service_before, const char* what) {
-  const int target = lowest_in_service(service_before, slice);
+// after a power-down of s with every USAGE_LAST zero, or with the flip target given; a period end during the
+// sequence can leave the buckets in either of two targets
+void check_after_power_down(Sim& sim, int slice, uint32_t service_before, const char* what, int target = -1,
+                            int other_target = -1) {
+  if (target < 0) target = lowest_in_service(service_before, slice);
+  if (other_target < 0) other_target = target;
   sim.wait_until([&] { return sim.qch[slice].state() == QChannelModel::kStopped; }, kStopLimit, "Q_STOPPED");
   const uint32_t seq = sim.apb_read(IDL_REG_SEQ_STATUS);
   if (seq & (IDL_SEQ_STATUS_BUSY | IDL_SEQ_STATUS_DENIED)) fail("%s: SEQ_STATUS %#x after an accepted power-down", what, seq);
@@ -128,7 +135,7 @@ void check_after_power_down(Sim& sim, int slice, uint32_t service_before, const 
   for (int b = 0; b < 256; b++) {
     if (table[b].state != IDL_BUCKET_STATE_NORMAL) fail("%s: bucket %d in state %d after the power-down", what, b, table[b].state);
     if (table[b].slice == slice) fail("%s: bucket %d still maps to powered-down slice %d", what, b, slice);
-    if (b % sim.opt.num_slices == slice && table[b].slice != target) {
+    if (b % sim.opt.num_slices == slice && table[b].slice != target && table[b].slice != other_target) {
       fail("%s: bucket %d flipped to slice %d, expected the least used slice %d", what, b, table[b].slice, target);
     }
   }
@@ -272,6 +279,17 @@ IDL_TEST(power_cycle_many, 402, false) {
   sim.per_cycle = [&] { traffic.tick(sim); };
   sim.run(2000);
 
+  // The first remap period keeps the reset length of 100,000 cycles, because the long period written at the
+  // start takes effect only from the next one. A run past its end flips to the least used slice by its counts.
+  auto least_used = [&](uint32_t service) {
+    const Usage usage = sim.read_usage();
+    int best = -1;
+    for (int s = 0; s < sim.opt.num_slices; s++) {
+      if (((service >> s) & 1) && (best < 0 || usage.last[s] < usage.last[best])) best = s;
+    }
+    return best;
+  };
+
   std::set<int> off;
   int denied = 0, stopped = 0;
   for (int round = 0; round < 12; round++) {
@@ -293,6 +311,8 @@ IDL_TEST(power_cycle_many, 402, false) {
       printf("cycle %llu: %s\n", (unsigned long long)sim.now, what);
       const uint32_t service = sim.in_service();
       const uint64_t denies = sim.qch[slice].denies;
+      const uint32_t others = service & ~(1u << slice);
+      const int target_before = least_used(others);
       sim.power_down(slice);
       const SeqWatch watch = wait_sequence(sim, kSequenceLimit, what);
       check_seq_log(watch, IDL_SEQ_KIND_POWER_DOWN, slice, what);
@@ -312,7 +332,7 @@ IDL_TEST(power_cycle_many, 402, false) {
         check_after_power_up(sim, slice, what);
       } else {
         stopped++;
-        check_after_power_down(sim, slice, service, what);
+        check_after_power_down(sim, slice, service, what, least_used(others), target_before);
         off.insert(slice);
       }
     }
@@ -332,7 +352,10 @@ IDL_TEST(power_cycle_many, 402, false) {
 // the off slices up, lowest first, until all are back.
 IDL_TEST(policy_skew, 403, false) {
   begin(sim);
-  constexpr uint32_t kPeriod = 4096;
+  // The shortest period the specification allows, so that each decision follows the last sequence soon.
+  constexpr uint32_t kPeriod = 1024;
+  // cycles for one policy power-down or power-up under the traffic, the wait for a period end included
+  constexpr uint64_t kPolicyLimit = 30000;
   constexpr int kMinLive = 12;
   const int slices = sim.opt.num_slices;
   auto policy = [&](int low, int high) {
@@ -341,15 +364,21 @@ IDL_TEST(policy_skew, 403, false) {
   };
   Traffic traffic(sim.opt.seed);
   traffic.lines = slice_pool(sim, 0x00ff, 512, kPoolLines);
-  sim.per_cycle = [&] { traffic.tick(sim); };
   sim.apb_write(IDL_REG_REMAP_PERIOD, kPeriod);
   sim.apb_write(IDL_REG_POLICY_CTRL, policy(2, 100));
+
+  // A REMAP_PERIOD write takes effect from the next period, so the first period keeps the reset length of
+  // 100,000 cycles and the policy first decides at its end. The traffic starts one short period before that
+  // end, which gives slices 8 to 15 the same counts of zero.
+  const uint64_t first_end = sim.reset_end + IDL_REMAP_PERIOD_RESET;
+  if (sim.now + kPeriod < first_end) sim.run(first_end - kPeriod - sim.now);
+  sim.per_cycle = [&] { traffic.tick(sim); };
 
   // phase 1: cold slices go down to MIN_LIVE in service
   const uint64_t start = sim.now;
   uint32_t service = all_slices(sim);
   while (__builtin_popcount(service) > kMinLive) {
-    if (sim.now - start > 40ull * kPeriod) fail("policy powered down only to SLICE_SERVICE %#x", service);
+    if (sim.now - start > 4 * kPolicyLimit) fail("policy powered down only to SLICE_SERVICE %#x", service);
     sim.run(512);
     const uint32_t seen = sim.in_service();
     if (seen != service) printf("cycle %llu: SLICE_SERVICE %#x\n", (unsigned long long)sim.now, seen);
@@ -380,7 +409,7 @@ IDL_TEST(policy_skew, 403, false) {
   traffic.lines = slice_pool(sim, 0x0f00, 512, kPoolLines + 0x20000);
   const uint64_t phase2 = sim.now;
   while ((service = sim.in_service()) != all_slices(sim)) {
-    if (sim.now - phase2 > 60ull * kPeriod) fail("policy brought back only SLICE_SERVICE %#x", service);
+    if (sim.now - phase2 > 4 * kPolicyLimit) fail("policy brought back only SLICE_SERVICE %#x", service);
     sim.run(512);
     const uint32_t seen = sim.in_service();
     if (seen != service) printf("cycle %llu: SLICE_SERVICE %#x\n", (unsigned long long)sim.now, seen);

@@ -40,16 +40,25 @@ TOP_TEST_CPU_full ?= 4800
 TOP_TEST_CPU_small ?= 1800
 TOP_TEST_TIMEOUT ?= 28800
 
+# Tests with a budget of their own. The policy makes its first decision at the end of the first remap period,
+# which keeps the reset length of 100,000 cycles, and twelve power rounds with their returns take as long.
+TOP_TEST_CPU_policy_skew ?= 3600
+TOP_TEST_CPU_power_cycle_many ?= 3600
+top_cpu = $(or $(TOP_TEST_CPU_$(2)),$(TOP_TEST_CPU_$(1)))
+
 # test names by the build they need, from their registrations; the report checks them against --list
 TOP_REGISTERED := $(shell sed -n 's/^IDL_TEST(\([A-Za-z0-9_]*\), *[0-9]*, *\([a-z]*\)).*/\1:\2/p' dv/tb/tests*.cpp)
 TOP_TESTS_full := $(patsubst %:true,%,$(filter %:true,$(TOP_REGISTERED)))
 TOP_TESTS_small := $(patsubst %:false,%,$(filter %:false,$(TOP_REGISTERED)))
 
-# Longest first, so that none of them starts last: the named tests lead, in this order, then the known
-# failures, which may run to their CPU budget, then the rest. The full-size throughput test and the full
+# Longest first, so that none of them starts last: the named tests lead, in the order of their CPU time in
+# the last full run, then the known failures, which may run to their CPU budget, then the rest. The full-size throughput test and the full
 # build before it are the longest chain of a run.
 TOP_FIRST_full ?= throughput reconfig_under_traffic
-TOP_FIRST_small ?= ecc_lock_victim_address ecc_lock_victim_fill_early ecc_lock_victim_fill_late ecc_lock_victim_write
+TOP_FIRST_small ?= policy_skew power_cycle_many hitclass_reserve_lru rsv_disable_under_traffic walk_whole_slice \
+  rsv_enable_under_traffic rsv_enable_classes ecc_evict_log hitclass_normal atomic_reserve reset_mid_power_down \
+  hitclass reset_mid_power_up atomic_ecc_lock_walk power_down_full_reserve ecc_lock_victim_fill_early \
+  ecc_lock_victim_fill_late power_down_atomic_in_mshr
 TOP_KNOWN_NAMES := $(shell awk '{ print $$1 }' $(TOP_KNOWN))
 top_named = $(foreach t,$(TOP_FIRST_$(1)),$(filter $(t),$(TOP_TESTS_$(1))))
 top_known = $(filter-out $(TOP_FIRST_$(1)),$(filter $(TOP_KNOWN_NAMES),$(TOP_TESTS_$(1))))
@@ -61,10 +70,10 @@ TOP_RESULTS_small := $(patsubst %,$(TOP_BUILD)/logs/%.rc,$(call top_order,small)
 .PHONY: $(TOP_RESULTS_full) $(TOP_RESULTS_small)
 
 $(TOP_RESULTS_full): $(TOP_BUILD)/logs/%.rc: $(TOP_BUILD)/full/tb
-	@dv/run_top_tests.sh run $(TOP_BUILD) full $* $(TOP_TEST_CPU_full) $(TOP_TEST_TIMEOUT)
+	@dv/run_top_tests.sh run $(TOP_BUILD) full $* $(call top_cpu,full,$*) $(TOP_TEST_TIMEOUT)
 
 $(TOP_RESULTS_small): $(TOP_BUILD)/logs/%.rc: $(TOP_BUILD)/small/tb
-	@dv/run_top_tests.sh run $(TOP_BUILD) small $* $(TOP_TEST_CPU_small) $(TOP_TEST_TIMEOUT)
+	@dv/run_top_tests.sh run $(TOP_BUILD) small $* $(call top_cpu,small,$*) $(TOP_TEST_TIMEOUT)
 
 top-tests: top-tests-full top-tests-small
 

@@ -5,7 +5,8 @@
 # line that is gone and a wall-clock time-out are not kills: the row did not run.
 #
 # A survivor listed in equivalent.tsv (id, module, signals left unmatched, reason)
-# is checked by eqy, module against module; a proof makes it equivalent.
+# is checked by eqy, module against module; a proof makes it equivalent. The module
+# may have interface ports.
 #
 # usage: dv/mutants/run.sh [-b] [-e EQUIVALENT] [-j JOBS] [-s FIFO] [-t SECONDS] [-w WAIVED] TABLE [UNIT...]
 # Only rows of the units named run; with none named, every row runs. With -b the
@@ -50,7 +51,7 @@ prove() {
       tree=$root
       [ $side = gate ] && tree=$copy
       echo "[$side]"
-      echo "read_slang $(echo "$files" | sed "s|^|$tree/|" | tr '\n' ' ') --top $module"
+      echo "read_slang --allow-toplevel-iface-ports $(echo "$files" | sed "s|^|$tree/|" | tr '\n' ' ') --top $module"
       echo "prep -top $module"
       echo "memory_map"
       echo

@@ -809,7 +809,15 @@ IDL_TEST(throughput, 141, true) {
 IDL_TEST(hit_latency, 151, true) {
   start(sim);
   const std::vector<uint64_t> lines = spread_lines(32, kBase / kLineBytes + 0x300000);
-  for (uint64_t line : lines) run_one(sim, sim.read(0, 0, line * kLineBytes, 1, 5));
+  std::vector<TxnP> warm;
+  for (uint64_t line : lines) {
+    warm.push_back(sim.read(0, 0, line * kLineBytes, 1, 5));
+    sim.submit(warm.back());
+  }
+  auto all_done = [](const std::vector<TxnP>& txns) {
+    return std::all_of(txns.begin(), txns.end(), [](const TxnP& x) { return x->done; });
+  };
+  sim.wait_until([&] { return all_done(warm); }, 200000, "the fills of the hit lines");
   sim.run(200);
   uint64_t worst = 0;
   for (size_t i = 0; i < lines.size(); i++) {
@@ -820,21 +828,25 @@ IDL_TEST(hit_latency, 151, true) {
   printf("hit latency: %llu cycles (target <= 20)\n", (unsigned long long)worst);
   if (worst > 20) fail("read hit latency %llu cycles above the 20-cycle target", (unsigned long long)worst);
 
-  // indirect hits: thirteen lines through a set push the first into its group's reserve row
+  // indirect hits: thirteen lines through a set push the first into its group's reserve row. The eight sets
+  // lie in eight slices, so their fills run side by side, each set's in its own order.
   TagModel tags(sim.opt.num_slices, sim.opt.sets, true);
   uint64_t worst_indirect = 0;
-  for (int k = 0; k < 8; k++) {
-    const int slice = (3 * k + 1) % sim.opt.num_slices;
-    const int set = 40 + 5 * k;
-    const uint64_t from = kBase / kLineBytes + 0x380000;
-    for (int i = 0; i <= kWays; i++) {
-      const uint64_t line = line_in(sim, slice, set, i, from);
-      run_one(sim, sim.read(0, 0, line * kLineBytes, 1, 5));
-      sim.wait_until([&] { for (auto& m : sim.mems) if (!m.idle()) return false; return true; }, 5000, "memory idle");
-      sim.run(60);
-      tags.access(line, false, 0);
+  const uint64_t from = kBase / kLineBytes + 0x380000;
+  auto set_line = [&](int k, int i) { return line_in(sim, (3 * k + 1) % sim.opt.num_slices, 40 + 5 * k, i, from); };
+  for (int i = 0; i <= kWays; i++) {
+    std::vector<TxnP> fills;
+    for (int k = 0; k < 8; k++) {
+      fills.push_back(sim.read(0, 0, set_line(k, i) * kLineBytes, 1, 5));
+      sim.submit(fills.back());
     }
-    const uint64_t first = line_in(sim, slice, set, 0, from);
+    sim.wait_until([&] { return all_done(fills); }, 200000, "the fills of the reserve rows");
+    sim.wait_until([&] { for (auto& m : sim.mems) if (!m.idle()) return false; return true; }, 5000, "memory idle");
+    sim.run(60);
+    for (int k = 0; k < 8; k++) tags.access(set_line(k, i), false, 0);
+  }
+  for (int k = 0; k < 8; k++) {
+    const uint64_t first = set_line(k, 0);
     if (!tags.in_reserve(first)) fail("harness: line %#llx not pushed into reserve storage", (unsigned long long)first);
     TxnP x = run_one(sim, sim.read(k % kPorts, 1, first * kLineBytes, 1, 5));
     if (tags.access(first, false, 0) != kIndirectHit) fail("harness: model does not predict an indirect hit");

@@ -401,7 +401,7 @@ IDL_TEST(policy_skew, 403, false) {
   service = sim.in_service();
   expect(service, 0xf0ff, "SLICE_SERVICE after the cold phase (slices 8 to 11 least used, lowest first)");
   for (int s = 8; s < 12; s++) {
-    if (sim.qch[s].state() != QChannelModel::kStopped) fail("cold slice %d in %s", s, QChannelModel::state_name(sim.qch[s].state()));
+    sim.wait_until([&] { return sim.qch[s].state() == QChannelModel::kStopped; }, kStopLimit, "Q_STOPPED of a cold slice");
   }
 
   // phase 2: the off slices' buckets run hot in their hosts

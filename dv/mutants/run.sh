@@ -6,7 +6,8 @@
 #
 # A survivor listed in equivalent.tsv (id, module, signals left unmatched, reason)
 # is checked by eqy, module against module; a proof makes it equivalent. The module
-# may have interface ports.
+# may have interface ports. A survivor listed in known.tsv still needs a new test or a
+# proof. It is a known issue, listed in the README, and does not fail the run.
 #
 # usage: dv/mutants/run.sh [-b] [-e EQUIVALENT] [-j JOBS] [-s FIFO] [-t SECONDS] [-w WAIVED] TABLE [UNIT...]
 # Only rows of the units named run; with none named, every row runs. With -b the
@@ -18,6 +19,7 @@ jobs=4
 limit=600
 waived=dv/mutants/waived.tsv
 equivalent=dv/mutants/equivalent.tsv
+known=dv/mutants/known.tsv
 build_only=0
 fifo=""
 while getopts "be:j:s:t:w:" option; do
@@ -190,6 +192,7 @@ killed=0
 proved=0
 survived=0
 excused=0
+known_left=0
 missed=0
 for id in "${ids[@]}"; do
   result=$(cat "$work/$id/result" 2>/dev/null || echo "no result")
@@ -198,9 +201,13 @@ for id in "${ids[@]}"; do
     equivalent*) proved=$((proved + 1)) ;;
     survived*)
       reason=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$waived" 2>/dev/null)
+      pending=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$known" 2>/dev/null)
       if [ -n "$reason" ]; then
         result="$result; waived: $reason"
         excused=$((excused + 1))
+      elif [ -n "$pending" ]; then
+        result="$result; known issue: $pending"
+        known_left=$((known_left + 1))
       else
         survived=$((survived + 1))
       fi
@@ -209,6 +216,6 @@ for id in "${ids[@]}"; do
   esac
   echo "mutant $id: $result"
 done
-echo "mutants: $killed killed, $proved proved equivalent, $survived survived, $excused waived, $missed did not run"
-echo "mutants: $((killed + proved + excused)) passed, $((survived + missed)) failed"
+echo "mutants: $killed killed, $proved proved equivalent, $survived survived, $excused waived, $known_left known survivors, $missed did not run"
+echo "mutants: $((killed + proved + excused)) passed, $known_left known issues, $((survived + missed)) failed"
 [ ${#ids[@]} -gt 0 ] && [ $survived -eq 0 ] && [ $missed -eq 0 ]

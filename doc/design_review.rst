@@ -6,7 +6,7 @@ failing case that the review showed, its severity, the change made, and the run 
 DR-1 to DR-12 come from the review of the first plan, rows SR-1 to SR-5 from the review of the bucket handoff,
 rows SR-6 to SR-9 from later changes to the slice, and rows DR-13 to DR-28 from the review of the register
 map, usage policy, sequencer, walks, hold queues and atomics. Rows DR-29, DR-31, DR-32 and DR-33 settle cases that tests needed,
-and row DR-30 comes from the analysis of a failing test. ``make model`` runs the Murphi models, and each fix
+and rows DR-30 and DR-34 come from the analysis of failing tests. ``make model`` runs the Murphi models, and each fix
 in them has a constant that reproduces its counterexample when turned off. Tests named as planned are directed
 top-level tests that are not yet in the suite. A fix that the RTL does not carry yet is listed among the known
 issues of the README.
@@ -411,3 +411,17 @@ issues of the README.
      - Specification changed. A power-up or return shows the lowest home bucket of its slice until its
        first bucket moves.
      - ``deny_then_return``
+   * - DR-34
+     - Eight ports read one line that atomics keep updating, or each write 8 bytes of one dirty line every
+       20 cycles. Once one request to the line replays, every new request to it replays into the table
+       behind it. The oldest entry re-enters right behind such a new request, finds it replayed at stage 5
+       and replays as well, so the line passes stage 4 once in 13 cycles, and same-line entries re-enter one
+       at a time, four cycles apart at best. The line is served below its arrival rate, and requests accepted
+       before a power-down wait over 2,000 cycles before it starts.
+     - medium
+     - Specification changed. A table entry does not replay on a younger request that replayed ahead of it.
+       Same-line entries re-enter in consecutive cycles, each held back only by older entries that still wait
+       in the table, and the checks of stages 4 and 5 keep them in order in the pipeline. An entry that
+       replayed only on the operation ahead of it re-enters after one cycle.
+     - ``unit-tag_pipe`` (ordered replays, same set and line, busy line), ``sr5_busy_line_drain`` and
+       ``drain_hot_line_atomics`` (completion bound on every transaction, still missed during the drain)

@@ -952,9 +952,12 @@ Slice rules that the handoff relies on
 Stage 4 is the ordering point of a line. The following rules keep the order of each line through replays,
 drains and errors.
 
-* A request that replays keeps its entry in the replay table until it passes stage 4. Every request, new or
-  replaying, replays while an older request to its line is in the replay table. Same-line entries re-enter
-  oldest first. An entry inserted later, such as a write sent back by its ECC result, takes its place by age.
+* A request that replays keeps its entry in the replay table until it passes stage 4. A new request replays
+  while any request to its line is in the replay table. An entry replays while an older entry of its line waits
+  in the table, or when the older entry ahead of it in the pipeline replays. Same-line entries re-enter oldest
+  first, in consecutive cycles if they are ready. An entry that replayed only on the operation ahead of it
+  re-enters without waiting. An entry inserted later, such as a write sent back by its ECC result, takes its
+  place by age.
 * A partial write or atomic that hits a clean line locks the line from its stage 4 pass until its data-array
   read reports the ECC result. Later requests to the line replay meanwhile. If the result is uncorrectable, the
   line is invalidated and the request replays as a miss, ahead of the requests that waited on the lock. It was

@@ -50,7 +50,8 @@ module idl_tag_pipe_replay_chk
           end
         end
       end
-      if (valid[i] && older[i][issue_idx] && (entry_req[i].line == entry_req[issue_idx].line)) begin
+      if (valid[i] && pending[i] && older[i][issue_idx] &&
+          (entry_req[i].line == entry_req[issue_idx].line)) begin
         issue_jumps = 1'b1;
       end
     end

@@ -110,6 +110,8 @@ module idl_tag_pipe
   way_t s4_hit_way;
   fill_choice_t s4_choice;
   logic s4_order_block;
+  logic s4_older_block;
+  logic s4_s5_block;
   logic s4_mshr_match;
   mshr_idx_t s4_mshr_idx;
   logic s4_mshr_read_ok;
@@ -222,6 +224,8 @@ module idl_tag_pipe
   logic [TableCountW-1:0] table_count;
   logic table_empty;
   logic table_search_hit;
+  logic table_s3_first;
+  logic table_s4_first;
   logic table_requeue_member;
   mshr_idx_t table_requeue_batch;
   pipe_decision_t s4_dec;
@@ -234,6 +238,9 @@ module idl_tag_pipe
   logic grant_walk;
   logic grant_new;
 
+  // A request that replayed on the op just ahead of it returns after one cycle, because that
+  // op has settled by the time it is back at stage 4. The one cycle keeps it pending while a
+  // younger entry of its line, issued just behind it, searches the table at stage 3.
   idl_tag_pipe_replay #(
       .ENTRIES(REPLAY_ENTRIES),
       .DELAY  (REPLAY_DELAY)
@@ -244,10 +251,16 @@ module idl_tag_pipe
       .search_from_table(s3_op.src == PSRC_REPLAY),
       .search_idx       (s3_op.replay_idx),
       .search_hit       (table_search_hit),
+      .ahead_idx        (s5_op.replay_idx),
+      .s3_idx           (s3_op.replay_idx),
+      .s4_idx           (s4_op.replay_idx),
+      .s3_before_ahead  (table_s3_first),
+      .s4_before_ahead  (table_s4_first),
       .insert           (s4_valid && s4_dec.replay && (s4_op.src == PSRC_NEW)),
       .insert_req       (s4_op.req),
       .requeue          (s4_valid && s4_dec.replay && (s4_op.src == PSRC_REPLAY)),
       .requeue_idx      (s4_op.replay_idx),
+      .requeue_now      (s4_older_block || s4_s5_block),
       .release_entry    (s4_valid && s4_dec.pass && (s4_op.src == PSRC_REPLAY)),
       .release_idx      (s4_op.replay_idx),
       .requeue_member   (table_requeue_member),
@@ -554,9 +567,22 @@ module idl_tag_pipe
   assign s3_wbb_fresh = wbb_alloc.valid && !wbb_alloc.merge &&
       (wbb_alloc.alloc.line == s3_op.req.line);
 
+  // A request that replayed changed nothing but the replay table. A table entry behind it in
+  // the pipe that is older, which every entry is against a new request, does not replay on it.
+  logic s5_request_replay;
+  logic s3_passes_s5;
+  logic s4_passes_s5;
+
+  assign s5_request_replay = s5_valid && s5_dec.replay &&
+      ((s5_op.src == PSRC_NEW) || (s5_op.src == PSRC_REPLAY));
+  assign s3_passes_s5 = s5_request_replay && (s3_op.src == PSRC_REPLAY) &&
+      ((s5_op.src == PSRC_NEW) || table_s3_first);
+  assign s4_passes_s5 = s5_request_replay && (s4_op.src == PSRC_REPLAY) &&
+      ((s5_op.src == PSRC_NEW) || table_s4_first);
+
   // the op in stage 5 has issued, but the status vectors show it only next cycle
   assign s3_older_block = s5_valid &&
-      ((s5_dec.line_effect && (s5_op.req.line == s3_op.req.line)) ||
+      ((s5_dec.line_effect && !s3_passes_s5 && (s5_op.req.line == s3_op.req.line)) ||
        (s5_dec.victim_valid && (s5_dec.victim_line == s3_op.req.line)));
 
   // victim of a fill and way of a hit
@@ -598,6 +624,7 @@ module idl_tag_pipe
     s4_hit_way <= s3_hit_way;
     s4_choice <= s3_choice;
     s4_order_block <= table_search_hit || lock_search_hit || s3_older_block;
+    s4_older_block <= s3_older_block;
     s4_mshr_match <= s3_mshr_match;
     s4_mshr_idx <= s3_mshr_idx;
     s4_mshr_read_ok <= s3_mshr_read_ok;
@@ -611,7 +638,6 @@ module idl_tag_pipe
 
   // stage 4: decide and reserve
   tag_row_t s4_row_fwd;
-  logic s4_s5_block;
   logic [DA_BANKS-1:0] bank_credit_ok;
   logic [RowW-1:0] s4_new_row_bits;
 
@@ -622,7 +648,7 @@ module idl_tag_pipe
   // whole row, so the op replays rather than acting on a stale hit.
   assign s4_s5_block = s5_valid &&
       ((s5_dec.tag_change && (s5_set == s4_set)) ||
-       (s5_dec.line_effect && (s5_op.req.line == s4_op.req.line)) ||
+       (s5_dec.line_effect && !s4_passes_s5 && (s5_op.req.line == s4_op.req.line)) ||
        (s5_dec.victim_valid && (s5_dec.victim_line == s4_op.req.line)));
 
   always_comb begin

@@ -17,11 +17,19 @@ module idl_tag_pipe_replay
     input  logic       [IdxW-1:0] search_idx,
     output logic                  search_hit,
 
+    // age of the entry in stage 5 against those in stages 3 and 4
+    input  logic [IdxW-1:0] ahead_idx,
+    input  logic [IdxW-1:0] s3_idx,
+    input  logic [IdxW-1:0] s4_idx,
+    output logic            s3_before_ahead,
+    output logic            s4_before_ahead,
+
     // stage 4 outcome
     input logic                 insert,
     input line_req_t            insert_req,
     input logic                 requeue,
     input logic      [IdxW-1:0] requeue_idx,
+    input logic                 requeue_now,
     input logic                 release_entry,
     input logic      [IdxW-1:0] release_idx,
     output logic                requeue_member,
@@ -74,6 +82,9 @@ module idl_tag_pipe_replay
     end
   end
 
+  assign s3_before_ahead = older[s3_idx][ahead_idx];
+  assign s4_before_ahead = older[s4_idx][ahead_idx];
+
   assign requeue_member = batch[requeue_idx];
   assign requeue_batch = batch_idx[requeue_idx];
 
@@ -89,21 +100,23 @@ module idl_tag_pipe_replay
     end
   end
 
+  // An entry from the table is held back only by older entries of its line that still wait
+  // here. One that was issued ahead of it is in the pipe, and stages 4 and 5 order the two.
   always_comb begin
     search_hit = 1'b0;
     for (int i = 0; i < ENTRIES; i++) begin
-      if (search_match[i] && (!search_from_table || older[i][search_idx])) begin
+      if (search_match[i] && (!search_from_table || (older[i][search_idx] && pending[i]))) begin
         search_hit = 1'b1;
       end
     end
   end
 
-  // an entry issues only when no older entry of its line is left
+  // an entry issues only when every older entry of its line has issued before it
   always_comb begin
     for (int j = 0; j < ENTRIES; j++) begin
       eligible[j] = valid[j] && pending[j] && (cooldown[j] == '0) && !batch_held[j];
       for (int i = 0; i < ENTRIES; i++) begin
-        if (valid[i] && older[i][j] && same[i][j]) begin
+        if (valid[i] && pending[i] && older[i][j] && same[i][j]) begin
           eligible[j] = 1'b0;
         end
       end
@@ -172,7 +185,7 @@ module idl_tag_pipe_replay
 
       if (requeue) begin
         pending[requeue_idx]  <= 1'b1;
-        cooldown[requeue_idx] <= DelayW'(DELAY);
+        cooldown[requeue_idx] <= requeue_now ? DelayW'(1) : DelayW'(DELAY);
       end
 
       if (release_entry) begin

@@ -1793,7 +1793,7 @@ module tb_tag_pipe;
           @(negedge clk);
           cfg_draining = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
                           $urandom} & {8{$urandom}};
-          wbb_cap = ($urandom_range(0, 2) == 0) ? 6 : WBB_ENTRIES;
+          wbb_cap = ($urandom_range(0, 2) == 0) ? 4 : WBB_ENTRIES;
         end
       end
     join

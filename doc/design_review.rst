@@ -29,7 +29,7 @@ issues of the README.
        requests replay behind it. Same-line entries re-enter oldest first, and an entry is freed only when its
        request passes stage 4.
      - ``make model`` (``slice_pipe``, ``FIX_DR1`` and ``FIX_REPLAY_KEEP``), top-level test ``dr1``, tag pipeline
-       testbench, planned ``dr1_replay_reentry_ecc``
+       testbench, top-level test ``dr1_replay_reentry_ecc``
    * - DR-2
      - A dirty line waits in the write-back buffer and a partial write to it misses. Its fetch overtakes the
        write-back and merges into old memory data, and the dirty bytes are lost.
@@ -52,21 +52,21 @@ issues of the README.
      - Separate walker slots for the normal ways and the reserve row, 32 write-back entries reserved at stage
        4, and a slot that cannot reserve all it needs replays.
      - ``make model`` (``slice_pipe``, ``FIX_DR4``), ``unit-slice`` (walker admission phase),
-       ``unit-tag_pipe`` (walker slots under traffic), planned ``dr4_walker_wbb_reserve``
+       ``unit-tag_pipe`` (walker slots under traffic), top-level test ``dr4_walker_wbb_reserve``
    * - DR-5
      - A dirty line of a moving bucket sits in the old slice's write-back buffer when the walk ends. The bucket
        flips and a read at the new slice fetches old data before the write-back.
      - high
      - The walk finishes only when every write-back entry present at its last slot has been taken by the
        memory port.
-     - ``make model`` (``handoff``, ``FIX_DR5``), ``unit-slice`` (memory checked at every walk end), planned
-       ``dr5_walk_fence``
+     - ``make model`` (``handoff``, ``FIX_DR5``), ``unit-slice`` (memory checked at every walk end), top-level
+       test ``dr5_walk_fence``
    * - DR-6
      - Requests leaving a hold queue were not counted, so their retirements drove the in-flight counter below
        zero and a later move of the bucket hung or flipped early.
      - high
      - A hold-queue departure increments the counter like a routed request.
-     - ``make model`` (``handoff``, ``FIX_DR6``), planned ``dr6_hold_departure_count``
+     - ``make model`` (``handoff``, ``FIX_DR6``), top-level test ``dr6_hold_departure_count``
    * - DR-7
      - An atomic over an uncorrectable word rewrote it with fresh check bits, and a draining write to a clean
        line with an uncorrectable word sent the poisoned line to memory over its good copy.
@@ -75,15 +75,15 @@ issues of the README.
        In a dirty line such an atomic gets SLVERR and changes nothing. A clean draining write-through sends
        only its own bytes.
      - top-level tests ``ecc_clean_partial_write``, ``ecc_dirty_partial_write``, ``ecc_evict_poison``; the
-       atomic cases in ``unit-data_array``; atomics at the top in ``ecc_atomic``; the drain not yet covered,
-       planned ``dr7_drain_double_error``
+       atomic cases in ``unit-data_array``; atomics at the top in ``ecc_atomic``; the drain in
+       ``drain_double_error``
    * - DR-8
      - A firmware move targets a slice that is being powered down, so the slice powers off owning the bucket
        and its lines, or a move targets a slice still initializing its tags.
      - high
      - Buckets move only between slices in service, a sequence locks its slice from step 1, Q-channel entry
        needs no bucket mapped to the slice, and a rejected move sets ``MOVE_REJECTED``.
-     - ``make model`` (``handoff``, ``FIX_DR8``), planned ``dr8_move_races_power_down``
+     - ``make model`` (``handoff``, ``FIX_DR8``), top-level test ``dr8_move_races_power_down``
    * - DR-9
      - A 256-bit response path per slice into ports taking one beat per cycle saturates near 0.77 of the port
        rate, under the 85% throughput target.
@@ -96,7 +96,7 @@ issues of the README.
      - high
      - One queue per downstream port in each slice, a port hash that spreads a set's ways, and a minimum grant
        share and reserved trackers for a draining slice's write-backs.
-     - not yet covered, planned ``perf_drain_under_traffic``
+     - top-level tests ``perf_drain_under_traffic`` (reduced build) and ``reconfig_under_traffic`` (full size)
    * - DR-11
      - 4 x 128 memory trackers carry 1.7 lines per cycle at 300 cycles, so only about 32 miss entries per
        slice can be in flight.
@@ -124,14 +124,14 @@ issues of the README.
        the old slice and stays there after the flip.
      - high
      - The mask bit stays set from DRAINING through HELD until the flip.
-     - ``make model`` (``handoff``, ``FIX_MASK_HELD``), planned ``sr2_mask_until_flip``
+     - ``make model`` (``handoff``, ``FIX_MASK_HELD``), top-level test ``sr2_mask_until_flip``
    * - SR-3
      - A request that saw HELD is still in the crossbar when the bucket flips with an empty hold queue. The
        bucket returns to NORMAL and frees the queue, and the request reaches a queue no longer held for it.
      - high
      - Each bucket counts its requests bound for the hold queue from lookup until the new slice's input takes
        them, and returns to NORMAL only at zero.
-     - ``make model`` (``handoff``, ``FIX_HOLD_BOUND``), planned ``sr3_hold_bound_in_crossbar``
+     - ``make model`` (``handoff``, ``FIX_HOLD_BOUND``), top-level test ``sr3_hold_bound_in_crossbar``
    * - SR-4
      - A partial write hits a clean line with an uncorrectable word and a younger write to the line follows.
        The ECC result invalidates the line after the younger write merged, the older write is redone as a miss,
@@ -148,8 +148,8 @@ issues of the README.
      - high
      - Later writes merge into the line's waiting write-through entry, a request blocked by its line holds no
        memory tracker, and a waiting walker slot collects freed write-back entries until it has enough.
-     - ``unit-slice`` (busy line and walker admission phases), ``unit-tag_pipe`` (busy line phase), planned
-       ``sr5_busy_line_drain``
+     - ``unit-slice`` (busy line and walker admission phases), ``unit-tag_pipe`` (busy line phase), top-level
+       test ``sr5_busy_line_drain``
    * - SR-6
      - A fill whose only allowed way holds a line locked by a partial write replays until the lock ends. The
        write's ECC result is uncorrectable, so the lock ends only when the write runs again as a miss, which
@@ -249,8 +249,8 @@ issues of the README.
      - medium
      - Specification changed. A firmware walk is never cut short, and the walk of a power-down, return or
        move starts on that slice only when the firmware walk has finished.
-     - planned ``fw_walk_races_power_down`` (a firmware walk started before a power-down, a move and a return,
-       with WALK_DONE, RECONFIG_DONE and the memory image checked), ``unit-reconfig`` for the step order,
+     - top-level test ``fw_walk_races_power_down`` (a firmware walk started before a power-down, a return and a
+       move, with WALK_DONE, RECONFIG_DONE and the memory image checked), ``unit-reconfig`` for the step order,
        with a firmware walk started before a power-down, a move and a return on the slice they walk
    * - DR-18
      - A remap period ends in cycle P, and an APB write to ``CMD`` that moves bucket b to slice 4 completes

@@ -151,8 +151,10 @@ again and travels with a move. The unit testbench of the data array uses the sam
    * - ``hitclass``, ``hitclass_normal``
      - exact hit class and miss count on serialized traffic, partition masks changed and emptied
    * - ``hitclass_reserve_lru``
-     - exact hit class and counters, SWAP and MOVE among them, on serialized traffic that overflows reserve
-       rows
+     - exact hit class, counters and lines written to memory on serialized traffic over one fellow group in
+       each of two slices: one set filled, then 20 more of its lines pushed through it so that the reserve
+       row fills in entry order and overflows, indirect hits, the other three sets pushing victims into the
+       full row, then random accesses over 76 lines of each group; at least 16 rows overflow
    * - ``atomic_reserve``
      - atomics on every access that meets a line in reserve storage, on serialized traffic: indirect hit,
        returned value, exact classes and counters
@@ -161,6 +163,11 @@ again and travels with a move. The unit testbench of the data array uses the sam
        disable walk in between: exact classes and counters against the tag model, indirect hits while off
    * - ``dr1``, ``dr2``, ``dr3``, ``dr11``, ``dr12``
      - the design review cases of the same names
+   * - ``dr1_replay_reentry_ecc``
+     - a partial write to a clean line with an uncorrectable word that it does not cover, sent back by its ECC
+       result to run as a miss, then a read issued 0 to 15 cycles after its B or a same-ID write to its bytes
+       issued 0 to 27 cycles after it, one line per case: data, ``ECC_UNCORR`` counting the one bad read, and
+       the final image
    * - ``ecc_single``, ``ecc_double_read``, ``ecc_single_merge``
      - corrected and uncorrectable data on reads and merges, counters, log, interrupt
    * - ``ecc_clean_partial_write``, ``ecc_dirty_partial_write``, ``ecc_dirty_covering_write``,
@@ -224,6 +231,11 @@ again and travels with a move. The unit testbench of the data array uses the sam
    * - ``walk_clean_range``, ``walk_clean_inv_range``, ``walk_bucket_mask``, ``walk_whole_slice``
      - walks by range, bucket mask and whole slice, without and with traffic: lines written, WRITEBACK,
        memory image, hits and misses afterwards, a second walk that writes nothing, the steal rate
+   * - ``fw_walk_races_power_down``
+     - a firmware walk at STEAL 15 started just before a power-down of its slice, the return of buckets out
+       of the slice it walks and a firmware move out of it, under light traffic: no bucket HELD or flipped
+       while the firmware walk runs, WALK_DONE with memory holding the walked lines, then RECONFIG_DONE, and
+       no WALK_DONE or ``WALK_STATUS`` bit from the sequence's own walk
    * - ``walk_refused_busy``
      - walk starts refused on a busy slice, with OP 0, during a sequence and out of service, walks of two
        slices at once
@@ -251,20 +263,6 @@ again and travels with a move. The unit testbench of the data array uses the sam
    * - ``power_down_full_reserve``
      - power-down under traffic of a slice whose normal and reserve storage hold only dirty lines, then the
        memory image; the drain time is printed and is compared with target 3 only on the full-size build
-
-Planned tests
--------------
-
-These cases are stated in the specification and in the design review table. Their tests wait for the units
-they exercise.
-
-.. list-table::
-   :header-rows: 1
-
-   * - test
-     - case
-   * - ``dr1_replay_reentry_ecc``
-     - the remaining counterexample of the pipeline model
 
 Formal proofs
 -------------

@@ -72,7 +72,7 @@ static int rsv_victim(uint16_t bits) {
 }
 
 TagModel::TagModel(int num_slices, int sets, bool reserve_enabled)
-    : num_slices_(num_slices), sets_(sets), reserve_enabled_(reserve_enabled) {
+    : num_slices_(num_slices), sets_(sets), reserve_enabled_(num_slices, reserve_enabled) {
   reset();
 }
 
@@ -84,7 +84,19 @@ void TagModel::reset() {
   }
   masks_.fill(0xfff);
   counts_.assign(num_slices_, {});
-  reserve_lru_used_ = false;
+  reserve_evictions_ = 0;
+  writebacks_.clear();
+}
+
+void TagModel::write_back(int slice, const Way& way) {
+  counts_[slice][kEvWriteback]++;
+  writebacks_.push_back(way.line);
+}
+
+std::vector<uint64_t> TagModel::take_writebacks() {
+  std::vector<uint64_t> lines;
+  lines.swap(writebacks_);
+  return lines;
 }
 
 bool TagModel::in_reserve(uint64_t line) const {
@@ -99,7 +111,7 @@ bool TagModel::in_reserve(uint64_t line) const {
 void TagModel::reserve_walk(int slice) {
   for (Row& row : slices_[slice].rows) {
     for (Way& e : row.entries) {
-      if (e.valid && e.dirty) counts_[slice][kEvWriteback]++;
+      if (e.valid && e.dirty) write_back(slice, e);
       e = Way{};
     }
   }
@@ -123,9 +135,9 @@ void TagModel::move_to_reserve(int slice, Row& row, const Way& victim) {
       return;
     }
   }
-  reserve_lru_used_ = true;
+  reserve_evictions_++;
   const int entry = rsv_victim(row.plru);
-  if (row.entries[entry].dirty) counts_[slice][kEvWriteback]++;
+  if (row.entries[entry].dirty) write_back(slice, row.entries[entry]);
   row.entries[entry] = victim;
   row.plru = rsv_touch(row.plru, entry);
 }
@@ -160,7 +172,7 @@ HitClass TagModel::access(uint64_t line, bool write, int part) {
     if (allowed == 0) return kIndirectHit;
     const int way = choose_victim(set, allowed);
     // with reserve storage off the line moves only into an invalid way
-    if (!reserve_enabled_ && set.ways[way].valid) return kIndirectHit;
+    if (!reserve_enabled_[s] && set.ways[way].valid) return kIndirectHit;
     counts_[s][kEvSwap]++;
     const Way incoming = e;
     if (set.ways[way].valid) {
@@ -181,10 +193,10 @@ HitClass TagModel::access(uint64_t line, bool write, int part) {
   Way& victim = set.ways[way];
   if (victim.valid) {
     counts_[s][kEvEvict]++;
-    if (reserve_enabled_) {
+    if (reserve_enabled_[s]) {
       move_to_reserve(s, row, victim);
     } else if (victim.dirty) {
-      counts_[s][kEvWriteback]++;
+      write_back(s, victim);
     }
   }
   victim.valid = true;

@@ -39,15 +39,21 @@ class TagModel {
 
   // the line sits in a reserve row
   bool in_reserve(uint64_t line) const;
-  // RSV_ENABLE of every slice: while off, no line moves into reserve storage
-  void set_reserve_enabled(bool enabled) { reserve_enabled_ = enabled; }
+  // RSV_ENABLE: while a slice's bit is off, no line moves into its reserve storage
+  void set_reserve_enabled(bool enabled) { reserve_enabled_.assign(num_slices_, enabled); }
+  void set_reserve_enabled(int slice, bool enabled) { reserve_enabled_[slice] = enabled; }
+  bool reserve_enabled(int slice) const { return reserve_enabled_[slice]; }
   // a reserve disable walk of one slice: every reserve line is written back if dirty and invalidated
   void reserve_walk(int slice);
   void set_mask(int part, uint16_t mask) { masks_[part] = mask & 0xfff; }
   uint16_t mask(int part) const { return masks_[part]; }
   int slice_of(uint64_t line) const;
   uint32_t count(int slice, int event) const { return counts_[slice][event]; }
-  bool reserve_lru_used() const { return reserve_lru_used_; }
+  bool reserve_lru_used() const { return reserve_evictions_ != 0; }
+  // lines that left a full reserve row for its LRU entry
+  uint32_t reserve_evictions() const { return reserve_evictions_; }
+  // dirty lines sent to memory since the last call, in the order the model evicted them
+  std::vector<uint64_t> take_writebacks();
   void reset();
 
  private:
@@ -71,11 +77,13 @@ class TagModel {
 
   int choose_victim(const Set& set, uint16_t allowed) const;
   void move_to_reserve(int slice, Row& row, const Way& victim);
+  void write_back(int slice, const Way& way);
 
   int num_slices_;
   int sets_;
-  bool reserve_enabled_;
-  bool reserve_lru_used_ = false;
+  std::vector<bool> reserve_enabled_;
+  uint32_t reserve_evictions_ = 0;
+  std::vector<uint64_t> writebacks_;
   std::vector<Slice> slices_;
   std::array<uint16_t, 16> masks_;
   std::vector<std::array<uint32_t, kEvents>> counts_;

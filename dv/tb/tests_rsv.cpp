@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <array>
 #include <cstdio>
+#include <map>
 #include <vector>
 
 #include "regs.h"
@@ -89,31 +90,57 @@ TxnP atomic_add8(Sim& sim, Rng& r, int port, int id, uint64_t addr, bool load) {
 
 }  // namespace
 
-// Serialized single-port traffic on the four sets of one fellow group in each of two slices, with more
-// lines than the sets and their reserve row hold, so reserve rows overflow and lose their LRU entries.
-// Every access's class and the slice counters are checked against the tag model.
+// Serialized single-port traffic on one fellow group in each of two slices. The trace first fills one set
+// and then pushes 20 more of its lines through the set, so the reserve row fills in entry order and four
+// victims overflow it. Indirect hits then move lines back and forth, the other three sets push their
+// victims into the full row, and random accesses over more lines than the group holds keep it overflowing.
+// Every access's class, the lines written to memory and the slice counters are checked against the tag
+// model.
 IDL_TEST(hitclass_reserve_lru, 103, false) {
   sim.reset(8);
   sim.wait_tags_ready();
   Rng r(sim.opt.seed);
   TagModel tags(sim.opt.num_slices, sim.opt.sets, true);
   const int groups = sim.opt.sets / kGroupSets;
+  const int group = 5;
   const std::vector<int> slices = {2, 9};
-  std::vector<uint64_t> pool;
-  for (int slice : slices) {
-    for (int member = 0; member < kGroupSets; member++) {
-      const int lines = member == 1 ? 24 : 14;
-      for (int k = 0; k < lines; k++) pool.push_back(conflict_line(sim, slice, member * groups + 5, k));
-    }
-  }
+  auto line_of = [&](int slice, int member, int k) { return conflict_line(sim, slice, member * groups + group, k); };
   std::array<std::array<uint32_t, kEvents>, 16> base{};
   for (int s : slices) {
     for (int e = 0; e < kEvents; e++) base[s][e] = sim.apb_read(reg_event(s, e));
   }
+  std::map<uint64_t, int> predicted, predicted_before, written;
+  std::vector<size_t> logged(kMemPorts, 0);
+  auto collect_written = [&] {
+    for (int p = 0; p < kMemPorts; p++) {
+      const std::vector<uint64_t>& log = sim.mems[p].write_log;
+      for (; logged[p] < log.size(); logged[p]++) written[log[logged[p]]]++;
+    }
+  };
+  // a write-back may still be on its way after the next access, but never before its own access
+  auto check_written = [&](const char* when, bool settled) {
+    collect_written();
+    for (const auto& [line, count] : written) {
+      auto it = predicted.find(line);
+      if (it == predicted.end() || count > it->second) {
+        fail("%s: line %#llx written to memory %d times, the model wrote it back %d times", when,
+             (unsigned long long)line, count, it == predicted.end() ? 0 : it->second);
+      }
+    }
+    for (const auto& [line, count] : settled ? predicted : predicted_before) {
+      auto it = written.find(line);
+      const int seen = it == written.end() ? 0 : it->second;
+      if (seen < count) {
+        fail("%s: line %#llx written to memory %d times, the model wrote it back %d times", when,
+             (unsigned long long)line, seen, count);
+      }
+    }
+  };
+
   static const char* names[] = {"direct hit", "indirect hit", "miss"};
-  for (int i = 0; i < 400; i++) {
-    const uint64_t line = pool[r.range(0, static_cast<int>(pool.size()) - 1)];
-    const bool write = r.percent(40);
+  int accesses = 0;
+  int classes[3] = {};
+  auto access = [&](uint64_t line, bool write) {
     const int slice = tags.slice_of(line);
     uint32_t before[3];
     for (int c = 0; c < 3; c++) before[c] = sim.apb_read(reg_event(slice, kEvDirectHit + c));
@@ -126,27 +153,79 @@ IDL_TEST(hitclass_reserve_lru, 103, false) {
     sim.wait_until([&] { return memory_idle(sim); }, 5000, "memory idle");
     sim.run(80);
     const HitClass want = tags.access(line, write, 0);
+    predicted_before = predicted;
+    for (uint64_t l : tags.take_writebacks()) predicted[l]++;
     int got = -1;
     for (int c = 0; c < 3; c++) {
       const uint32_t v = sim.apb_read(reg_event(slice, kEvDirectHit + c));
       if (v != before[c]) {
-        if (got >= 0 || v != before[c] + 1) fail("access %d: several class counters moved", i);
+        if (got >= 0 || v != before[c] + 1) fail("access %d: several class counters moved", accesses);
         got = c;
       }
     }
     if (got != static_cast<int>(want)) {
-      fail("access %d (%s line %#llx slice %d set %d): expected %s, counters show %s", i, write ? "write" : "read",
-           (unsigned long long)line, slice, static_cast<int>(line % sim.opt.sets), names[want],
-           got < 0 ? "no class" : names[got]);
+      fail("access %d (%s line %#llx slice %d set %d, %u reserve evictions so far): expected %s, counters show %s",
+           accesses, write ? "write" : "read", (unsigned long long)line, slice, static_cast<int>(line % sim.opt.sets),
+           tags.reserve_evictions(), names[want], got < 0 ? "no class" : names[got]);
+    }
+    char when[64];
+    snprintf(when, sizeof when, "after access %d", accesses);
+    check_written(when, false);
+    classes[want]++;
+    accesses++;
+  };
+
+  for (int slice : slices) {
+    // fill one set, then 16 victims fill the row in entry order and four more overflow it
+    for (int k = 0; k < kWays; k++) access(line_of(slice, 0, k), false);
+    for (int k = kWays; k < kWays + kRsvEntries; k++) access(line_of(slice, 0, k), k % 2 == 0);
+    const uint32_t evicted = tags.reserve_evictions();
+    for (int k = kWays + kRsvEntries; k < kWays + kRsvEntries + 4; k++) access(line_of(slice, 0, k), true);
+    if (tags.reserve_evictions() != evicted + 4) fail("harness: the full row of slice %d did not overflow", slice);
+
+    // indirect hits on what the row still holds, as writes, so dirty victims take the entries
+    int swapped = 0;
+    for (int k = 0; k < kWays + kRsvEntries + 4 && swapped < 6; k++) {
+      const uint64_t line = line_of(slice, 0, k);
+      if (!tags.in_reserve(line)) continue;
+      access(line, true);
+      swapped++;
+    }
+
+    // the other members push their victims into the full row
+    for (int member = 1; member < kGroupSets; member++) {
+      for (int k = 0; k < kWays + 2; k++) access(line_of(slice, member, k), (k + member + slice) % 3 == 0);
+    }
+
+    // every line of the first set again: direct and indirect hits, and misses for the lines the row lost
+    for (int k = 0; k < kWays + kRsvEntries + 4; k++) access(line_of(slice, 0, k), (k + slice) % 4 == 1);
+    printf("slice %d: %d accesses, %u reserve evictions at cycle %llu\n", slice, accesses, tags.reserve_evictions(),
+           (unsigned long long)sim.now);
+  }
+
+  // random accesses over 76 lines of each group, which holds 64
+  std::vector<uint64_t> pool;
+  for (int slice : slices) {
+    for (int member = 0; member < kGroupSets; member++) {
+      const int lines = member == 0 ? 32 : kWays + 2;
+      for (int k = 0; k < lines; k++) pool.push_back(line_of(slice, member, k));
     }
   }
+  for (int i = 0; i < 60; i++) access(pool[r.range(0, static_cast<int>(pool.size()) - 1)], r.percent(40));
+
+  sim.run(2000);
+  check_written("at the end", true);
   for (int s : slices) {
     for (int e : kClassEvents) {
       const uint32_t got = sim.apb_read(reg_event(s, e)) - base[s][e];
       if (got != tags.count(s, e)) fail("slice %d %s counted %u, model %u", s, kEventNames[e], got, tags.count(s, e));
     }
   }
-  if (!tags.reserve_lru_used()) fail("harness: no reserve row overflowed");
+  printf("%d accesses: %d direct hits, %d indirect hits, %d misses, %u reserve evictions, %zu lines written back\n",
+         accesses, classes[kDirectHit], classes[kIndirectHit], classes[kMiss], tags.reserve_evictions(),
+         predicted.size());
+  if (tags.reserve_evictions() < 16) fail("harness: only %u reserve row overflows", tags.reserve_evictions());
+  if (predicted.empty()) fail("harness: no dirty line left a reserve row");
   sim.check_image_by_readback(0);
 }
 
@@ -274,7 +353,7 @@ IDL_TEST(rsv_enable_classes, 105, false) {
   check_counts("reserve storage on");
   sim.apb_write(kRegRsvEnable, 0xffffu & ~(1u << slice));
   if (sim.apb_read(kRegRsvEnable) != (0xffffu & ~(1u << slice))) fail("RSV_ENABLE does not read back");
-  tags.set_reserve_enabled(false);
+  tags.set_reserve_enabled(slice, false);
   accesses(60, false);
   check_counts("reserve storage off");
 
@@ -292,7 +371,7 @@ IDL_TEST(rsv_enable_classes, 105, false) {
   accesses(30, false);
 
   sim.apb_write(kRegRsvEnable, 0xffffu);
-  tags.set_reserve_enabled(true);
+  tags.set_reserve_enabled(slice, true);
   accesses(50, true);
   check_counts("reserve storage on again");
   printf("indirect hits while off %d\n", indirect_while_off);

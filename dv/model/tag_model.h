@@ -42,7 +42,6 @@ class TagModel {
   // RSV_ENABLE: while a slice's bit is off, no line moves into its reserve storage
   void set_reserve_enabled(bool enabled) { reserve_enabled_.assign(num_slices_, enabled); }
   void set_reserve_enabled(int slice, bool enabled) { reserve_enabled_[slice] = enabled; }
-  bool reserve_enabled(int slice) const { return reserve_enabled_[slice]; }
   // a reserve disable walk of one slice: every reserve line is written back if dirty and invalidated
   void reserve_walk(int slice);
   void set_mask(int part, uint16_t mask) { masks_[part] = mask & 0xfff; }

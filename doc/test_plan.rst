@@ -154,7 +154,7 @@ again and travels with a move. The unit testbench of the data array uses the sam
      - exact hit class, counters and lines written to memory on serialized traffic over one fellow group in
        each of two slices: one set filled, then 20 more of its lines pushed through it so that the reserve
        row fills in entry order and overflows, indirect hits, the other three sets pushing victims into the
-       full row, then random accesses over 76 lines of each group; at least 16 rows overflow
+       full row, then random accesses over 76 lines of each group; at least 16 lines leave a full row
    * - ``atomic_reserve``
      - atomics on every access that meets a line in reserve storage, on serialized traffic: indirect hit,
        returned value, exact classes and counters

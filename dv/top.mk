@@ -44,6 +44,8 @@ TOP_TEST_TIMEOUT ?= 28800
 # which keeps the reset length of 100,000 cycles, and twelve power rounds with their returns take as long.
 TOP_TEST_CPU_policy_skew ?= 3600
 TOP_TEST_CPU_power_cycle_many ?= 3600
+# The reserve LRU trace runs close to 100,000 cycles, some 1,500 s of CPU time in the last full run.
+TOP_TEST_CPU_hitclass_reserve_lru ?= 3600
 top_cpu = $(or $(TOP_TEST_CPU_$(2)),$(TOP_TEST_CPU_$(1)))
 
 # test names by the build they need, from their registrations; the report checks them against --list

@@ -1,8 +1,9 @@
 # gatesyn script: one block of the full-size design, with the units named in KEPT kept and each built
 # once, and those named in BOXES left as black boxes
-# words: OUT TOP SDC FILE_LIST THREADS KEPT BOXES CELL_LIBS MACRO_LIBS LEFS [PARAMETERS]
-# PARAMETERS, as NAME=VALUE words, set parameters of the top
-lassign $argv out top sdc file_list threads units boxes cell_libs macro_libs lefs parameters
+# words: OUT TOP SDC FILE_LIST THREADS KEPT BOXES CELL_LIBS MACRO_LIBS LEFS [PARAMETERS] [CUTS]
+# PARAMETERS, as NAME=VALUE words, set parameters of the top. CUTS names endpoints (pins or ports)
+# whose paths are left untimed in this run only, to see which paths fail behind one that is out of reach.
+lassign $argv out top sdc file_list threads units boxes cell_libs macro_libs lefs parameters cuts
 file mkdir $out
 set_thread_count $threads
 
@@ -41,6 +42,11 @@ set_memory_limit 100000000
 set_design_rules -same_polarity
 link_design $top
 read_sdc $sdc
+foreach cut $cuts {
+  set_false_path -to $cut -comment "cut for this run only, to show the paths behind it"
+}
+puts "== cut endpoints"
+puts "cut: [llength $cuts] [join $cuts { }]"
 
 synthesize
 
@@ -56,4 +62,7 @@ puts "== estimate"
 report_estimate -path_count 4
 puts "== worst paths"
 report_checks -path_count 20
+# every failing endpoint with its worst path, one line each, at the period of the constraints
+puts "== failing endpoints"
+report_checks -path_count 100000 -slack_max 0 -format end -as_given
 write_netlist [file join $out $top.v]

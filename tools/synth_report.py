@@ -1,11 +1,13 @@
 #!/usr/bin/env python3
 """Summary of a gatesyn run of tools/synth.tcl: per unit cells, area, flip-flops, macros and
-worst slack by the layout estimate, then the 20 worst estimated paths of the design.
+worst slack by the layout estimate, the 20 worst estimated paths of the design, and every endpoint
+that fails at the clock of the constraints, counted by the instance that holds it.
 usage: synth_report.py [--size=TEXT] LOG SUMMARY TOP UNIT..."""
 import re
 import sys
 
-SECTIONS = ["== results", "== cells by module", "== memories", "== estimate", "== worst paths"]
+SECTIONS = ["== cut endpoints", "== results", "== cells by module", "== memories", "== estimate",
+            "== worst paths", "== failing endpoints"]
 
 
 def split_sections(text):
@@ -81,6 +83,20 @@ def estimate_paths(lines):
     return paths
 
 
+def failing_endpoints(lines):
+    """(endpoint, slack, start) of each line of report_checks -format end, worst first"""
+    found = []
+    for line in lines:
+        if not line.strip():
+            continue
+        match = re.match(r"Endpoint (\S+), slack (-?[\d.]+), from (\S+)$", line.strip())
+        if match:
+            found.append((match.group(1), float(match.group(2)), match.group(3)))
+        elif line.strip() != "no path is found" and not line.startswith(("slacks are", "Note:", "Warning:")):
+            sys.exit(f"synth_report: unparsed line in the failing endpoints: {line}")
+    return sorted(found, key=lambda entry: entry[1])
+
+
 def instance_counts(modules, top, units):
     """places of each unit in the design, through the kept hierarchy"""
     counts = {}
@@ -106,7 +122,7 @@ def main():
     parts = split_sections(text)
     # every report must be there, and all but the memory list must say something
     untimed = "no timed path" in text
-    may_be_empty = ["== memories"] + (["== estimate"] if untimed else [])
+    may_be_empty = ["== memories", "== failing endpoints"] + (["== estimate"] if untimed else [])
     missing = [name for name in SECTIONS
                if name not in parts or (name not in may_be_empty and not any(line.strip() for line in parts[name]))]
     if missing:
@@ -122,11 +138,21 @@ def main():
     if not paths and not untimed:
         sys.exit("synth_report: the estimate holds no timed path")
     places = instance_counts(modules, top, units)
+    cut_line = [line for line in parts["== cut endpoints"] if line.startswith("cut: ")]
+    if len(cut_line) != 1:
+        sys.exit("synth_report: the cut endpoints line is missing")
+    cuts = cut_line[0].split()[2:]
+    failing = failing_endpoints(parts["== failing endpoints"])
 
     out = []
     out.append(f"Synthesis of {top} at {size}, slow corner, clock 1875 ps")
     out.append("")
     out.append("Whole design: " + note.group(1))
+    if "[FLOW-042]" in text:
+        out.append("The clock was out of reach (FLOW-042): synthesis aimed at what it could reach, so other paths")
+        out.append("may show late by as much as the worst. Cut the worst endpoint (SYNTH_CUT) to see the next ones.")
+    if cuts:
+        out.append(f"Endpoints cut in this run only: {' '.join(cuts)}")
     latest = re.search(r"\[FLOW-046\] the latest path runs from (\S+) to (\S+?)[,;]", text)
     if latest:
         out.append(f"Latest path of the whole: {latest.group(1)} -> {latest.group(2)}")
@@ -178,6 +204,35 @@ def main():
     out.append("20 worst paths by the layout estimate (module, slack ps, start -> end)")
     for module, slack, text_path in sorted(paths, key=lambda path: path[1])[:20]:
         out.append(f"  {module:<28} {slack:>9.1f}  {text_path}")
+    out.append("")
+    out.append("Paths of the estimate with negative slack, by module. The estimate gives up to four paths of")
+    out.append("each kind (port or register to port or register), so a module with four late paths of a kind")
+    out.append("may have more.")
+    late = {}
+    for module, slack, _ in paths:
+        if slack < 0:
+            count, worst = late.get(module, (0, 0.0))
+            late[module] = (count + 1, min(worst, slack))
+    if not late:
+        out.append("  none")
+    for module, (count, worst) in sorted(late.items(), key=lambda item: item[1][1]):
+        out.append(f"  {module:<28} {count:>4} paths, worst {worst:.1f} ps")
+    out.append("")
+    out.append(f"Failing endpoints by ideal clocks at the clock of the constraints: {len(failing)}")
+    out.append("This timing has no clock tree, estimates wires by fan-out alone and repairs no net, so an")
+    out.append("unbuffered net of wide fan-out shows far later here than in the estimate above, which counts")
+    out.append("the buffers that layout will add. The list names every endpoint that may fail; the estimate")
+    out.append("decides which do.")
+    by_place = {}
+    for name, slack, start in failing:
+        place = name.split(".")[0] if "." in name else "(top)"
+        worst, count = by_place.get(place, (0.0, 0))
+        by_place[place] = (min(worst, slack), count + 1)
+    for place, (worst, count) in sorted(by_place.items(), key=lambda item: item[1][0]):
+        out.append(f"  {place:<40} {count:>6} endpoints, worst {worst:.1f} ps")
+    out.append("The 20 worst of them (slack ps, endpoint, start)")
+    for name, slack, start in failing[:20]:
+        out.append(f"  {slack:>9.1f}  {name}  from {start}")
     out.append("")
     out.append("Arrays built as flip-flops outside the RAM wrappers")
     out.extend("  " + line for line in parts["== memories"] if line.strip())

@@ -6,7 +6,9 @@ failing case that the review showed, its severity, the change made, and the run 
 DR-1 to DR-12 come from the review of the first plan, rows SR-1 to SR-5 from the review of the bucket handoff,
 rows SR-6 to SR-9 from later changes to the slice, and rows DR-13 to DR-28 from the review of the register
 map, usage policy, sequencer, walks, hold queues and atomics. Rows DR-29, DR-31, DR-32 and DR-33 settle cases that tests needed,
-and rows DR-30 and DR-34 to DR-37 come from the analysis of failing tests. ``make model`` runs the Murphi models, and each fix
+and rows DR-30 and DR-34 to DR-37 come from the analysis of failing tests. Rows DP-1 to DP-5 come from the
+review of the revised drain path, after target 3 was missed, and rows DR-38 and DR-39 from the review of the
+registers added at the unit borders for the clock, and row DR-40 from a later review of the response path. ``make model`` runs the Murphi models, and each fix
 in them has a constant that reproduces its counterexample when turned off. Tests named as planned are directed
 top-level tests that are not yet in the suite. A fix that the RTL does not carry yet is listed among the known
 issues of the README.
@@ -58,7 +60,7 @@ issues of the README.
        flips and a read at the new slice fetches old data before the write-back.
      - high
      - The walk finishes only when every write-back entry present at its last slot has been taken by the
-       memory port.
+       memory port. Each of the two walks of a drain keeps this fence.
      - ``make model`` (``handoff``, ``FIX_DR5``), ``unit-slice`` (memory checked at every walk end), top-level
        test ``dr5_walk_fence``
    * - DR-6
@@ -147,7 +149,8 @@ issues of the README.
        never finds room and the walk stalls.
      - high
      - Later writes merge into the line's waiting write-through entry, a request blocked by its line holds no
-       memory tracker, and a waiting walker slot collects freed write-back entries until it has enough.
+       memory tracker, and a waiting walker slot collects freed write-back entries until it has enough. A
+       full-line write that hits the line while it drains merges in the same way.
      - ``unit-slice`` (busy line and walker admission phases), ``unit-tag_pipe`` (busy line phase), top-level
        test ``sr5_busy_line_drain``
    * - SR-6
@@ -455,8 +458,8 @@ issues of the README.
      - high
      - Specification changed. While a walk unit holds the group, an install evicts its valid normal victim,
        written back if dirty, instead of moving it into the reserve row, so the fill completes and the slot
-       that waits for its miss entry can pass.
-     - ``sr2_mask_until_flip``
+       that waits for its miss entry can pass. The reserve unit's install rule makes the choice.
+     - ``sr2_mask_until_flip``, ``unit-rsv_store`` (install victims leaving the cache under the unit lock)
    * - DR-37
      - Eight ports read one line that atomics keep updating, or each write 8 bytes of one dirty line every
        20 cycles. Once one request to the line replays, every new request to it replays into the table
@@ -471,3 +474,97 @@ issues of the README.
        replayed only on the operation ahead of it re-enters after one cycle.
      - ``unit-tag_pipe`` (ordered replays, same set and line, busy line), ``sr5_busy_line_drain`` and
        ``drain_hot_line_atomics`` (completion bound on every transaction, still missed during the drain)
+   * - DR-38
+     - The bucket map answers a lookup from a register in the next cycle. A read of bucket b is looked up in
+       the cycle in which the sequencer's hold of b is taken, sees DRAINING and is counted toward the old
+       slice in the first HELD cycle. Its increment shows in the counter three cycles later, but with the
+       flip waiting three cycles from the first HELD cycle, the flip reads a zero flag that does not hold it,
+       and b flips with the read in flight in the old slice.
+     - high
+     - The flip waits four cycles from the first HELD cycle, one more than before, so the flag it reads
+       holds every request counted in the first HELD cycle.
+     - ``unit-bucket_map`` (counters against the model every cycle, flips checked against the model's
+       count), ``make formal`` (``flip_with_nothing_in_flight`` with routes of the watched bucket allowed in
+       its first HELD cycle)
+   * - DR-39
+     - The bucket map counts hold-bound reports one cycle after the crossbar makes them. A read of HELD
+       bucket b is looked up in the flip cycle and reported as bound for b's queue in the next cycle. The
+       queue is empty and its count zero in that cycle, so b returns to NORMAL and frees the queue while the
+       read is on its way to it.
+     - high
+     - A bucket returns no earlier than two cycles after its flip, when every request looked up before the
+       flip has been reported and counted.
+     - ``unit-bucket_map`` (hold-bound counts against the model, a read of the flipping bucket in every
+       cycle around the flip), ``make formal`` (``bound_count_exact``)
+   * - DP-1
+     - A draining slice's write-backs hold their memory trackers for a round trip of 150 to 300 cycles each.
+       With 32 reserved trackers per downstream port they are carried at about 0.55 lines per cycle over the
+       four ports (0.43 at 300 cycles), of which the slice's write-throughs take 0.24, so under full miss
+       traffic from the other slices the 16,384 write-backs of a dirty slice take about 53,000 cycles.
+     - high
+     - The reservation becomes programmable, sized by Little's law for the walk and the write-throughs at the
+       worst memory latency, 96 trackers per port by default, with one grant in three for the draining
+       slice's write-backs. Not in the RTL yet, which reserves a fixed 32 trackers and defaults to one grant
+       in four (``MEMPORT_CTRL``).
+     - top-level test ``drain_full_miss_background`` (a fully dirty reduced slice drained while the other
+       slices miss, memory at 300 cycles; it passes with the fixed reservation, at a miss rate below the full
+       one)
+   * - DP-2
+     - W1 writes line X of a draining bucket and misses, and its write-through waits in the write-back
+       buffer. An atomic to X misses and its fetch waits behind the write-through. W3 writes X after the
+       atomic's ordering point and merges into the waiting write-through, so memory receives W3 before the
+       atomic reads the line and W3 is lost.
+     - high
+     - A waiting write-through takes merges only while no fetching miss of its line waits behind it, and
+       later writes join that miss entry in order. In the RTL the case cannot arise in this form, because a
+       fetching miss whose line waits in the write-back buffer replays rather than taking a miss entry, and
+       W3 then replays behind it in the replay table (DR-1), so W3 reaches stage 4 only after the atomic.
+       This was found by reading the RTL.
+     - top-level tests ``dp2_write_atomic_write`` and ``dp2_write_read_write`` (the sequence with the memory
+       write channel stalled, and with a read in the atomic's place; read data and memory image checked)
+   * - DP-3
+     - A bucket-mask walk passes a group's reserve row, then a fill in a member set not yet walked moves a
+       dirty line of the walked bucket into the row as a victim. The set's slot does not find it and the
+       bucket flips with the line left behind.
+     - high
+     - The walk unit of SR-1 (a fellow group's four sets and reserve row walked as one unit, with no moves
+       inside it meanwhile), which each of the two walks of a drain keeps.
+     - ``make model`` (``handoff``, ``FIX_WALK_UNIT``), top-level test ``sr1_walk_unit_reserve_move``
+   * - DP-4
+     - Eight ports read and write one hot line of a draining bucket after the walk has invalidated it. Every
+       read waits for the line's last write-through and then for its own fetch, two round trips per round of
+       targets, so queued requests wait over 2,000 cycles. In uniform traffic the draining slice's reads
+       need about 60 miss entries of its 48.
+     - medium
+     - Lines stay valid until the invalidating walk (DP-5), so reads of a draining bucket hit through most of
+       the drain. A reopened miss entry serves later rounds from its fill buffer without a new fetch. The
+       plan also issues a line's write-throughs one after another on one AWID without waiting, which belongs
+       to the memory port and is not in the RTL yet.
+     - top-level tests ``sr5_busy_line_drain``, ``drain_hot_line_atomics`` and ``hold_busy_bucket_return``
+       (completion bound, known failures)
+   * - DP-5
+     - With write-through-and-invalidate and one clean and invalidate walk, every read of a draining slice
+       misses for the whole drain, each miss takes 300 to 430 cycles, and through per-ID response order
+       every port waits for them. Throughput during the drain was 24% of steady against 60%.
+     - high
+     - Two walks per drain, a clean and then a clean and invalidate, each with its write-back fence, and
+       the bucket held only after the second. A draining full-line write, or a partial write to a clean
+       line, that hits a normal way merges, is written through and leaves the line valid and clean. A
+       partial write to a dirty line, an atomic hit and a hit in reserve storage still drop the line (see
+       the specification's decisions). This departs from the requirements' write-through-and-invalidate
+       mechanism and keeps their invariants.
+     - ``make model`` (``handoff``, ``FIX_INV_PASS``), top-level tests ``drain_invalidating_walk`` and
+       ``drain_write_update_hits``, ``unit-reconfig`` (walk order of every sequence), ``unit-tag_pipe``
+       (draining write hits), target 3 in ``perf_drain_under_traffic`` and ``reconfig_under_traffic``
+       (still missed on the reduced build, a known failure, and not measured at full size since the change)
+   * - DR-40
+     - One port holds ``rready`` low while it has many read hits in one slice. Its lines fill the slice's
+       eight read response slots, which every port shares, and the tag pipeline stops passing read hits for
+       want of a slot, so reads of the same slice to every other port wait until the stalled port drains.
+       The specification says that responses of different ports do not wait for each other.
+     - medium
+     - Specification changed. The slice has 16 read response slots. Each port owns one and shares the other
+       eight, and a read or atomic hit passes stage 4 only while its port has a slot in reserve for it, so a
+       stalled port fills at most nine and every other port keeps its own.
+     - ``unit-slice`` (one port's crossbar room held low with 14 of its reads in the slice, reads of the other
+       seven ports answered one at a time and together), top-level test ``rsp_port_isolation``

@@ -17,6 +17,44 @@ The block has one clock, ``clk``, with a target of 533 MHz, and one synchronous 
 There is a single clock domain. Each slice is a power domain of its own, and its power cycle acts as a reset
 of that slice alone (see `Global reset and slice power cycle`_).
 
+Timing between units
+~~~~~~~~~~~~~~~~~~~~
+
+Every path between two units crosses the logic of at most one of them in a cycle. A unit's outputs come from
+flip-flops or from shallow logic after them (a select of two or three registered values, an AND with a
+registered valid), and its inputs reach a flip-flop through shallow logic of the same kind. A value that the
+reading unit needs deep in its logic, such as a table index or a count, is registered at the border first.
+The borders that this rule changed, and the cycles they add, are these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - border
+     - register
+     - cycles added and effect seen at the ports
+   * - request crossbar to bucket map and back
+     - the bucket map answers a lookup from a register in the next cycle, with the table as it was in the
+       cycle of the lookup, while the request waits in a lookup stage of the crossbar
+     - one cycle on every request's path to its slice
+   * - request crossbar to bucket map, hold-bound reports
+     - the bucket map registers them before it counts them
+     - none, because a hold queue is freed no earlier than two cycles after its flip
+   * - request crossbar to hold queues
+     - a granted hold-queue head is popped in the cycle after its grant, so the pop comes from a register
+     - a hold queue sends at most one request every two cycles
+   * - slice to response crossbar
+     - each slice's response is registered on arrival, and the register is the tail of its port queue
+     - none, because a response in the register is granted from there when its queue is empty
+   * - memory port to registers, error reports
+     - the registers take the reports from a register
+     - error log and interrupt one cycle later
+   * - registers to the reconfiguration controller, remap period
+     - the capped ``REMAP_PERIOD`` leaves the registers from a register
+     - a write takes effect from the first period that starts two cycles or more after the write
+
+With the lookup stage the unloaded read hit takes 19 cycles from AR accept to last R beat, against the target
+of 20, and the indirect hit, served on the same path, 19 against 24.
+
 Top-level ports
 ---------------
 
@@ -396,6 +434,11 @@ the bound counted from it.
 Responses of different ports do not wait for each other. Each slice offers a line to the response crossbar
 only for a port that has room for it there, so a port whose R channel is stalled, or that receives lines from
 many slices at once, delays other ports only through the request inputs and tag pipelines that they share.
+A slice holds read data leaving its data array in 16 response slots. Every port owns one of them and shares
+the other eight, and a read or atomic hit passes the ordering point only while its port has a slot in reserve:
+its own slot if the port has no line in the slots or on the way to them, otherwise a shared one. A port
+whose lines cannot leave therefore fills at most its own slot and the eight shared ones, and every other
+port keeps its own slot. Such a hit replays until its port has a slot again.
 For verification the following bound holds. While one port holds ``rready`` low with up to 64 lines
 outstanding, and every other port has at most one line outstanding, a read hit of one line on another port
 completes within 36 cycles of its address handshake. This is the unloaded hit latency target of 20 cycles plus
@@ -458,7 +501,17 @@ group's reserve row together. A direct hit is served from the normal way. An ind
 reserve entry and then moved into the normal set, into an invalid allowed way if there is one and the reserve
 entry is freed, or else swapped with the normal victim, which takes the reserve entry with its dirty bit. The
 normal way that receives the line is made most recently used. With an empty allocation mask an indirect hit is
-served and the line stays in reserve storage. On an
+served and the line stays in reserve storage.
+
+The move is made by a swap operation that the hit queues and that passes through the tag pipeline later. The
+queue holds four swaps, and queued swaps take pipeline slots that no other source wants. A request enters the
+pipeline only while the queue has an entry for it and for every operation ahead of it that may still queue a
+swap. While it has not, the queued swaps go ahead of new and replayed requests, but never ahead of fills,
+walker slots or merges that run again. Every indirect hit is therefore moved. Until its swap passes stage 4 the
+line stays in its reserve entry, and another access to it meanwhile is a further indirect hit, whose swap finds
+the line moved and does nothing.
+
+On an
 install, a valid normal victim moves to the group's lowest invalid reserve entry or, if none is free, to the
 row's LRU entry, whose line is evicted. A slice's reserve storage can be switched off under traffic, after which
 victims leave the cache and a walk cleans and invalidates every reserve row.
@@ -480,9 +533,42 @@ Draining and write-through
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A request to a bucket in the DRAINING or HELD state never allocates. A read hit is served and a read miss is
-fetched without install. A write hit merges into the line, sends the whole line to memory if it was dirty or
-its own bytes if it was clean, and invalidates the line. A write miss goes to memory with its strobes. Later
-writes to a line whose write-through still waits in the write-back buffer merge into that entry.
+fetched without install. Every write is written through, as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - draining write
+     - line afterwards
+     - memory receives
+   * - full-line write, hit in a normal way
+     - valid, clean, holding the write
+     - the line, all strobes set
+   * - partial write, hit on a clean line in a normal way
+     - valid, clean, holding the merged line
+     - the written bytes with their strobes
+   * - partial write, hit on a dirty line in a normal way
+     - invalid
+     - the merged line, all strobes set
+   * - hit in a reserve entry
+     - entry dropped
+     - the merged line if the entry was dirty, otherwise the written bytes
+   * - miss
+     - not cached
+     - the written bytes with their strobes
+
+An atomic that hits writes a dirty line back and drops it, then fetches the line without install like a
+miss. An atomic miss computes in its fill buffer and writes the line through. Later writes to a line whose
+write-through still waits in the write-back buffer merge into that entry, a full-line write hit included.
+
+Lines of a draining bucket therefore stay valid and readable until the invalidating walk of the drain (see
+`Walk unit and write-back fence`_) visits their set, unless a partial write to a dirty line or an atomic
+meets them first. A partial write to a clean line holds the line's ECC lock like any partial write to a
+clean line. If its merge meets an uncorrectable word, the line is invalidated and the write is written
+through a second time with the same bytes, so memory keeps its good copy of the other words and receives
+the written bytes twice in a row. Such a write retires at its ECC result rather than when its first
+write-through is taken, and the lock keeps the invalidating walk from passing the set before then, so its
+write-through is behind that walk's fence.
 
 Maintenance walks
 -----------------
@@ -498,6 +584,20 @@ its set was visited can be dirty again when the walk ends. A walk ends when its 
 write-back buffer entries present then have been taken by the memory port, so at its end memory holds, for every
 covered line that was not written after its visit, the latest data. After a clean and invalidate every covered
 line that was not accessed after its visit misses.
+
+The walker presents one slot at a time, each at least STEAL cycles after the one before and once the result
+of that one is known. A slot replays only for its own lines or for write-back room (see `Walk unit and
+write-back fence`_). A walk of a slice with SETS sets that writes nothing back and whose slots do not replay
+ends within 1.25 x SETS x max(STEAL, 8) + 16 cycles of its start, whatever the state of lines outside its
+filter. Slots rank below fills, merges that run again, replayed requests and, in one slot of eight, new
+requests at the tag pipeline, so a steady stream of those can still delay a walk.
+
+A clean or invalidate slot leaves the three pipeline slots behind it empty, and one more for each of its
+write-backs beyond the fourth. The slot issues its write-backs from stage 5 one per cycle, so nothing may follow
+it into stage 5 while it does, and their number is known only at stage 4. A slot with E write-backs therefore
+occupies the pipeline for max(4, E) cycles, and a walk of a fully dirty slice for about one cycle per dirty
+line. A revision that hands the data array one walk command per slot, which its banks expand into the line
+reads, takes the write-backs off the pipeline and removes these empty slots.
 
 Downstream AXI behaviour
 ------------------------
@@ -607,7 +707,8 @@ and registers of the slices it leaves out read zero.
      - RW
      - 0x000186A0
      - [31:0] cycles per remap period; values below 1,024 act as 1,024 and values above 0x0FFFFFFF act as
-       0x0FFFFFFF, so that ``USAGE_TOTAL`` fits in 32 bits; a write takes effect from the next period
+       0x0FFFFFFF, so that ``USAGE_TOTAL`` fits in 32 bits; a write takes effect from the first period
+       that starts two cycles or more after it
    * - 0x038
      - SEQ_CTRL
      - RW
@@ -819,7 +920,9 @@ No other transition exists. A bucket never returns from DRAINING to NORMAL witho
 of a bucket can only start once it is NORMAL again. A lookup that sees HELD before the flip sends the request
 to the hold queue, and a lookup in the flip cycle sees HELD before the flip. After the flip a request to the
 bucket waits at its lookup until the bucket is NORMAL, so steady traffic to the bucket cannot keep its hold
-queue from emptying. Up to four buckets are HELD at once. A bucket that
+queue from emptying. A lookup is answered one cycle after it is made, from the table as it was in the cycle of
+the lookup, and the request is counted in the cycle of the answer. A request can therefore still be routed to
+the old slice in the first HELD cycle. Up to four buckets are HELD at once. A bucket that
 finds no free hold queue stays DRAINING, which is safe because a DRAINING bucket never allocates.
 
 Routing
@@ -836,10 +939,9 @@ Draining mask
 
 The mask bit of a bucket is set in the cycle the bucket enters DRAINING and cleared in the cycle it flips. It
 stays set through HELD. Every slice checks it at the ordering point of each request and at the install of each
-fill. While the bit is set the bucket's requests never allocate: a read hit is served, a read miss is fetched
-without install, a write hit merges, is written through and invalidates the line, and a write miss is written
-to memory with its strobes. A fill whose bucket has the bit set does not install, whatever the bit was when its
-miss began.
+fill. While the bit is set the bucket's requests never allocate and are served as described in `Draining and
+write-through`_. A fill whose bucket has the bit set does not install, whatever the bit was when its miss
+began.
 
 A request routed to the old slice while the bucket was DRAINING can reach the ordering point after the bucket
 became HELD. Because the bit is still set, the request writes through instead of allocating, and the old slice
@@ -874,51 +976,72 @@ changed as follows.
      -
 
 A read retires when its data has been sent. A write retires when its data is in the array, or, for a
-write-through, when the memory port takes the write-through. A miss that does not install retires when its
+write-through, when the memory port takes the write-through. A draining partial write to a clean line, which
+does both, retires when its merge reports its ECC result. A miss that does not install retires when its
 data has been sent and any write-through it caused has been taken by the memory port. Evictions and walker
 write-backs are not counted. A slice reports at most one decrement per cycle, and a decrement waiting in its
 queue still counts as in flight.
 
 Two invariants hold in every cycle and are checked by bound assertions. The in-flight counter equals the number
 of the bucket's requests that were routed to or left the hold queue for the current slice and have not retired,
-write-throughs waiting in the write-back buffer included. The hold-bound count equals the number of the
+write-throughs waiting in the write-back buffer included, except the write-throughs of draining partial
+writes to clean lines that have already retired. The hold-bound count equals the number of the
 bucket's requests between a lookup that saw HELD and acceptance at the new slice's input. Neither ever
 underflows or overflows.
 
 A flip happens when a HELD bucket's counter is zero, at least as many cycles after the hold as the counter
-update pipeline is deep, so that the counter is exact. At the flip no request of the bucket is in flight in the
-old slice and no write-through of the bucket waits in its write-back buffer. The bucket returns to NORMAL, and
+update pipeline is deep, so that the counter is exact. A request looked up in the last DRAINING cycle is counted
+in the first HELD cycle and shows in the counter three cycles later, and the flip reads the zero flag one cycle
+after that, so a flip comes no earlier than four cycles after the first HELD cycle. At the flip no request of
+the bucket is in flight in the old slice and no write-through of the bucket waits in its write-back buffer, the
+uncounted ones being behind the fence of the invalidating walk. The bucket returns to NORMAL, and
 its hold queue is freed, only when the queue is empty and its hold-bound count is zero, so no request that saw
-HELD can reach a freed or reassigned hold queue or be overtaken by a request routed after the return.
+HELD can reach a freed or reassigned hold queue or be overtaken by a request routed after the return. The last
+request that can be bound for the queue was looked up in the flip cycle and is reported one cycle after it, and
+the bucket map counts reports one cycle after they arrive, so the return comes no earlier than two cycles after
+the flip.
 
 Walk unit and write-back fence
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A handoff out of a slice needs a walk of that slice. A power-down walks the whole slice. A return or a firmware
-move walks the host slice by bucket mask. A walk covers the buckets that were DRAINING when it started, and a
-bucket that enters DRAINING during a walk waits for the next walk.
+A handoff out of a slice needs two walks of that slice with the same filter, a clean and then a clean and
+invalidate. A power-down walks the whole slice. A return or a firmware move walks the host slice by bucket
+mask. Each walk covers the buckets that were DRAINING when it started, and a bucket that enters DRAINING
+during a walk waits for the next pair of walks.
+
+The cleaning walk writes back the dirty lines and leaves them valid and clean, so the slice keeps serving
+read hits of the bucket while the write-backs, the long part of the drain, go out. No request of a draining
+bucket leaves a line dirty and no fill of it installs, so the invalidating walk finds no dirty line of the
+covered buckets and removes all their lines. A bucket is held only after the invalidating walk has finished, because a line left
+valid in the old slice would be hit again after the bucket returns there, with data older than the writes
+made in the meantime.
 
 The walk visits each fellow group as one unit, its four normal-set slots followed by the slot of its reserve
 row. From the stage 4 pass of the first slot of a unit until the stage 4 pass of its last slot, every operation
 that would move a line between the normal sets and the reserve row of that group is held back. The swap of
 an indirect hit, of any bucket, replays. An install evicts its valid normal victim instead of moving it into
 reserve storage, and writes it back if it is dirty, because the walk's slot of that set may be waiting for the
-install's miss entry. After a unit, no line of a covered bucket is in the group, and none can come back because
+install's miss entry. After a unit of the invalidating walk, no line of a covered bucket is in the group, and none can come back because
 the mask bit stops every install.
 
-A walker slot passes stage 4 only when the write-back buffer can take every dirty line that it writes back, and a
-slot that cannot reserve them replays. A waiting slot collects the entries that free up. While requests also replay
-for want of an entry, freed entries go to the slot and to the oldest such request in turn, so that neither a stream
-of write-throughs to one busy line nor the walk can starve the other. A later write to a line whose write-through
-still waits in the write-back buffer merges into that entry instead of taking another, and a memory request that
-waits for an older request to its line holds no memory tracker while it waits. A slot also replays while a line of
-its set is locked, by a miss entry whose targets are still replaying, by a miss entry waiting for its
-write-through, or by a partial write or atomic waiting for its ECC result. A slot writes back every dirty covered
-line and invalidates every covered line.
+A walker slot, of a normal set or of a reserve row, passes stage 4 only when the write-back buffer can take every
+dirty line that it writes back, and a slot that cannot reserve them replays. A waiting slot collects the entries
+that free up. While requests also replay for want of an entry, freed entries go to the slot and to the oldest
+such request in turn, so that neither a stream of write-throughs to one busy line nor the walk can starve the
+other. A later write to a line whose write-through still waits in the write-back buffer merges into that entry
+instead of taking another, and a memory request that waits for an older request to its line holds no memory
+tracker while it waits. A slot also waits for its own lines, those that its filter covers. A set slot replays
+while a covered line of its set is locked by a partial write or atomic waiting for its ECC result, or belongs
+to a miss entry that has stopped gathering targets and will install. A reserve-row slot replays while a covered
+entry of its row is locked. A lock or miss entry of a line that the walk does not cover never holds a slot
+back. A slot writes back every dirty covered line, and in the invalidating walk it also invalidates every
+covered line.
 
-The walk finishes when every write-back buffer entry present at the stage 4 pass of its last slot, whatever
-its cause, has been taken by the memory port. Only then do its buckets count as walked. From that point the
-memory port orders any later request to those lines behind the write-backs.
+Each walk finishes when every write-back buffer entry present at the stage 4 pass of its last slot, whatever
+its cause, has been taken by the memory port. The buckets count as walked only when the invalidating walk has
+finished. From that point the memory port orders any later request to those lines behind the write-backs.
+The fence of the cleaning walk is kept so that the invalidating walk starts with an empty backlog of the
+first walk's write-backs and its own slots find free entries.
 
 Power-down sequence and Q-channel
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -928,9 +1051,10 @@ another slice stays in service, and no bucket move whose old slice or target is 
 as follows.
 
 1. Every bucket of s enters DRAINING and s leaves service, which locks it against firmware moves.
-2. The whole-slice walk of s runs, with its fence. Its start reaches the slice six cycles after the table
-   first shows the buckets of s DRAINING, so the mask may pass through up to five register stages on its way
-   to the slices. The bucket-mask walk of a return or a move keeps the same distance.
+2. The whole-slice cleaning walk of s runs, with its fence, and then the whole-slice clean and invalidate
+   walk, with its fence. The first start reaches the slice six cycles after the table first shows the buckets
+   of s DRAINING, so the mask may pass through up to five register stages on its way to the slices. The
+   bucket-mask walks of a return or a move keep the same distance.
 3. Every miss entry allocated before step 1 retires. The in-flight counters already cover these entries.
 4. Each bucket is held and flipped to the in-service slice with the lowest usage in the last period, ties to
    the lowest slice number.
@@ -949,14 +1073,15 @@ Power-up and return order
 A power-up of slice s leaves Q_STOPPED, releases the slice reset and initializes the tags with the walker. Until
 the initialization ends, s is out of service and no bucket maps to it. The home buckets of s (those with
 b mod 16 = s) that live elsewhere are then returned one at a time, in increasing bucket number. Each one enters
-DRAINING in its host, the host walks it out by bucket mask, and it is held and flipped to s. The next return
-starts when the previous bucket is NORMAL in s. When every home bucket of s is NORMAL in s, s is in service.
+DRAINING in its host, the host cleans it and then cleans and invalidates it by bucket mask, and it is held and
+flipped to s. The next return starts when the previous bucket is NORMAL in s. When every home bucket of s is
+NORMAL in s, s is in service.
 
 Firmware moves
 ~~~~~~~~~~~~~~
 
 A firmware move of bucket b to slice t is accepted only when b is NORMAL, b's slice and t are both in service,
-and t is not b's slice. It then runs as a handoff with a bucket-mask walk of b's slice. Any other move is
+and t is not b's slice. It then runs as a handoff with the two bucket-mask walks of b's slice. Any other move is
 rejected. A rejected move changes no bucket, sets ``MOVE_REJECTED`` in ``IRQ_STATUS`` and raises the interrupt
 if enabled. In particular a move that names a slice in any step of a power-down or power-up, including tag
 initialization, is rejected, and so is a move of a bucket that is already moving.
@@ -1002,8 +1127,9 @@ These points were left open by the design description and were fixed while the m
   stage 4.
 * A write sent back by an uncorrectable ECC result enters the replay table by age and keeps its B response.
 * The ECC lock of a partial write covers the cycles between its stage 4 pass and its ECC result.
-* A walker slot replays while a line of its set is locked. Invalidating a line whose miss entry still replays
-  targets would leave those targets without their line.
+* A walker slot replays while a covered line of its set is locked or belongs to a miss entry that will install.
+  Invalidating a line whose miss entry still replays targets would leave those targets without their line.
+  Lines outside the filter are left alone, so traffic to them cannot hold a walk back.
 * A locked line is never chosen as a victim. The pseudo-LRU never picks the most recently used way, but a
   partition mask with one allowed way can, and an evicted line under an ECC lock would be written back with
   its uncorrectable word over memory's good copy. A fill whose allowed ways are all locked waits while any of
@@ -1030,8 +1156,11 @@ These points were left open by the design description and were fixed while the m
   tag pipeline. An installing fill therefore writes the changed line, reads that joined the entry behind the
   atomic take it, and a fill that does not install writes it through. An atomic never joins a miss entry and
   replays until the entry of its line is freed, and no write joins an entry that holds an atomic.
-* An atomic that hits a line of a draining bucket writes the line back if it is dirty and invalidates it,
-  then fetches the line without install like a miss.
+* A draining full-line write, or a partial write to a clean line, that hits a normal way leaves the line
+  valid and clean, so that reads of the bucket keep hitting until the invalidating walk. A partial write to
+  a dirty line and an atomic still invalidate the line, because keeping it would need one data-array
+  command that both changes the line and reads the result out to the write-back buffer. A hit in a reserve
+  entry still drops the entry, because the reserve unit owns that row.
 * After the flip, a request that waits at its lookup is neither counted in flight nor bound for the hold
   queue. Once the bucket is NORMAL it is routed like a new request.
 * The requests that a fill which does not install completes from the replay table are those waiting there
@@ -1041,10 +1170,15 @@ These points were left open by the design description and were fixed while the m
   fill has passed stage 4 replays on the line lock until the entry is freed and then misses again.
 * The write-through entry of such a fill is reserved by its last round, which replays whole, keeping its
   targets, while no entry is free for it.
-* An entry freed on the turn of the waiting requests is kept for the oldest of them, where the last round of a
-  miss entry counts as older than any request. A waiter served another way, by joining a miss entry or by
-  merging into the write-through of its line, passes its kept entry on, and a waiter takes a free entry only
-  when no older waiter still needs one.
+* A request waits for a write-back buffer entry when it replays at stage 4 while the free entries are no more
+  than those it must leave to others. While a walker slot waits, freed entries go to the slot and to the
+  waiting requests in turn, and an entry freed on the requests' turn is kept for the oldest waiting request,
+  where the last round of a miss entry counts as older than any request. Once the slot holds every entry it
+  lacks, one more free entry is kept for that request in the same way. No other request, new or from the
+  replay table, takes a kept entry. A waiter served another way, by joining a miss entry or by merging into
+  the write-through of its line, passes its kept entry on to the next oldest, and so does a waiter that
+  replays for another reason while an entry is kept for it, which then no longer counts as waiting. With no
+  walker slot waiting, free entries go to the requests in the order in which they reach stage 4.
 
 Model checking
 ~~~~~~~~~~~~~~
@@ -1061,13 +1195,14 @@ and each fix has a constant that can be turned off to reproduce its counterexamp
      - states
      - run time (two threads)
    * - ``model/handoff.m``
-     - 2 slices, 2 buckets, 3 lines in one set of one normal way and one reserve entry, 2 ports, 2 write-back
-       buffer entries, 1 hold queue
+     - 2 slices, 2 buckets, 3 lines in one set of one normal way and one reserve entry, 2 ports, 1 write-back
+       buffer entry, 1 hold queue
      - single placement, a line only in its bucket's slice, read returns the latest accepted write, exact
        in-flight counters, flip with nothing in flight, no request through a hold queue after the flip beyond
-       those bound for it at the flip, power-off with no line or bucket, no hang
-     - 4,330,618
-     - 243 to 293 s on a machine under a load of about 20 on 8 cores
+       those bound for it at the flip, power-off with no line or bucket, no hang, with the cleaning and the
+       invalidating walk of each handoff and draining writes that keep their line
+     - 5,469,236
+     - 229 s on a machine under a load of about 26 on 8 cores
    * - ``model/slice_pipe.m``
      - 1 set of 2 ways, 3 lines of 2 words, 2 miss entries of 2 targets, 2 write-back buffer entries, a
        two-cycle data array, 2 requests from 96 start states with both ways allowed and 12 with way 0 only
@@ -1086,7 +1221,8 @@ and each fix has a constant that can be turned off to reproduce its counterexamp
      - 3 s
 
 The handoff model leaves out atomics, partial writes and ECC, miss merging (a same-line request replays
-instead), the counter update pipeline (counters change at once), crossbar queue depth and a full hold queue,
+instead), a second write-back buffer entry (with two entries and the two walks the run took over six
+minutes), the counter update pipeline (counters change at once), crossbar queue depth and a full hold queue,
 more than one fellow group per slice, reserve disable, the usage policy (a bucket moves to the other slice),
 delay of the mask broadcast, and the Q_DENIED to Q_CONTINUE handshake. The third line is only read, to keep the
 state count down, and lets a fill push a line out of the reserve row. The pipeline model leaves out reserve
@@ -1103,14 +1239,15 @@ write-back buffer while the power-down walk collects entries. It leaves out the 
 bucket drains from the start), every other line of the slice (a walker slot stands for a set whose dirty lines
 are not tracked), atomics, ECC, the data array's latency, more than one miss entry, stages 1 to 3 and the steal
 rate (a walker slot reaches stage 4 whenever the miss file presents nothing), and the memory port tracker (a
-memory access is atomic). A round that waits for its write-back entry is not presented to stage 4 until an
+memory access is atomic). Because its line is never cached, a draining write that keeps its line valid is not in this
+model, and the handoff model checks it. A round that waits for its write-back entry is not presented to stage 4 until an
 entry is kept for it.
 
 Counterexamples
 ~~~~~~~~~~~~~~~
 
-Each case below is the trace the model found with one fix off, the first seven in ``model/handoff.m``, the
-last two in ``model/drain_line.m`` and the rest in ``model/slice_pipe.m``. Each one becomes a directed
+Each case below is the trace the model found with one fix off, the first seven and the last in
+``model/handoff.m``, the two before the last in ``model/drain_line.m`` and the rest in ``model/slice_pipe.m``. Each one becomes a directed
 top-level test under the name given.
 
 .. list-table::
@@ -1228,5 +1365,11 @@ top-level test under the name given.
        write to X, which is not cached, waits for an entry. The memory port takes both write-backs.
      - the first freed entry goes to the slot and the second to the write
      - both freed entries go to the slot, and the write keeps waiting while the walk goes on
+   * - ``drain_invalidating_walk``
+     - invalidating walk before the hold (``FIX_INV_PASS``)
+     - Read line X of bucket b, so that slice 1 holds it clean. Move b to slice 0.
+     - the cleaning walk leaves X valid and clean, the invalidating walk removes it, and only then is b held
+       and flipped
+     - b is held and flipped after the cleaning walk alone, and slice 1 still holds X while b maps to slice 0
 
 .. end of specification

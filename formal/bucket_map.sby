@@ -6,6 +6,7 @@ prove_255 prove w255
 [options]
 mode prove
 depth 6
+timeout 600
 
 [engines]
 smtbmc boolector

@@ -2,13 +2,18 @@
 bmc_0 bmc w0
 bmc_1 bmc w1
 bmc_255 bmc w255
+cover_1 cover w1
 
 [options]
 bmc: mode bmc
 bmc: depth 10
+cover: mode cover
+cover: depth 16
+timeout 600
 
 [engines]
-abc bmc3
+bmc: abc bmc3
+cover: smtbmc yices
 
 [script]
 w0: read_slang -DFORMAL -DSYNTHESIS -G WATCH=0 --top idl_fabric_formal idl_pkg.sv idl_line_req_if.sv idl_retire_if.sv idl_bucket_ctl_if.sv idl_fifo.sv idl_ram_1r1w.sv idl_rr_arb.sv idl_bucket_map.sv idl_hold_queue.sv idl_xbar_req.sv idl_handoff_prop.sv idl_hold_queue_prop.sv idl_fabric_formal.sv

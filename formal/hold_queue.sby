@@ -4,6 +4,7 @@ prove
 [options]
 mode prove
 depth 8
+timeout 600
 
 [engines]
 smtbmc yices

@@ -90,10 +90,12 @@ module idl_bucket_map_formal
       .hold_empty     (hold_empty),
       .hold_flipped   (hold_flipped),
       .hold_slice     (hold_slice),
-      .slice_retire   (slice_retire),
-      .inflight_zero  (inflight_zero),
-      .inflight       (inflight)
+      .slice_retire   (slice_retire)
   );
+
+  // the counts are internal to the map and read through the hierarchy
+  assign inflight = u_bucket_map.inflight;
+  assign inflight_zero = u_bucket_map.inflight_zero;
 
   // events of the watched bucket, counted the moment they happen
   count_t added;
@@ -135,6 +137,17 @@ module idl_bucket_map_formal
     end
   end
 
+  // the watched bucket's state as the lookups of the last cycle saw it
+  logic seen_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seen_held <= 1'b0;
+    end else begin
+      seen_held <= ctl.state[watch] == BKT_HELD;
+    end
+  end
+
   // the crossbar's and the slices' side of the contract
   always_comb begin
     if (cmd_valid) begin
@@ -144,10 +157,16 @@ module idl_bucket_map_formal
         assume (ctl.state[cmd_bucket] == BKT_DRAINING);
       end
     end
-    // a lookup that sees HELD never routes to a slice
+    // A lookup that sees HELD never routes to a slice. The crossbar routes in the cycle after
+    // the lookup, so a request of the watched bucket may still be routed in its first HELD cycle.
+    // Other buckets keep the stricter rule of the same cycle.
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (port_inc_valid[p]) begin
-        assume (ctl.state[port_inc_bucket[p]] != BKT_HELD);
+        if (port_inc_bucket[p] == watch) begin
+          assume (!seen_held);
+        end else begin
+          assume (ctl.state[port_inc_bucket[p]] != BKT_HELD);
+        end
       end
     end
     // a hold queue sends only once its bucket has flipped

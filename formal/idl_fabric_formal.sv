@@ -168,10 +168,12 @@ module idl_fabric_formal
       .hold_empty     (hold_empty),
       .hold_flipped   (hold_flipped),
       .hold_slice     (hold_slice),
-      .slice_retire   (slice_retire),
-      .inflight_zero  (inflight_zero),
-      .inflight       (inflight)
+      .slice_retire   (slice_retire)
   );
+
+  // the counts are internal to the map and read through the hierarchy
+  assign inflight = u_bucket_map.inflight;
+  assign inflight_zero = u_bucket_map.inflight_zero;
 
   idl_xbar_req #(
       .NUM_SLICES(NUM_SLICES)
@@ -204,7 +206,7 @@ module idl_fabric_formal
       .rst_n           (rst_n),
       .watch           (watch),
       .port_take       (port_take),
-      .port_bucket     (lookup_bucket),
+      .port_bucket     (inc_bucket),
       .hold_push       (push_take),
       .hold_push_bucket(push_bucket),
       .hold_pop        (pop_take),
@@ -221,8 +223,28 @@ module idl_fabric_formal
       .inflight        (inflight),
       .queue_busy      (u_bucket_map.queue_busy),
       .queue_bucket    (u_bucket_map.queue_bucket),
-      .queue_bound     (u_bucket_map.queue_bound)
+      .queue_bound     (u_bucket_map.queue_bound),
+      .queue_bound_inc (u_bucket_map.bound_inc)
   );
+
+  // A complete move from reset: the bucket drains, is held, flips, and its first request reaches the
+  // new slice. Walks are not modelled, so the hold may follow the drain at once.
+  slice_idx_t home;
+  logic moved_arrival;
+
+  assign home = slice_idx_t'(int'(WATCH) % NUM_SLICES);
+
+  always_comb begin
+    moved_arrival = 1'b0;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (slice_take[s] && slice_bucket[s] == watch && slice_idx_t'(s) != home) begin
+        moved_arrival = 1'b1;
+      end
+    end
+  end
+
+  move_complete :
+  cover property (@(posedge clk) rst_n && moved_arrival);
 
   // the sequencer's rules: known commands, slices that exist, a hold only of a DRAINING bucket
   always_comb begin

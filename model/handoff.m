@@ -6,7 +6,7 @@ const
   LINES: 3;
   WRITTEN_LINES: 2;
   PORTS: 2;
-  WBB_ENTRIES: 2;
+  WBB_ENTRIES: 1;
   HOLD_QUEUES: 1;
 
   -- each fix can be turned off to reproduce its counterexample
@@ -17,6 +17,7 @@ const
   FIX_HOLD_BOUND: true;
   FIX_WALK_UNIT: true;
   FIX_DR14: true;
+  FIX_INV_PASS: true;
 
 type
   Slice: 0..SLICES-1;
@@ -73,6 +74,8 @@ type
     wbb: array [WbbIndex] of WbbEntry;
     walk: WalkState;
     whole: boolean;
+    -- the second pass of a drain invalidates, the first only cleans
+    invalidate: boolean;
   end;
 
   Request: record
@@ -400,6 +403,7 @@ begin
     slice[s].in_service := true;
     slice[s].walk := WALK_IDLE;
     slice[s].whole := false;
+    slice[s].invalidate := false;
     for l: Line do
       drop_copy(s, l);
     endfor;
@@ -622,7 +626,12 @@ ruleset p: Port do
       bucket[bucket_of(l)].state = HELD & !bucket[bucket_of(l)].flipped;
     accept_write(l);
     wbb_push(s, l, true, true);
-    if slice[s].copy[l].place != ABSENT then
+    if slice[s].copy[l].place = IN_NORMAL then
+      cover "draining write updates a line that stays valid"
+        slice[s].walk != WALK_IDLE;
+      slice[s].copy[l].dirty := false;
+      slice[s].copy[l].fresh := true;
+    elsif slice[s].copy[l].place = IN_RESERVE then
       drop_copy(s, l);
     endif;
     port_idle(p);
@@ -700,7 +709,11 @@ begin
       if slice[s].copy[l].dirty then
         wbb_push(s, l, slice[s].copy[l].fresh, false);
       endif;
-      drop_copy(s, l);
+      if slice[s].invalidate then
+        drop_copy(s, l);
+      else
+        slice[s].copy[l].dirty := false;
+      endif;
     endif;
   endfor;
 end;
@@ -720,6 +733,11 @@ end;
 
 procedure walk_done(s: Slice);
 begin
+  if !slice[s].invalidate & FIX_INV_PASS then
+    slice[s].invalidate := true;
+    slice[s].walk := WALK_NORMAL;
+    return;
+  endif;
   for b: Bucket do
     if bucket[b].in_walk & bucket[b].slice = s then
       bucket[b].in_walk := false;
@@ -728,6 +746,7 @@ begin
   endfor;
   slice[s].walk := WALK_IDLE;
   slice[s].whole := false;
+  slice[s].invalidate := false;
 end;
 
 ruleset s: Slice do
@@ -1083,6 +1102,16 @@ rule "stimulus stops"
 begin
   quiesce := true;
 end;
+
+cover "read hit of a draining line after the cleaning pass"
+  exists s: Slice do
+    slice[s].invalidate & slice[s].walk = WALK_NORMAL
+    & exists p: Port do
+        port[p].state = TO_SLICE & port[p].slice = s & port[p].op = READ
+        & slice[s].copy[port[p].line].place = IN_NORMAL
+        & bucket[bucket_of(port[p].line)].mask
+      endexists
+  endexists;
 
 rule "idle"
   quiesce & quiescent()

@@ -100,7 +100,6 @@ package idl_pkg;
   } axi_resp_e;
 
   // AWATOP[5:4]
-  localparam logic [1:0] ATOP_NONE = 2'b00;
   localparam logic [1:0] ATOP_STORE = 2'b01;
   localparam logic [1:0] ATOP_LOAD = 2'b10;
   localparam logic [AXI_ATOP_W-1:0] ATOP_SWAP = 6'b110000;

@@ -244,9 +244,7 @@ module idl_top
       .hold_empty     (hold_empty),
       .hold_flipped   (hold_flipped),
       .hold_slice     (hold_slice),
-      .slice_retire   (slice_retire),
-      .inflight_zero  (),
-      .inflight       ()
+      .slice_retire   (slice_retire)
   );
 
   for (genvar hold = 0; hold < MAX_HOLD_QUEUES; hold++) begin : gen_hold

@@ -32,3 +32,7 @@ rtl/check/idl_reconfig_chk.sv
 rtl/check/idl_reconfig_usage_chk.sv
 rtl/check/idl_rsv_store_chk.sv
 rtl/check/idl_mem_port_queue_chk.sv
+rtl/check/idl_mem_order_prop.sv
+rtl/check/idl_mem_order_chk.sv
+rtl/check/idl_handoff_prop.sv
+rtl/check/idl_handoff_chk.sv

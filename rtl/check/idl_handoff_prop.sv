@@ -4,8 +4,11 @@ module idl_handoff_prop
     parameter int unsigned NUM_SLICES = MAX_SLICES,
     parameter int unsigned NUM_HOLD = MAX_HOLD_QUEUES,
     parameter int unsigned INFLIGHT_W = 11,
-    parameter int unsigned BOUND_W = 5,
-    localparam int unsigned CountW = INFLIGHT_W + 2
+    parameter int unsigned BOUND_W = 6,
+    parameter int unsigned BOUND_INC_W = 4,
+    parameter int unsigned FLIP_WAIT = 8,
+    localparam int unsigned CountW = INFLIGHT_W + 2,
+    localparam int unsigned WaitW = $clog2(FLIP_WAIT + 2)
 ) (
     input logic    clk,
     input logic    rst_n,
@@ -38,7 +41,9 @@ module idl_handoff_prop
     input logic          [NUM_BUCKETS-1:0][INFLIGHT_W-1:0] inflight,
     input logic          [   NUM_HOLD-1:0]               queue_busy,
     input bucket_t       [   NUM_HOLD-1:0]               queue_bucket,
-    input logic          [   NUM_HOLD-1:0][   BOUND_W-1:0] queue_bound
+    input logic          [   NUM_HOLD-1:0][   BOUND_W-1:0] queue_bound,
+    // bound requests reported in the last cycle, which the map has not added to its count yet
+    input logic [NUM_HOLD-1:0][BOUND_INC_W-1:0] queue_bound_inc
 );
 
   typedef logic signed [CountW-1:0] count_t;
@@ -55,14 +60,25 @@ module idl_handoff_prop
   count_t [NUM_SLICES-1:0] arrived_at;
   count_t [NUM_SLICES-1:0] retired_at;
 
+  // A route is taken in the cycle after its lookup and follows the table as the lookup saw it.
+  logic seen_held;
+
   assign held = (table_state[watch] == BKT_HELD);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seen_held <= 1'b0;
+    end else begin
+      seen_held <= held;
+    end
+  end
 
   always_comb begin
     taken_direct = '0;
     taken_held = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (port_take[p] && port_bucket[p] == watch) begin
-        if (held) begin
+        if (seen_held) begin
           taken_held = taken_held + 1'b1;
         end else begin
           taken_direct = taken_direct + 1'b1;
@@ -153,8 +169,24 @@ module idl_handoff_prop
     end
   end
 
-  // derived conditions
+  // cycles HELD and not yet flipped with nothing of the bucket in flight
   logic flip_now;
+  logic idle_held;
+  logic [WaitW-1:0] idle_cycles;
+
+  assign idle_held = held && !flipped && routed == '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      idle_cycles <= '0;
+    end else if (!idle_held || flip_now) begin
+      idle_cycles <= '0;
+    end else if (idle_cycles < WaitW'(FLIP_WAIT)) begin
+      idle_cycles <= idle_cycles + 1'b1;
+    end
+  end
+
+  // derived conditions
   logic counts_negative;
   logic other_slice_busy;
   logic wrong_slice;
@@ -194,7 +226,7 @@ module idl_handoff_prop
     for (int h = 0; h < NUM_HOLD; h++) begin
       if (queue_busy[h] && queue_bucket[h] == watch) begin
         owned = 1'b1;
-        if (count_t'(queue_bound[h]) != bound) begin
+        if (count_t'(queue_bound[h]) + count_t'(queue_bound_inc[h]) != bound) begin
           bound_mismatch = 1'b1;
         end
       end
@@ -239,6 +271,10 @@ module idl_handoff_prop
 
   direct_before_flip :
   assert property (@(posedge clk) !rst_n || !flipped || direct == '0);
+
+  flip_within_bound :
+  assert property (@(posedge clk) !rst_n ||
+      !(idle_held && idle_cycles == WaitW'(FLIP_WAIT - 1)) || flip_now);
 `else
   flip_only_when_empty :
   assert property (@(posedge clk) disable iff (!rst_n) flip_now |-> routed == '0);
@@ -275,6 +311,10 @@ module idl_handoff_prop
 
   direct_before_flip :
   assert property (@(posedge clk) disable iff (!rst_n) flipped |-> direct == '0);
+
+  flip_within_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idle_held && idle_cycles == WaitW'(FLIP_WAIT - 1) |-> flip_now);
 `endif
 
 endmodule

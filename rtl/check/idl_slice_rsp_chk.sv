@@ -1,23 +1,35 @@
 module idl_slice_rsp_chk
   import idl_pkg::*;
 #(
-    parameter int unsigned SLOTS = 20
+    parameter int unsigned SLOTS = 28,
+    parameter int unsigned READ_DEPTH = 8,
+    localparam int unsigned HeldW = $clog2(READ_DEPTH + NUM_PORTS + 1),
+    localparam int unsigned SharedW = $clog2(READ_DEPTH + 1)
 ) (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 out_valid,
-    input logic                 out_ready,
-    input line_rsp_t            out_rsp,
-    input logic [NUM_PORTS-1:0] out_room,
-    input logic                 da_valid,
-    input logic                 read_free_any,
-    input logic                 ack_valid,
-    input logic                 ack_free_any,
-    input logic [    SLOTS-1:0] occupied,
-    input logic [    SLOTS-1:0] eligible,
-    input logic [    SLOTS-1:0] grant,
-    input logic                 held,
-    input logic                 fire
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      out_valid,
+    input logic                      out_ready,
+    input line_rsp_t                 out_rsp,
+    input logic      [NUM_PORTS-1:0] out_room,
+    input logic                      da_valid,
+    input logic                      read_free_any,
+    input logic                      ack_valid,
+    input logic                      ack_free_any,
+    input logic      [    SLOTS-1:0] occupied,
+    input logic      [    SLOTS-1:0] eligible,
+    input logic      [    SLOTS-1:0] grant,
+    input logic                      held,
+    input logic                      fire,
+    input logic                      read_take,
+    input port_idx_t                 read_take_port,
+    input logic      [NUM_PORTS-1:0] read_room,
+    input logic                      read_leave,
+    input logic                      cancel_q,
+    input port_idx_t                 cancel_port_q,
+    input port_idx_t                 read_leave_port,
+    input logic      [    HeldW-1:0] read_held      [NUM_PORTS],
+    input logic      [  SharedW-1:0] shared_used
 );
 
   localparam int unsigned WaitW = $clog2(SLOTS + 1);
@@ -41,6 +53,32 @@ module idl_slice_rsp_chk
 
   ack_reserved :
   assert property (@(posedge clk) disable iff (!rst_n) ack_valid |-> ack_free_any);
+
+  // read reservation: a take only where the port has a slot, and shared_used is the number of lines
+  // beyond the first of each port, never above the shared slots
+  read_take_room :
+  assert property (@(posedge clk) disable iff (!rst_n) read_take |-> read_room[read_take_port]);
+
+  read_cancel_held :
+  assert property (@(posedge clk) disable iff (!rst_n) cancel_q |-> read_held[cancel_port_q] != '0);
+
+  read_leave_held :
+  assert property (@(posedge clk) disable iff (!rst_n) read_leave |-> read_held[read_leave_port] != '0);
+
+  logic [HeldW+3:0] beyond_first;
+
+  always_comb begin
+    beyond_first = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (read_held[p] != '0) begin
+        beyond_first += (HeldW + 4)'(read_held[p]) - 1'b1;
+      end
+    end
+  end
+
+  shared_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    int'(beyond_first) == int'(shared_used) && int'(shared_used) <= int'(READ_DEPTH));
 
   grant_one_hot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant));
@@ -70,21 +108,31 @@ module idl_slice_rsp_chk
 endmodule
 
 bind idl_slice_rsp idl_slice_rsp_chk #(
-    .SLOTS(Slots)
+    .SLOTS     (Slots),
+    .READ_DEPTH(READ_DEPTH)
 ) u_slice_rsp_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .out_valid    (out.valid),
-    .out_ready    (out.ready),
-    .out_rsp      (out.rsp),
-    .out_room     (out.room),
-    .da_valid     (da_rsp.valid),
-    .read_free_any(read_free_any),
-    .ack_valid    (ack_valid),
-    .ack_free_any (ack_free_any),
-    .occupied     (occupied),
-    .eligible     (eligible),
-    .grant        (grant),
-    .held         (held),
-    .fire         (fire)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .out_valid      (out.valid),
+    .out_ready      (out.ready),
+    .out_rsp        (out.rsp),
+    .out_room       (out.room),
+    .da_valid       (da_rsp.valid),
+    .read_free_any  (read_free_any),
+    .ack_valid      (ack_valid),
+    .ack_free_any   (ack_free_any),
+    .occupied       (occupied),
+    .eligible       (eligible),
+    .grant          (grant),
+    .held           (held),
+    .fire           (fire),
+    .read_take      (read_take),
+    .read_take_port (read_take_port),
+    .read_room      (read_room),
+    .read_leave     (read_leave),
+    .cancel_q       (cancel_q),
+    .cancel_port_q  (cancel_port_q),
+    .read_leave_port(read_leave_port),
+    .read_held      (read_held),
+    .shared_used    (shared_used)
 );

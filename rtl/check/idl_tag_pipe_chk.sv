@@ -39,7 +39,8 @@ module idl_tag_pipe_chk
     input logic [WBB_IDX_W:0] walk_need,
     input logic [WBB_IDX_W:0] walk_held,
     input logic unit_locked,
-    input logic issue
+    input logic issue,
+    input logic swap_room
 );
 
   // fills and re-runs are admitted with their resources reserved
@@ -59,7 +60,7 @@ module idl_tag_pipe_chk
   assert property (@(posedge clk) disable iff (!rst_n) walk_evicting |-> s5_valid);
 
   walk_claim_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) walk_need <= (WBB_IDX_W + 1)'(NUM_WAYS));
+  assert property (@(posedge clk) disable iff (!rst_n) walk_need <= (WBB_IDX_W + 1)'(RSV_ROW_ENTRIES));
 
   // entries held for a waiting slot never exceed what it lacks
   walk_held_within_need :
@@ -78,6 +79,11 @@ module idl_tag_pipe_chk
   swap_row_settled :
   assert property (@(posedge clk) disable iff (!rst_n)
     (s4_valid && (s4_op.src == PSRC_SWAP)) |-> !(s5_row_write && (s5_set == s4_set)));
+
+  // the swap of every indirect hit is queued
+  swap_never_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (s4_valid && ((s4_op.src == PSRC_NEW) || (s4_op.src == PSRC_REPLAY))) |-> swap_room);
 
   table_has_room :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -139,5 +145,6 @@ bind idl_tag_pipe idl_tag_pipe_chk #(
     .walk_need     (walk_need),
     .walk_held     (walk_held),
     .unit_locked   (unit_locked),
-    .issue         (issue)
+    .issue         (issue),
+    .swap_room     (swap_room)
 );

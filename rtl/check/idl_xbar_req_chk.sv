@@ -19,6 +19,16 @@ module idl_xbar_req_chk
     input logic       [ NUM_PORTS-1:0][ HOLD_IDX_W-1:0] lookup_queue,
     input logic       [ NUM_PORTS-1:0]                  lookup_wait,
     input logic       [ NUM_PORTS-1:0]                  stage_wait,
+    input logic       [ NUM_PORTS-1:0]                  look_valid,
+    input logic       [ NUM_PORTS-1:0]                  look_fresh,
+    input logic       [ NUM_PORTS-1:0]                  look_move,
+    input line_req_t                                    look_req     [ NUM_PORTS],
+    input slice_idx_t                                   look_slice   [ NUM_PORTS],
+    input logic       [ NUM_PORTS-1:0]                  look_held,
+    input logic       [ NUM_PORTS-1:0][ HOLD_IDX_W-1:0] look_queue,
+    input logic       [ NUM_PORTS-1:0]                  look_wait,
+    input logic       [ NUM_PORTS-1:0]                  answer_for_stage,
+    input logic       [  NUM_HOLD-1:0]                  hold_pop,
     input logic       [ NUM_PORTS-1:0]                  bound_valid,
     input logic       [ NUM_PORTS-1:0][ HOLD_IDX_W-1:0] bound_queue,
     input logic       [  NUM_HOLD-1:0]                  hold_in_valid,
@@ -68,10 +78,12 @@ module idl_xbar_req_chk
     $error("no ready in reset");
   end
 
-  // a request is counted once, when it gets its route
+  // A request is counted once, when it gets its route: in the first cycle of its lookup stage,
+  // or when a waiting route stage gets the answer to its own lookup.
   logic [NUM_PORTS-1:0] route;
 
-  assign route = ((in_valid & in_ready) | (stage_valid & stage_wait)) & ~lookup_wait;
+  assign route = ((look_valid & look_fresh) | (stage_valid & stage_wait & answer_for_stage)) &
+      ~lookup_wait;
 
   increment_per_accept :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -90,8 +102,13 @@ module idl_xbar_req_chk
     slice_idx_t staged_slice;
 
     assign req = in_req[p];
+    line_req_t  looked_req;
+    slice_idx_t looked_slice;
+
     assign staged_req = stage_req[p];
     assign staged_slice = stage_slice[p];
+    assign looked_req = look_req[p];
+    assign looked_slice = look_slice[p];
 
     port_req_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -103,15 +120,16 @@ module idl_xbar_req_chk
       $error("port req stable");
     end
 
-    // A port is refused only behind a staged request that waits for its flipped bucket, whose
-    // own slice queue is full, or whose hold queue is full or taken by another port this cycle,
-    // or behind a staged write while the port's write storage is full.
+    // A port is refused only behind a staged request that waits for its flipped bucket, or with
+    // both stages full behind a staged request whose own slice queue is full, or whose hold queue
+    // is full or taken by another port this cycle, or behind a staged write while the port's write
+    // storage is full.
     port_refused_behind_full :
     assert property (@(posedge clk) disable iff (!rst_n)
-        in_valid[p] && !in_ready[p] |-> stage_valid[p] && (stage_wait[p] ||
+        in_valid[p] && !in_ready[p] |-> stage_valid[p] && (stage_wait[p] || (look_valid[p] &&
         (stage_held[p] ? (!hold_in_ready[stage_queue[p]] || !hold_grant[stage_queue[p]][p]) :
                          (queue_full[p][staged_slice[SliceW-1:0]] ||
-                          (staged_req.op != LREQ_READ && write_free[p] == '0)))))
+                          (staged_req.op != LREQ_READ && write_free[p] == '0))))))
     else begin
       failures++;
       $error("port refused behind full");
@@ -126,12 +144,40 @@ module idl_xbar_req_chk
       $error("held stage moves to its queue");
     end
 
+    // the lookup stage takes the request, and its first cycle the answer to its own lookup
+    look_takes_request :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        in_valid[p] && in_ready[p] |=> look_valid[p] && look_fresh[p] && !answer_for_stage[p] &&
+        looked_req == $past(
+        req
+    ))
+    else begin
+      failures++;
+      $error("look takes request");
+    end
+
+    look_keeps_answer :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        look_valid[p] && !look_move[p] |=> look_valid[p] && !look_fresh[p] && $stable(
+        looked_slice
+    ) && $stable(
+        look_held[p]
+    ) && $stable(
+        look_wait[p]
+    ) && (!look_held[p] || $stable(
+        look_queue[p]
+    )))
+    else begin
+      failures++;
+      $error("look keeps answer");
+    end
+
     held_stage_keeps_queue :
     assert property (@(posedge clk) disable iff (!rst_n)
-        in_valid[p] && in_ready[p] |=> stage_held[p] == $past(
-        lookup_held[p]
+        look_move[p] |=> stage_held[p] == $past(
+        look_held[p]
     ) && (!stage_held[p] || stage_queue[p] == $past(
-        lookup_queue[p]
+        look_queue[p]
     )))
     else begin
       failures++;
@@ -140,10 +186,10 @@ module idl_xbar_req_chk
 
     stage_takes_lookup :
     assert property (@(posedge clk) disable iff (!rst_n)
-        in_valid[p] && in_ready[p] |=> stage_valid[p] && staged_slice == $past(
-        lookup_slice[p]
+        look_move[p] |=> stage_valid[p] && staged_slice == $past(
+        looked_slice
     ) && staged_req == $past(
-        req
+        looked_req
     ))
     else begin
       failures++;
@@ -152,12 +198,25 @@ module idl_xbar_req_chk
 
     wait_set_by_lookup :
     assert property (@(posedge clk) disable iff (!rst_n)
-        in_valid[p] && in_ready[p] |=> stage_wait[p] == $past(
-        lookup_wait[p]
+        look_move[p] |=> stage_wait[p] == $past(
+        look_wait[p]
     ))
     else begin
       failures++;
       $error("wait set by lookup");
+    end
+
+    waiting_stage_takes_route :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        stage_wait[p] && answer_for_stage[p] && !lookup_wait[p] |=> !stage_wait[p] &&
+        staged_slice == $past(
+        lookup_slice[p]
+    ) && stage_held[p] == $past(
+        lookup_held[p]
+    ))
+    else begin
+      failures++;
+      $error("waiting stage takes route");
     end
 
     waiting_stage_stays :
@@ -170,7 +229,7 @@ module idl_xbar_req_chk
 
     wait_ends_with_flip :
     assert property (@(posedge clk) disable iff (!rst_n)
-        stage_wait[p] && lookup_wait[p] |=> stage_wait[p])
+        stage_wait[p] && (lookup_wait[p] || !answer_for_stage[p]) |=> stage_wait[p])
     else begin
       failures++;
       $error("wait ends with flip");
@@ -199,7 +258,7 @@ module idl_xbar_req_chk
 
     port_route_in_range :
     assert property (@(posedge clk) disable iff (!rst_n)
-        in_valid[p] |-> int'(lookup_slice[p]) < int'(NUM_SLICES))
+        look_valid[p] |-> int'(looked_slice) < int'(NUM_SLICES))
     else begin
       failures++;
       $error("port route in range");
@@ -283,6 +342,26 @@ module idl_xbar_req_chk
     else begin
       failures++;
       $error("hold route in range");
+    end
+
+    // a head is popped exactly in the cycle after its grant, and never granted twice
+    logic granted;
+
+    always_comb begin
+      granted = 1'b0;
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        if (load[s] && grant[s][NUM_PORTS+h]) begin
+          granted = 1'b1;
+        end
+      end
+    end
+
+    hold_pop_after_grant :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        hold_pop[h] == $past(granted) && (!hold_pop[h] || (hold_valid[h] && !granted)))
+    else begin
+      failures++;
+      $error("hold pop after grant");
     end
   end
 
@@ -412,6 +491,16 @@ bind idl_xbar_req idl_xbar_req_chk #(
     .lookup_queue (lookup_queue),
     .lookup_wait  (lookup_wait),
     .stage_wait   (stage_wait),
+    .look_valid   (look_valid),
+    .look_fresh   (look_fresh),
+    .look_move    (look_move),
+    .look_req     (look_req),
+    .look_slice   (look_slice),
+    .look_held    (look_held),
+    .look_queue   (look_queue),
+    .look_wait    (look_wait),
+    .answer_for_stage(answer_for_stage),
+    .hold_pop     (hold_pop),
     .bound_valid  (bound_valid),
     .bound_queue  (bound_queue),
     .hold_in_valid(hold_in_valid),

@@ -1,7 +1,8 @@
 module idl_xbar_rsp_chk
   import idl_pkg::*;
 #(
-    parameter int unsigned NUM_SLICES = MAX_SLICES
+    parameter int unsigned NUM_SLICES = MAX_SLICES,
+    parameter int unsigned QUEUE_DEPTH = 2
 ) (
     input logic                                       clk,
     input logic                                       rst_n,
@@ -14,6 +15,8 @@ module idl_xbar_rsp_chk
     input line_rsp_t                                  out_rsp    [ NUM_PORTS],
     input logic      [NUM_SLICES-1:0][ NUM_PORTS-1:0] queue_empty,
     input logic      [NUM_SLICES-1:0][ NUM_PORTS-1:0] queue_full,
+    input logic      [NUM_SLICES-1:0][ NUM_PORTS-1:0] arrived,
+    input logic      [NUM_SLICES-1:0][ NUM_PORTS-1:0] head_valid,
     input logic      [ NUM_PORTS-1:0]                 load,
     input logic      [ NUM_PORTS-1:0][NUM_SLICES-1:0] grant
 );
@@ -35,7 +38,8 @@ module idl_xbar_rsp_chk
 
     assign rsp = in_rsp[s];
 
-    // ready never depends on the offered response, and room follows the queue counts
+    // ready never depends on the offered response, and room follows the queue counts and the
+    // response registered in the last cycle
     slice_ready_always :
     assert property (@(posedge clk) disable iff (!rst_n) in_ready[s])
     else begin
@@ -44,7 +48,9 @@ module idl_xbar_rsp_chk
     end
 
     slice_room_from_counts :
-    assert property (@(posedge clk) disable iff (!rst_n) room[s] == ~queue_full[s])
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (room[s] & queue_full[s]) == '0 &&
+        (QUEUE_DEPTH != 2 || room[s] == ~(queue_full[s] | (arrived[s] & ~queue_empty[s]))))
     else begin
       failures++;
       $error("slice room from counts");
@@ -104,7 +110,7 @@ module idl_xbar_rsp_chk
       logic [WaitW-1:0] passed;
 
       always_ff @(posedge clk) begin
-        if (!rst_n || queue_empty[s][p]) begin
+        if (!rst_n || !head_valid[s][p]) begin
           passed <= '0;
         end else if (load[p] && grant[p][s]) begin
           passed <= '0;
@@ -114,7 +120,7 @@ module idl_xbar_rsp_chk
       end
 
       grant_to_requester :
-      assert property (@(posedge clk) disable iff (!rst_n) grant[p][s] |-> !queue_empty[s][p])
+      assert property (@(posedge clk) disable iff (!rst_n) grant[p][s] |-> head_valid[s][p])
       else begin
         failures++;
         $error("grant to requester");
@@ -132,7 +138,8 @@ module idl_xbar_rsp_chk
 endmodule
 
 bind idl_xbar_rsp idl_xbar_rsp_chk #(
-    .NUM_SLICES(NUM_SLICES)
+    .NUM_SLICES (NUM_SLICES),
+    .QUEUE_DEPTH(QUEUE_DEPTH)
 ) u_xbar_rsp_chk (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -145,6 +152,8 @@ bind idl_xbar_rsp idl_xbar_rsp_chk #(
     .out_rsp    (out_rsp),
     .queue_empty(queue_empty),
     .queue_full (queue_full),
+    .arrived    (arrived),
+    .head_valid (head_valid),
     .load       (load),
     .grant      (grant)
 );

@@ -35,10 +35,7 @@ module idl_bucket_map
     output slice_idx_t [MAX_HOLD_QUEUES-1:0] hold_slice,
 
     // in-flight decrements, one report per slice per cycle
-    idl_retire_if.dst slice_retire[NUM_SLICES],
-
-    output logic [NUM_BUCKETS-1:0]                 inflight_zero,
-    output logic [NUM_BUCKETS-1:0][INFLIGHT_W-1:0] inflight
+    idl_retire_if.dst slice_retire[NUM_SLICES]
 );
 
   localparam int unsigned IncDeltaW = $clog2(NumInc + 1);
@@ -47,11 +44,12 @@ module idl_bucket_map
   localparam int unsigned GroupSize = 4;
   localparam int unsigned IncGroups = (NumInc + GroupSize - 1) / GroupSize;
   localparam int unsigned DecGroups = (NUM_SLICES + GroupSize - 1) / GroupSize;
-  localparam int unsigned BoundW = $clog2(NUM_PORTS + HOLD_QUEUE_DEPTH + 2);
+  localparam int unsigned BoundW = $clog2(2 * NUM_PORTS + HOLD_QUEUE_DEPTH + 2);
   localparam int unsigned BoundIncW = $clog2(NUM_PORTS + 1);
-  // The age of a hold counts from its first HELD cycle. The flip reads the zero flag one cycle
-  // late, so it waits one cycle more than the counter pipeline is deep.
-  localparam int unsigned SettleCycles = 3;
+  // The age of a hold counts from its first HELD cycle. A lookup is answered one cycle after it is
+  // made, so a request can still be routed to the old slice in the first HELD cycle. Its increment
+  // shows in the counter three cycles later and the flip reads the zero flag one cycle after that.
+  localparam int unsigned SettleCycles = 4;
   localparam int unsigned AgeW = $clog2(SettleCycles + 1);
 
   // bucket table
@@ -59,9 +57,14 @@ module idl_bucket_map
   bucket_state_e [NUM_BUCKETS-1:0] table_state;
   logic [NUM_BUCKETS-1:0] draining;
 
+  // in-flight counts
+  logic [NUM_BUCKETS-1:0] inflight_zero;
+  logic [NUM_BUCKETS-1:0][INFLIGHT_W-1:0] inflight;
+
   // hold queue ownership
   logic [MAX_HOLD_QUEUES-1:0] queue_busy;
   logic [MAX_HOLD_QUEUES-1:0] queue_flipped;
+  logic [MAX_HOLD_QUEUES-1:0] queue_flip_old;
   bucket_t [MAX_HOLD_QUEUES-1:0] queue_bucket;
   slice_idx_t [MAX_HOLD_QUEUES-1:0] queue_target;
   logic [MAX_HOLD_QUEUES-1:0][AgeW-1:0] queue_age;
@@ -120,18 +123,35 @@ module idl_bucket_map
 
   // hold-bound counts
   // A count is kept per queue rather than per bucket: only a HELD bucket can have one, and it
-  // keeps its queue until the count is zero.
+  // keeps its queue until the count is zero. The bound requests are counted one cycle after the
+  // crossbar reports them. The last one is reported in the cycle after the flip, because it was
+  // looked up in the flip cycle, so a queue leaves no earlier than two cycles after its flip.
+  logic [NUM_PORTS-1:0] bound_valid_q;
+  logic [NUM_PORTS-1:0][HoldIdxW-1:0] bound_queue_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bound_valid_q <= '0;
+    end else begin
+      bound_valid_q <= bound_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    bound_queue_q <= bound_queue;
+  end
+
   for (genvar h = 0; h < MAX_HOLD_QUEUES; h++) begin : g_bound
     always_comb begin
       bound_inc[h] = '0;
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (bound_valid[p] && bound_queue[p] == HoldIdxW'(h)) begin
+        if (bound_valid_q[p] && bound_queue_q[p] == HoldIdxW'(h)) begin
           bound_inc[h] = bound_inc[h] + 1'b1;
         end
       end
     end
 
-    assign leave[h] = queue_busy[h] && queue_flipped[h] && hold_empty[h] &&
+    assign leave[h] = queue_busy[h] && queue_flip_old[h] && hold_empty[h] &&
         queue_bound[h] == '0 && bound_inc[h] == '0;
   end
 
@@ -140,6 +160,7 @@ module idl_bucket_map
     if (!rst_n) begin
       queue_busy <= '0;
       queue_flipped <= '0;
+      queue_flip_old <= '0;
       queue_age <= '0;
       queue_zero <= '0;
       queue_bound <= '0;
@@ -150,8 +171,10 @@ module idl_bucket_map
         if (take_hold && free_idx == HoldIdxW'(h)) begin
           queue_busy[h] <= 1'b1;
           queue_flipped[h] <= 1'b0;
+          queue_flip_old[h] <= 1'b0;
           queue_age[h] <= '0;
         end else begin
+          queue_flip_old[h] <= queue_flipped[h];
           if (leave[h]) begin
             queue_busy[h] <= 1'b0;
           end
@@ -231,25 +254,38 @@ module idl_bucket_map
   assign ctl.draining = draining;
 
   // route lookup
-  // A flipped bucket sends no more requests to its queue. They wait at the lookup until the bucket
-  // is NORMAL, so steady traffic cannot keep the queue from emptying.
+  // The answer is registered, so it leaves for the crossbar in the next cycle and shows the table
+  // as it was in the cycle of the lookup. A flipped bucket sends no more requests to its queue.
+  // They wait at the lookup until the bucket is NORMAL, so steady traffic cannot keep the queue
+  // from emptying.
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_lookup
     logic [MAX_HOLD_QUEUES-1:0] match;
-
-    assign lookup_slice[p] = table_slice[lookup_bucket[p]];
+    logic [HoldIdxW-1:0] queue;
 
     always_comb begin
-      lookup_queue[p] = '0;
+      queue = '0;
       for (int h = MAX_HOLD_QUEUES - 1; h >= 0; h--) begin
         match[h] = queue_busy[h] && queue_bucket[h] == lookup_bucket[p];
         if (match[h]) begin
-          lookup_queue[p] = HoldIdxW'(h);
+          queue = HoldIdxW'(h);
         end
       end
     end
 
-    assign lookup_held[p] = |(match & ~queue_flipped);
-    assign lookup_wait[p] = |(match & queue_flipped);
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        lookup_held[p] <= 1'b0;
+        lookup_wait[p] <= 1'b0;
+      end else begin
+        lookup_held[p] <= |(match & ~queue_flipped);
+        lookup_wait[p] <= |(match & queue_flipped);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      lookup_slice[p] <= table_slice[lookup_bucket[p]];
+      lookup_queue[p] <= queue;
+    end
   end
 
   // An increment or retirement presented in cycle t shows in inflight from cycle t + 3, so a flip

@@ -487,9 +487,20 @@ module idl_regs
   assign reconfig.policy_high_pct = policy_high_pct;
   assign reconfig.policy_hysteresis = policy_hysteresis;
   assign reconfig.policy_min_live = policy_min_live;
-  // the cap keeps a period's total access count within USAGE_TOTAL
-  assign reconfig.remap_period = (|remap_period[PERIOD_W-1:PeriodMaxLsb]) ? RemapPeriodMax :
-      (|remap_period[PERIOD_W-1:PeriodMinLsb]) ? remap_period : RemapPeriodMin;
+  // The cap keeps a period's total access count within USAGE_TOTAL. The capped length leaves
+  // from a register of its own, because the controller compares and subtracts it further.
+  logic [PERIOD_W-1:0] remap_period_out;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      remap_period_out <= RemapPeriodReset;
+    end else begin
+      remap_period_out <= (|remap_period[PERIOD_W-1:PeriodMaxLsb]) ? RemapPeriodMax :
+          (|remap_period[PERIOD_W-1:PeriodMinLsb]) ? remap_period : RemapPeriodMin;
+    end
+  end
+
+  assign reconfig.remap_period = remap_period_out;
   assign reconfig.seq_steal = seq_steal;
   assign reconfig.cmd_valid = cmd_strobe;
   assign reconfig.cmd_op = cmd_op;
@@ -516,6 +527,34 @@ module idl_regs
   assign walk_refused = (reconfig.walk_refused | walk_local_refused) & slice_present;
   assign cmd_refused = reconfig.cmd_refused || cmd_local_refused;
 
+  // memory port errors, registered at the border
+  logic mem_write_error_q;
+  logic mem_read_error_q;
+  logic mem_error_valid_q;
+  logic mem_error_read_q;
+  line_addr_t mem_error_line_q;
+  slice_idx_t mem_error_slice_q;
+  mem_port_idx_t mem_error_port_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mem_write_error_q <= 1'b0;
+      mem_read_error_q  <= 1'b0;
+      mem_error_valid_q <= 1'b0;
+    end else begin
+      mem_write_error_q <= mem_write_error;
+      mem_read_error_q  <= mem_read_error;
+      mem_error_valid_q <= mem_error_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    mem_error_read_q  <= mem_error_read;
+    mem_error_line_q  <= mem_error_line;
+    mem_error_slice_q <= mem_error_slice;
+    mem_error_port_q  <= mem_error_port;
+  end
+
   idl_regs_status #(
       .NUM_SLICES(NUM_SLICES)
   ) u_status (
@@ -528,13 +567,13 @@ module idl_regs
       .write_data         (pwdata),
       .write_bits         (write_bits),
       .events             (events),
-      .mem_write_error    (mem_write_error),
-      .mem_read_error     (mem_read_error),
-      .mem_error_valid    (mem_error_valid),
-      .mem_error_read     (mem_error_read),
-      .mem_error_line     (mem_error_line),
-      .mem_error_slice    (mem_error_slice),
-      .mem_error_port     (mem_error_port),
+      .mem_write_error    (mem_write_error_q),
+      .mem_read_error     (mem_read_error_q),
+      .mem_error_valid    (mem_error_valid_q),
+      .mem_error_read     (mem_error_read_q),
+      .mem_error_line     (mem_error_line_q),
+      .mem_error_slice    (mem_error_slice_q),
+      .mem_error_port     (mem_error_port_q),
       .walk_done          (walk_done),
       .walk_refused       (walk_refused),
       .seq_done           (reconfig.seq_done),

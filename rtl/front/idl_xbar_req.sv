@@ -143,15 +143,30 @@ module idl_xbar_req
     assign out_ready[s] = slice_req[s].ready;
   end
 
-  // input stage per port
-  // The request and its looked-up slice are registered here, so the ready back to the ingress
-  // depends on this stage and the queue counts only, never on the table lookup. A request waits
-  // in the stage while its own slice queue is full, and the port's later requests to any slice
-  // wait behind it: a full slice holds back the port's traffic to other slices by at most this
-  // one request. A request of a held bucket waits here in the same way for its hold queue.
-  // A request of a bucket that has flipped but is not yet NORMAL is taken without a route and
-  // looked up again every cycle, with the port's later requests behind it, until the bucket is
-  // NORMAL. It is counted when it gets its route.
+  // lookup and route stages per port
+  // A request is looked up in the cycle the ingress offers it, and the bucket map answers from a
+  // register in the next cycle, while the request sits in the lookup stage. The request is counted
+  // in that cycle and moves on to the route stage with its answer, so the ready back to the
+  // ingress depends on the two stages and the queue counts only, never on the table lookup. A
+  // request waits in the route stage while its own slice queue is full, and the port's later
+  // requests to any slice wait behind it: a full slice holds back the port's traffic to other
+  // slices by at most these two requests. A request of a held bucket waits there in the same way
+  // for its hold queue. A request of a bucket that has flipped but is not yet NORMAL moves on
+  // without a route and is looked up again from the route stage every cycle, with the port's
+  // later requests behind it, until the bucket is NORMAL. It is counted when it gets its route.
+  logic [NUM_PORTS-1:0] look_valid;
+  logic [NUM_PORTS-1:0] look_fresh;
+  logic [NUM_PORTS-1:0] look_move;
+  line_req_t look_req[NUM_PORTS];
+  slice_idx_t look_slice[NUM_PORTS];
+  logic [NUM_PORTS-1:0] look_held;
+  logic [NUM_PORTS-1:0][HoldIdxW-1:0] look_queue;
+  logic [NUM_PORTS-1:0] look_wait;
+  slice_idx_t saved_slice[NUM_PORTS];
+  logic [NUM_PORTS-1:0] saved_held;
+  logic [NUM_PORTS-1:0][HoldIdxW-1:0] saved_queue;
+  logic [NUM_PORTS-1:0] saved_wait;
+  logic [NUM_PORTS-1:0] answer_for_stage;
   logic [NUM_PORTS-1:0] stage_valid;
   line_req_t stage_req[NUM_PORTS];
   slice_idx_t stage_slice[NUM_PORTS];
@@ -196,21 +211,67 @@ module idl_xbar_req
     req_payload_t write_store[WRITE_DEPTH];
     queue_entry_t stage_entry;
 
-    // a waiting stage owns the port's lookup
+    // A waiting route stage owns the port's lookup, and the port takes no request meanwhile, so
+    // the answer in a lookup stage's first cycle is always its own.
     assign lookup_bucket[p] = stage_wait[p] ? stage_req[p].bucket : in_req[p].bucket;
+    assign look_move[p] = look_valid[p] && (!stage_valid[p] || stage_move[p]);
+    assign in_ready[p] = rst_n && !stage_wait[p] && (!look_valid[p] || look_move[p]);
+
+    // the answer arrives in the first cycle and is kept for the cycles after it
+    assign look_slice[p] = look_fresh[p] ? lookup_slice[p] : saved_slice[p];
+    assign look_held[p] = look_fresh[p] ? lookup_held[p] : saved_held[p];
+    assign look_queue[p] = look_fresh[p] ? lookup_queue[p] : saved_queue[p];
+    assign look_wait[p] = look_fresh[p] ? lookup_wait[p] : saved_wait[p];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        look_valid[p] <= 1'b0;
+        look_fresh[p] <= 1'b0;
+        answer_for_stage[p] <= 1'b0;
+      end else begin
+        if (in_ready[p]) begin
+          look_valid[p] <= in_valid[p];
+        end else if (look_move[p]) begin
+          look_valid[p] <= 1'b0;
+        end
+        look_fresh[p] <= in_valid[p] && in_ready[p];
+        answer_for_stage[p] <= stage_wait[p];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (in_valid[p] && in_ready[p]) begin
+        look_req[p] <= in_req[p];
+      end
+      if (look_fresh[p]) begin
+        saved_slice[p] <= lookup_slice[p];
+        saved_queue[p] <= lookup_queue[p];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        saved_held[p] <= 1'b0;
+        saved_wait[p] <= 1'b0;
+      end else if (look_fresh[p]) begin
+        saved_held[p] <= lookup_held[p];
+        saved_wait[p] <= lookup_wait[p];
+      end
+    end
+
     assign dest = stage_held[p] ? '0 : NUM_SLICES'(1) << stage_slice[p];
     assign stage_carries[p] = (stage_req[p].op != LREQ_READ);
     assign stage_move[p] = stage_valid[p] && !stage_wait[p] &&
         (stage_held[p] ? stage_to_hold[p] :
                          !(|(dest & queue_full[p])) && (!stage_carries[p] || write_room[p]));
-    assign in_ready[p] = rst_n && (!stage_valid[p] || stage_move[p]);
     assign queue_push[p] = stage_move[p] ? dest : '0;
 
-    // a route is taken on acceptance, or by a waiting stage once its bucket is NORMAL
-    assign stage_route[p] = stage_valid[p] && stage_wait[p] && !lookup_wait[p];
-    assign route_take[p] = (in_valid[p] && in_ready[p] && !lookup_wait[p]) || stage_route[p];
+    // A route is taken in a lookup stage's first cycle, or by a waiting route stage once the
+    // answer to its own lookup says NORMAL.
+    assign stage_route[p] = stage_valid[p] && stage_wait[p] && answer_for_stage[p] && !lookup_wait[p];
+    assign route_take[p] = (look_valid[p] && look_fresh[p] && !lookup_wait[p]) || stage_route[p];
     assign inc_valid[p] = route_take[p] && !lookup_held[p];
-    assign inc_bucket[p] = lookup_bucket[p];
+    assign inc_bucket[p] = stage_route[p] ? stage_req[p].bucket : look_req[p].bucket;
     assign bound_valid[p] = route_take[p] && lookup_held[p];
     assign bound_queue[p] = lookup_queue[p];
 
@@ -218,19 +279,21 @@ module idl_xbar_req
       if (!rst_n) begin
         stage_valid[p] <= 1'b0;
         stage_wait[p]  <= 1'b0;
-      end else if (in_ready[p]) begin
-        stage_valid[p] <= in_valid[p];
-        stage_wait[p]  <= in_valid[p] && lookup_wait[p];
+      end else if (!stage_valid[p] || stage_move[p]) begin
+        stage_valid[p] <= look_valid[p];
+        stage_wait[p]  <= look_valid[p] && look_wait[p];
       end else if (stage_route[p]) begin
         stage_wait[p] <= 1'b0;
       end
     end
 
     always_ff @(posedge clk) begin
-      if (in_valid[p] && in_ready[p]) begin
-        stage_req[p] <= in_req[p];
-      end
-      if ((in_valid[p] && in_ready[p]) || stage_route[p]) begin
+      if (look_move[p]) begin
+        stage_req[p]   <= look_req[p];
+        stage_slice[p] <= look_slice[p];
+        stage_held[p]  <= look_held[p];
+        stage_queue[p] <= look_queue[p];
+      end else if (stage_route[p]) begin
         stage_slice[p] <= lookup_slice[p];
         stage_held[p]  <= lookup_held[p];
         stage_queue[p] <= lookup_queue[p];
@@ -384,6 +447,8 @@ module idl_xbar_req
   // round-robin grant per slice into an output register
   logic [NUM_SLICES-1:0][NumSources-1:0] grant;
   logic [NUM_SLICES-1:0][NUM_HOLD-1:0] out_hold;
+  logic [NUM_HOLD-1:0] hold_taken;
+  logic [NUM_HOLD-1:0] hold_pop;
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
     logic [NumSources-1:0] request;
@@ -399,7 +464,8 @@ module idl_xbar_req
     end
 
     for (genvar h = 0; h < NUM_HOLD; h++) begin : g_hold_request
-      assign request[NUM_PORTS+h] = rst_n && hold_valid[h] && (hold_slice[h] == slice_idx_t'(s));
+      assign request[NUM_PORTS+h] = rst_n && hold_valid[h] && !hold_pop[h] &&
+          (hold_slice[h] == slice_idx_t'(s));
     end
 
     assign load[s] = !out_valid[s] || out_ready[s];
@@ -457,13 +523,16 @@ module idl_xbar_req
   end
 
   // hold-queue handshake, and arrival at the new slice
+  // A hold queue's head is copied into the output register when it is granted and popped in the
+  // next cycle, so the ready into the queue's storage comes from a register. The head is not
+  // offered again in the cycle of its pop, and the next one follows a cycle later.
   for (genvar h = 0; h < NUM_HOLD; h++) begin : g_hold
     always_comb begin
-      hold_ready[h]  = 1'b0;
+      hold_taken[h]  = 1'b0;
       hold_arrive[h] = 1'b0;
       for (int s = 0; s < NUM_SLICES; s++) begin
         if (load[s] && grant[s][NUM_PORTS+h]) begin
-          hold_ready[h] = 1'b1;
+          hold_taken[h] = 1'b1;
         end
         if (out_valid[s] && out_ready[s] && out_hold[s][h]) begin
           hold_arrive[h] = 1'b1;
@@ -471,6 +540,15 @@ module idl_xbar_req
       end
     end
 
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        hold_pop[h] <= 1'b0;
+      end else begin
+        hold_pop[h] <= hold_taken[h];
+      end
+    end
+
+    assign hold_ready[h]  = hold_pop[h];
     assign hold_depart[h] = hold_valid[h] && hold_ready[h];
   end
 

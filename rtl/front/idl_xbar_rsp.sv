@@ -50,16 +50,38 @@ module idl_xbar_rsp
   // Each slice sees the room of its own queue per port and offers a response only to a queue with room,
   // so the crossbar takes every offered response and a full queue holds back that port's lines alone.
   // The room comes from the queue counts, so no path runs from the offered response back into it.
-  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
-    logic [NUM_PORTS-1:0] dest;
+  // A response is registered as it arrives and sorted into its port's queue in the next cycle. The
+  // register counts as the tail of that queue: it is granted straight from there when the queue is
+  // empty, so the register adds no cycle.
+  logic [NUM_SLICES-1:0][NUM_PORTS-1:0] arrived;
+  line_rsp_t arrived_rsp[NUM_SLICES];
+  logic [NUM_SLICES-1:0][NUM_PORTS-1:0] head_valid;
+  line_rsp_t head_rsp[NUM_SLICES][NUM_PORTS];
 
-    assign dest = NUM_PORTS'(1) << in_rsp[s].port;
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
     assign in_ready[s] = rst_n;
-    assign room[s] = rst_n ? ~queue_full[s] : '0;
-    assign queue_push[s] = (in_valid[s] && in_ready[s]) ? dest : '0;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        arrived[s] <= '0;
+      end else begin
+        arrived[s] <= in_valid[s] ? NUM_PORTS'(1) << in_rsp[s].port : '0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (in_valid[s]) begin
+        arrived_rsp[s] <= in_rsp[s];
+      end
+    end
 
     for (genvar p = 0; p < NUM_PORTS; p++) begin : g_queue
       logic [CountW-1:0] count;
+
+      assign room[s][p] = rst_n && (count + CountW'(arrived[s][p]) < CountW'(QUEUE_DEPTH));
+      assign queue_push[s][p] = arrived[s][p] && !(queue_empty[s][p] && queue_pop[s][p]);
+      assign head_valid[s][p] = !queue_empty[s][p] || arrived[s][p];
+      assign head_rsp[s][p] = queue_empty[s][p] ? arrived_rsp[s] : line_rsp_t'(queue_head[s][p]);
 
       idl_fifo #(
           .WIDTH(RspW),
@@ -68,30 +90,24 @@ module idl_xbar_rsp
           .clk      (clk),
           .rst_n    (rst_n),
           .push     (queue_push[s][p]),
-          .push_data(in_rsp[s]),
+          .push_data(arrived_rsp[s]),
           .full     (queue_full[s][p]),
-          .pop      (queue_pop[s][p]),
+          .pop      (queue_pop[s][p] && !queue_empty[s][p]),
           .pop_data (queue_head[s][p]),
           .empty    (queue_empty[s][p]),
           .count    (count)
       );
-
-      // occupancy is visible through full and empty
-      /* verilator lint_off UNUSEDSIGNAL */
-      logic unused_count;
-      assign unused_count = ^count;
-      /* verilator lint_on UNUSEDSIGNAL */
     end
   end
 
   // round-robin grant per port over the slices into an output register
   logic [NUM_PORTS-1:0] load;
   logic [NUM_PORTS-1:0][NUM_SLICES-1:0] grant;
-  logic [NUM_PORTS-1:0][NUM_SLICES-1:0] queue_empty_by_port;
+  logic [NUM_PORTS-1:0][NUM_SLICES-1:0] head_valid_by_port;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_transpose
     for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
-      assign queue_empty_by_port[p][s] = queue_empty[s][p];
+      assign head_valid_by_port[p][s] = head_valid[s][p];
     end
   end
 
@@ -104,7 +120,7 @@ module idl_xbar_rsp
     logic [RspW-1:0] selected;
 
     assign load[p] = !out_valid[p] || out_ready[p];
-    assign request = ~queue_empty_by_port[p];
+    assign request = head_valid_by_port[p];
 
     for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice_pop
       assign queue_pop[s][p] = load[p] && grant[p][s];
@@ -125,7 +141,7 @@ module idl_xbar_rsp
     always_comb begin
       selected = '0;
       for (int s = 0; s < NUM_SLICES; s++) begin
-        selected |= {RspW{grant[p][s]}} & queue_head[s][p];
+        selected |= {RspW{grant[p][s]}} & RspW'(head_rsp[s][p]);
       end
     end
 

@@ -163,6 +163,7 @@ module idl_reconfig
   logic seq_walk_valid;
   slice_idx_t seq_walk_slice;
   walk_filter_e seq_walk_filter;
+  walk_op_e seq_walk_op;
   bucket_t seq_walk_bucket;
   logic seq_walk_grant;
 
@@ -190,6 +191,7 @@ module idl_reconfig
       .seq_walk_valid (seq_walk_valid),
       .seq_walk_slice (seq_walk_slice),
       .seq_walk_filter(seq_walk_filter),
+      .seq_walk_op    (seq_walk_op),
       .seq_walk_bucket(seq_walk_bucket),
       .seq_steal      (regs.seq_steal),
       .seq_walk_grant (seq_walk_grant),
@@ -247,6 +249,7 @@ module idl_reconfig
       .walk_req_valid (seq_walk_valid),
       .walk_req_slice (seq_walk_slice),
       .walk_req_filter(seq_walk_filter),
+      .walk_req_op    (seq_walk_op),
       .walk_req_bucket(seq_walk_bucket),
       .walk_req_grant (seq_walk_grant),
       .target_valid   (target_valid),

@@ -32,6 +32,7 @@ module idl_reconfig_cmd
     input  logic                       seq_walk_valid,
     input  slice_idx_t                 seq_walk_slice,
     input  walk_filter_e               seq_walk_filter,
+    input  walk_op_e                   seq_walk_op,
     input  bucket_t                    seq_walk_bucket,
     input  logic         [STEAL_W-1:0] seq_steal,
     output logic                       seq_walk_grant,
@@ -269,7 +270,7 @@ module idl_reconfig_cmd
         walk_buckets[s] <= '0;
         walk_steal[s] <= '0;
       end else if (seq_grant_onehot[s]) begin
-        walk_op[s] <= WALK_CLEAN_INV;
+        walk_op[s] <= seq_walk_op;
         walk_filter[s] <= seq_walk_filter;
         walk_buckets[s] <= NUM_BUCKETS'(1) << seq_walk_bucket;
         walk_steal[s] <= seq_steal;

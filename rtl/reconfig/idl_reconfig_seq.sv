@@ -33,6 +33,7 @@ module idl_reconfig_seq
     output logic         walk_req_valid,
     output slice_idx_t   walk_req_slice,
     output walk_filter_e walk_req_filter,
+    output walk_op_e     walk_req_op,
     output bucket_t      walk_req_bucket,
     input  logic         walk_req_grant,
 
@@ -107,6 +108,7 @@ module idl_reconfig_seq
   slice_idx_t dest;
   logic host_valid;
   logic [MaskW-1:0] mask_wait;
+  logic invalidating;
   logic [HomeW-1:0] home;
   logic [NUM_SLICES-1:0] seq_onehot;
   logic [NUM_SLICES-1:0] host_onehot;
@@ -219,6 +221,7 @@ module idl_reconfig_seq
       slice_draining <= '0;
       issued <= '0;
       mask_wait <= '0;
+      invalidating <= 1'b0;
       hold_settle <= '0;
       home <= '0;
       mshr_mark <= '0;
@@ -287,6 +290,7 @@ module idl_reconfig_seq
         end
         S_PD_MASK: begin
           if (mask_wait == '0) begin
+            invalidating <= 1'b0;
             state <= S_PD_WALK_REQ;
           end
         end
@@ -295,9 +299,11 @@ module idl_reconfig_seq
             state <= S_PD_WALK;
           end
         end
+        // a cleaning walk, then a clean and invalidate
         S_PD_WALK: begin
           if (|(walk_done & seq_onehot)) begin
-            state <= S_PD_MSHR;
+            invalidating <= 1'b1;
+            state <= invalidating ? S_PD_MSHR : S_PD_WALK_REQ;
           end
         end
 
@@ -408,6 +414,7 @@ module idl_reconfig_seq
         end
         S_MV_MASK: begin
           if (mask_wait == '0) begin
+            invalidating <= 1'b0;
             state <= S_MV_WALK_REQ;
           end
         end
@@ -416,8 +423,12 @@ module idl_reconfig_seq
             state <= S_MV_WALK;
           end
         end
+        // the bucket is held only after its lines are gone from the host
         S_MV_WALK: begin
-          if (|(walk_done & host_onehot)) begin
+          if (|(walk_done & host_onehot) && !invalidating) begin
+            invalidating <= 1'b1;
+            state <= S_MV_WALK_REQ;
+          end else if (|(walk_done & host_onehot)) begin
             bcmd_valid_q <= 1'b1;
             bcmd_op <= BCMD_HOLD;
             bcmd_bucket <= seq_bucket;
@@ -465,6 +476,7 @@ module idl_reconfig_seq
   assign walk_req_slice = (state == S_PD_WALK_REQ) ? seq_slice : host;
   assign walk_req_filter = (state == S_PD_WALK_REQ) ? WFILT_ALL : WFILT_BUCKET;
   assign walk_req_bucket = seq_bucket;
+  assign walk_req_op = invalidating ? WALK_CLEAN_INV : WALK_CLEAN;
 
   // Q-channel requests
   assign stop_req = (state == S_PD_QREQ) ? seq_onehot : '0;

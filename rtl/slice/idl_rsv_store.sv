@@ -18,7 +18,7 @@ module idl_rsv_store
 
     // stage 3: compare, and the lines of the row for the walk filter
     input  line_addr_t s3_line,
-    output line_addr_t s3_lines [RSV_ROW_ENTRIES],
+    output line_addr_t s3_lines    [RSV_ROW_ENTRIES],
     output set_idx_t   s3_place_set,
     output way_t       s3_place_way,
 
@@ -31,9 +31,9 @@ module idl_rsv_store
     // stage 5: row write, held while a walker slot issues its write-backs
     input  logic       s5_hold,
     output logic       s5_write,
-    output line_addr_t s5_lines [RSV_ROW_ENTRIES],
-    output set_idx_t   s5_sets  [RSV_ROW_ENTRIES],
-    output way_t       s5_ways  [RSV_ROW_ENTRIES]
+    output line_addr_t s5_lines[RSV_ROW_ENTRIES],
+    output set_idx_t   s5_sets [RSV_ROW_ENTRIES],
+    output way_t       s5_ways [RSV_ROW_ENTRIES]
 );
 
   typedef struct packed {
@@ -160,9 +160,9 @@ module idl_rsv_store
   end
 
   // stage 3: compare, free entry and LRU entry
-  rsv_row_t s3_row_fwd;
-  rsv_mask_t s3_hit_vec;
-  rsv_mask_t s3_free_vec;
+  rsv_row_t   s3_row_fwd;
+  rsv_mask_t  s3_hit_vec;
+  rsv_mask_t  s3_free_vec;
   rsv_entry_t s3_hit_entry;
   rsv_entry_t s3_place_entry;
 
@@ -170,16 +170,15 @@ module idl_rsv_store
 
   always_comb begin
     for (int e = 0; e < RSV_ROW_ENTRIES; e++) begin
-      s3_hit_vec[e] = s3_row_fwd.entry[e].valid &&
-          (s3_row_fwd.entry[e].member == member_of(s3_line)) &&
-          (s3_row_fwd.entry[e].tag == s3_line[LINE_ADDR_W-1:SetW]);
+      s3_hit_vec[e] = s3_row_fwd.entry[e].valid && (s3_row_fwd.entry[e].member == member_of(s3_line)
+          ) && (s3_row_fwd.entry[e].tag == s3_line[LINE_ADDR_W-1:SetW]);
       s3_free_vec[e] = !s3_row_fwd.entry[e].valid;
       s3_lines[e] = entry_line(s3_row_fwd.entry[e], s3_group);
     end
   end
 
   always_comb begin
-    s3_hit_entry = '0;
+    s3_hit_entry   = '0;
     s3_place_entry = rsv_plru_victim(s3_row_fwd.plru);
     for (int e = RSV_ROW_ENTRIES - 1; e >= 0; e--) begin
       if (s3_hit_vec[e]) begin
@@ -238,7 +237,7 @@ module idl_rsv_store
       // follows an indirect hit moves the line into the normal set
       RSV_OP_LOOKUP: begin
         s4_plan.indirect_hit = s4_hit && !s4_request.normal_hit;
-        s4_plan.swap_wanted = s4_plan.indirect_hit && s4_may_move;
+        s4_plan.swap_wanted  = s4_plan.indirect_hit && s4_may_move;
         if (s4_stale) begin
           s4_plan.replay = 1'b1;
         end else if (s4_plan.indirect_hit && s4_request.write && !s4_hit_dirty) begin
@@ -269,11 +268,13 @@ module idl_rsv_store
 
       // A fill with a valid victim first frees the LRU entry of a full row, then moves the
       // victim into a free entry, and installs once its way is free. Each step is one data
-      // array command, and the fill is presented again after each.
+      // array command, and the fill is presented again after each. Under the walk unit lock
+      // the victim leaves the cache instead, because the walk's slot of this set may be
+      // waiting for the fill's miss entry.
       RSV_OP_INSTALL: begin
         s4_plan.entry = s4_place_entry;
-        if (s4_request.victim_valid && s4_request.enable) begin
-          if (s4_stale || s4_request.unit_locked || s4_request.place_locked) begin
+        if (s4_request.victim_valid && s4_request.enable && !s4_request.unit_locked) begin
+          if (s4_stale || s4_request.place_locked) begin
             s4_plan.replay = 1'b1;
           end else if (s4_place_tag.valid) begin
             s4_plan.move = RSV_MOVE_EVICT;
@@ -359,15 +360,15 @@ module idl_rsv_store
   always_ff @(posedge clk) begin
     if (!s5_hold) begin
       s5_group <= s4_group;
-      s5_row <= s4_new_row;
+      s5_row   <= s4_new_row;
     end
   end
 
   always_comb begin
     for (int e = 0; e < RSV_ROW_ENTRIES; e++) begin
       s5_lines[e] = entry_line(s5_row.entry[e], s5_group);
-      s5_sets[e] = entry_set(RSV_ENTRY_W'(e), s5_group);
-      s5_ways[e] = entry_way(RSV_ENTRY_W'(e));
+      s5_sets[e]  = entry_set(RSV_ENTRY_W'(e), s5_group);
+      s5_ways[e]  = entry_way(RSV_ENTRY_W'(e));
     end
   end
 

@@ -27,6 +27,7 @@ module idl_slice
   localparam int unsigned RetireMerge = 2;
   localparam int unsigned RetireWbb = 3;
   localparam int unsigned RetireSources = RetireWbb + NUM_MEM_PORTS;
+  localparam int unsigned RspReadShared = 8;
 
   // power isolation
   // The slice reset is released two cycles after the supply returns, so its flops
@@ -115,6 +116,11 @@ module idl_slice
   logic ack_valid;
   slice_rsp_t ack;
   logic read_credit_return;
+  logic read_take;
+  port_idx_t read_take_port;
+  logic read_cancel;
+  port_idx_t read_cancel_port;
+  logic [NUM_PORTS-1:0] read_room;
   logic ack_credit_return;
   logic merge_retire_valid;
   bucket_t merge_retire_bucket;
@@ -135,7 +141,8 @@ module idl_slice
   logic walk_evicting;
 
   idl_tag_pipe #(
-      .SETS(SETS)
+      .SETS        (SETS),
+      .READ_CREDITS(RspReadShared + NUM_PORTS)
   ) u_tag_pipe (
       .clk                (gated_clk),
       .rst_n              (slice_rst_n),
@@ -166,6 +173,11 @@ module idl_slice
       .ack                (ack),
       .read_credit_return (read_credit_return),
       .ack_credit_return  (ack_credit_return),
+      .read_take          (read_take),
+      .read_take_port     (read_take_port),
+      .read_cancel        (read_cancel),
+      .read_cancel_port   (read_cancel_port),
+      .read_room          (read_room),
       .merge_retire_valid (merge_retire_valid),
       .merge_retire_bucket(merge_retire_bucket),
       .event_pulse        (pipe_events),
@@ -295,10 +307,17 @@ module idl_slice
 
   logic rsp_empty;
 
-  idl_slice_rsp u_rsp (
+  idl_slice_rsp #(
+      .READ_DEPTH(RspReadShared)
+  ) u_rsp (
       .clk               (gated_clk),
       .rst_n             (slice_rst_n),
       .da_rsp            (da_rsp.dst),
+      .read_take         (read_take),
+      .read_take_port    (read_take_port),
+      .read_cancel       (read_cancel),
+      .read_cancel_port  (read_cancel_port),
+      .read_room         (read_room),
       .ack_valid         (ack_valid),
       .ack               (ack),
       .mshr_rsp          (mshr_rsp.dst),

@@ -10,6 +10,14 @@ module idl_slice_rsp
     // array reads, with a place reserved by the tag pipe
     idl_slice_rsp_if.dst da_rsp,
 
+    // reads and atomics that the tag pipe sends toward the read slots, atomics that give their slot
+    // back, and the ports that may send one more
+    input  logic                      read_take,
+    input  port_idx_t                 read_take_port,
+    input  logic                      read_cancel,
+    input  port_idx_t                 read_cancel_port,
+    output logic      [NUM_PORTS-1:0] read_room,
+
     // write acks of the tag pipe, also reserved
     input logic       ack_valid,
     input slice_rsp_t ack,
@@ -27,17 +35,24 @@ module idl_slice_rsp
     output logic    empty
 );
 
-  localparam int unsigned AckBase = READ_DEPTH;
-  localparam int unsigned MshrBase = READ_DEPTH + ACK_DEPTH;
+  localparam int unsigned ReadSlots = READ_DEPTH + NUM_PORTS;
+  localparam int unsigned AckBase = ReadSlots;
+  localparam int unsigned MshrBase = ReadSlots + ACK_DEPTH;
   localparam int unsigned Slots = MshrBase + NUM_PORTS;
   localparam int unsigned SlotW = $clog2(Slots);
-  localparam int unsigned ReadIdxW = (READ_DEPTH > 1) ? $clog2(READ_DEPTH) : 1;
+  localparam int unsigned ReadIdxW = $clog2(ReadSlots);
+  localparam int unsigned HeldW = $clog2(ReadSlots + 1);
+  localparam int unsigned SharedW = $clog2(READ_DEPTH + 1);
   localparam int unsigned AckIdxW = (ACK_DEPTH > 1) ? $clog2(ACK_DEPTH) : 1;
 
   // Responses wait in slots, not in queues, and any slot whose port has room in the crossbar can leave,
   // so a line for one port never waits behind a line for a port that is full. Reads and acks use the
   // places that the tag pipe reserved by its credits. MSHR answers are not reserved and get one slot
   // per port, so an answer waits only for an earlier answer to its own port.
+  //
+  // Each port owns one read slot, and the other READ_DEPTH are shared. A port's first line in flight takes
+  // its own slot and every further one a shared slot, so a port whose crossbar queue stays full can take
+  // all the shared slots but never another port's own one.
   logic [Slots-1:0] occupied;
   slice_rsp_t slot_rsp[Slots];
 
@@ -54,7 +69,7 @@ module idl_slice_rsp
   always_comb begin
     read_free_idx = '0;
     read_free_any = 1'b0;
-    for (int i = READ_DEPTH - 1; i >= 0; i--) begin
+    for (int i = ReadSlots - 1; i >= 0; i--) begin
       if (!occupied[i]) begin
         read_free_idx = ReadIdxW'(i);
         read_free_any = 1'b1;
@@ -67,6 +82,74 @@ module idl_slice_rsp
         ack_free_idx = AckIdxW'(i);
         ack_free_any = 1'b1;
       end
+    end
+  end
+
+  // read reservation
+  // read_held counts the lines of a port from the tag pipe's take until they leave or an atomic gives
+  // its slot back, and shared_used the lines beyond the first of each port. Takes and give-backs are
+  // registered on input, and the room counts a registered take that is not applied yet, so no take
+  // slips past it.
+  logic [HeldW-1:0] read_held[NUM_PORTS];
+  logic [HeldW-1:0] held_next[NUM_PORTS];
+  logic [SharedW-1:0] shared_used;
+  logic [SharedW-1:0] shared_next;
+  logic take_q;
+  port_idx_t take_port_q;
+  logic cancel_q;
+  port_idx_t cancel_port_q;
+  logic take_shared;
+  logic read_leave;
+  port_idx_t read_leave_port;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      take_q   <= 1'b0;
+      cancel_q <= 1'b0;
+    end else begin
+      take_q   <= read_take;
+      cancel_q <= read_cancel;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    take_port_q   <= read_take_port;
+    cancel_port_q <= read_cancel_port;
+  end
+
+  assign take_shared = take_q && (read_held[take_port_q] != '0);
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      read_room[p] = ((read_held[p] == '0) && !(take_q && (take_port_q == port_idx_t'(p)))) ||
+          (shared_used < SharedW'(READ_DEPTH - 1)) ||
+          ((shared_used == SharedW'(READ_DEPTH - 1)) && !take_shared);
+    end
+  end
+
+  always_comb begin
+    shared_next = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      held_next[p] = read_held[p] + HeldW'(take_q && (take_port_q == port_idx_t'(p))) -
+          HeldW'(read_leave && (read_leave_port == port_idx_t'(p))) -
+          HeldW'(cancel_q && (cancel_port_q == port_idx_t'(p)));
+      if (held_next[p] > HeldW'(1)) begin
+        shared_next += SharedW'(held_next[p] - HeldW'(1));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        read_held[p] <= '0;
+      end
+      shared_used <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        read_held[p] <= held_next[p];
+      end
+      shared_used <= shared_next;
     end
   end
 
@@ -147,7 +230,7 @@ module idl_slice_rsp
   always_comb begin
     chosen = '0;
     for (int i = 0; i < Slots; i++) begin
-      chosen |= {$bits(slice_rsp_t){grant[i]}} & slot_rsp[i];
+      chosen |= {$bits(slice_rsp_t) {grant[i]}} & slot_rsp[i];
     end
   end
 
@@ -165,6 +248,8 @@ module idl_slice_rsp
   end
 
   assign read_credit_return = fire && (grant_idx < SlotW'(AckBase));
+  assign read_leave = read_credit_return;
+  assign read_leave_port = chosen.rsp.port;
   assign ack_credit_return = fire && (grant_idx >= SlotW'(AckBase)) && (grant_idx < SlotW'(MshrBase));
   assign retire_valid = fire && chosen.retire;
   assign retire_bucket = chosen.bucket;

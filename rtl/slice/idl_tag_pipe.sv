@@ -39,17 +39,25 @@ module idl_tag_pipe
     output logic                      fill_retry,
 
     // requests that wait for a miss entry whose fill left the line out
-    output logic [(1<<MSHR_IDX_W)-1:0] batch_open,
-    input  logic [(1<<MSHR_IDX_W)-1:0] batch_ready,
-    input  logic [(1<<MSHR_IDX_W)-1:0] batch_drop,
-    output logic                       batch_close,
-    output mshr_idx_t                  batch_close_idx,
+    output logic      [(1<<MSHR_IDX_W)-1:0] batch_open,
+    input  logic      [(1<<MSHR_IDX_W)-1:0] batch_ready,
+    input  logic      [(1<<MSHR_IDX_W)-1:0] batch_drop,
+    output logic                            batch_close,
+    output mshr_idx_t                       batch_close_idx,
 
     // write acknowledgements into the response arbiter
     output logic       ack_valid,
     output slice_rsp_t ack,
     input  logic       read_credit_return,
     input  logic       ack_credit_return,
+
+    // reads and atomics toward the response slots, atomics that give their slot back, and the ports
+    // with a slot for one more
+    output logic                 read_take,
+    output port_idx_t            read_take_port,
+    output logic                 read_cancel,
+    output port_idx_t            read_cancel_port,
+    input  logic [NUM_PORTS-1:0] read_room,
 
     // partial writes to clean lines retire when their merge has passed
     output logic    merge_retire_valid,
@@ -66,11 +74,8 @@ module idl_tag_pipe
   localparam int unsigned BankCreditW = $clog2(DA_QUEUE_DEPTH + 1);
   localparam int unsigned ReadCreditW = $clog2(READ_CREDITS + 1);
   localparam int unsigned AckCreditW = $clog2(ACK_CREDITS + 1);
-  localparam int unsigned ShareW = $clog2(NEW_SHARE + 1);
-  localparam int unsigned InflightW = 3;
   localparam int unsigned EvictCountW = $clog2(RSV_ROW_ENTRIES + 1);
   localparam int unsigned WayEvictW = $clog2(NUM_WAYS + 1);
-  localparam int unsigned WalkBubbles = 4;
 
   typedef struct packed {
     logic valid;
@@ -89,19 +94,34 @@ module idl_tag_pipe
     logic [LOCK_IDX_W-1:0] lock_idx;
   } ecc_entry_t;
 
-  // stage registers
+  // stage 1
+  logic grant_ecc;
+  logic grant_fill;
+  logic grant_swap;
+  logic grant_table;
+  logic grant_walk;
+  logic grant_new;
+  logic issue;
+  pipe_op_t s1_op;
+  set_idx_t s1_set;
+  logic s4_walk;
+  logic walk_block;
+
+  // stages 2 and 3
   logic s2_valid;
   pipe_op_t s2_op;
   set_idx_t s2_set;
-  logic s2_override;
-  tag_row_t s2_override_row;
-
   logic s3_valid;
   pipe_op_t s3_op;
   set_idx_t s3_set;
-  tag_row_t s3_row;
-  way_mask_t s3_alloc_mask;
+  // the walk filter reads the ways of the row, not its tree bits, and the bound checker
+  // alone reads the multiple match
+  /* verilator lint_off UNUSEDSIGNAL */
+  tag_row_t s3_row_fwd;
+  logic s3_mshr_multi;
+  /* verilator lint_on UNUSEDSIGNAL */
 
+  // stage 4
   logic s4_valid;
   pipe_op_t s4_op;
   set_idx_t s4_set;
@@ -120,6 +140,7 @@ module idl_tag_pipe
   logic [WBB_ENTRIES-1:0] s4_wbb_hit;
   logic s4_wbb_fresh;
 
+  // stage 5
   logic s5_valid;
   set_idx_t s5_set;
   // stage 5 reads only the fields that it issues
@@ -128,53 +149,15 @@ module idl_tag_pipe
   pipe_decision_t s5_dec;
   /* verilator lint_on UNUSEDSIGNAL */
   tag_row_t s5_row;
-  logic s5_first;
-  rsv_mask_t s5_evict_mask;
   logic [EvictCountW-1:0] s5_evict_count;
   logic s5_hold;
-
   logic s5_row_write;
 
   // resource counters
   logic [BankCreditW-1:0] bank_credit[DA_BANKS];
   logic [ReadCreditW-1:0] read_credit;
   logic [AckCreditW-1:0] ack_credit;
-  logic [ShareW-1:0] new_wait;
   logic [(1<<MSHR_IDX_W)-1:0] install_flag;
-
-  // in-flight counts for admission
-  logic [InflightW-1:0] inflight_s2_s4;
-  logic [InflightW-1:0] inflight_s2_s5;
-  logic [InflightW-1:0] new_s2_s4;
-
-  assign s5_row_write = s5_valid && s5_dec.row_write;
-
-  // A walker slot stays in stage 5 while it issues its write-backs, one per cycle.
-  assign s5_hold = s5_valid && (s5_evict_count > EvictCountW'(1));
-
-  // walker bubbles
-  // Nothing may reach stage 5 while a walker slot still issues write-backs there. The
-  // count is known at stage 4 only, so the cycles behind a slot stay empty until then.
-  logic s2_walk;
-  logic s3_walk;
-  logic s4_walk;
-  logic walk_block;
-  logic [WBB_IDX_W:0] evict_extra;
-
-  assign s2_walk = s2_valid && (s2_op.src == PSRC_WALK) && (s2_op.walk.op != WALK_INIT);
-  assign s3_walk = s3_valid && (s3_op.src == PSRC_WALK) && (s3_op.walk.op != WALK_INIT);
-  assign s4_walk = s4_valid && (s4_op.src == PSRC_WALK) && (s4_op.walk.op != WALK_INIT);
-  assign walk_block = s2_walk || s3_walk || s4_walk ||
-      (s5_valid && (s5_evict_count > EvictCountW'(WalkBubbles)));
-  assign evict_extra = s5_hold ? (WBB_IDX_W + 1)'(s5_evict_count - 1'b1) : '0;
-
-  always_comb begin
-    inflight_s2_s4 = InflightW'(s2_valid) + InflightW'(s3_valid) + InflightW'(s4_valid);
-    inflight_s2_s5 = inflight_s2_s4 + InflightW'(s5_valid);
-    new_s2_s4 = InflightW'(s2_valid && (s2_op.src == PSRC_NEW)) +
-        InflightW'(s3_valid && (s3_op.src == PSRC_NEW)) +
-        InflightW'(s4_valid && (s4_op.src == PSRC_NEW));
-  end
 
   // failed merges waiting to run again
   ecc_entry_t ecc_head;
@@ -217,6 +200,22 @@ module idl_tag_pipe
       .count    (ecc_count)
   );
 
+  // write-back buffer room, and the entries held for a waiting walker slot
+  logic [WBB_IDX_W:0] wbb_room;
+  logic [WBB_IDX_W:0] walk_need;
+  logic [WBB_IDX_W:0] walk_held;
+  logic [WBB_IDX_W:0] walk_held_new;
+  logic walk_keep_oldest;
+  logic table_wbb_waiting;
+  logic table_s4_wbb_first;
+  logic s4_wbb_first;
+  logic [WBB_IDX_W:0] s4_wbb_held;
+
+  // entries the op in stage 4 must leave to the walker slot and to older waiting requests
+  assign s4_wbb_first = (s4_op.src == PSRC_REPLAY) && table_s4_wbb_first;
+  assign s4_wbb_held = ((s4_op.src == PSRC_REPLAY) ? walk_held : walk_held_new) +
+      (WBB_IDX_W + 1)'(walk_keep_oldest && !s4_wbb_first);
+
   // replay table
   logic table_issue_valid;
   line_req_t table_issue_req;
@@ -229,14 +228,6 @@ module idl_tag_pipe
   logic table_requeue_member;
   mshr_idx_t table_requeue_batch;
   pipe_decision_t s4_dec;
-  tag_row_t s4_new_row;
-
-  logic grant_ecc;
-  logic grant_fill;
-  logic grant_swap;
-  logic grant_table;
-  logic grant_walk;
-  logic grant_new;
 
   // A request that replayed on the op just ahead of it returns after one cycle, because that
   // op has settled by the time it is back at stage 4. The one cycle keeps it pending while a
@@ -245,38 +236,42 @@ module idl_tag_pipe
       .ENTRIES(REPLAY_ENTRIES),
       .DELAY  (REPLAY_DELAY)
   ) u_replay (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .search_line      (s3_op.req.line),
+      .clk(clk),
+      .rst_n(rst_n),
+      .search_line(s3_op.req.line),
       .search_from_table(s3_op.src == PSRC_REPLAY),
-      .search_idx       (s3_op.replay_idx),
-      .search_hit       (table_search_hit),
-      .ahead_idx        (s5_op.replay_idx),
-      .s3_idx           (s3_op.replay_idx),
-      .s4_idx           (s4_op.replay_idx),
-      .s3_before_ahead  (table_s3_first),
-      .s4_before_ahead  (table_s4_first),
-      .insert           (s4_valid && s4_dec.replay && (s4_op.src == PSRC_NEW)),
-      .insert_req       (s4_op.req),
-      .requeue          (s4_valid && s4_dec.replay && (s4_op.src == PSRC_REPLAY)),
-      .requeue_idx      (s4_op.replay_idx),
-      .requeue_now      (s4_older_block || s4_s5_block),
-      .release_entry    (s4_valid && s4_dec.pass && (s4_op.src == PSRC_REPLAY)),
-      .release_idx      (s4_op.replay_idx),
-      .requeue_member   (table_requeue_member),
-      .requeue_batch    (table_requeue_batch),
+      .search_idx(s3_op.replay_idx),
+      .search_hit(table_search_hit),
+      .ahead_idx(s5_op.replay_idx),
+      .s3_idx(s3_op.replay_idx),
+      .s4_idx(s4_op.replay_idx),
+      .s3_before_ahead(table_s3_first),
+      .s4_before_ahead(table_s4_first),
+      .insert(s4_valid && s4_dec.replay && (s4_op.src == PSRC_NEW)),
+      .insert_req(s4_op.req),
+      .requeue(s4_valid && s4_dec.replay && (s4_op.src == PSRC_REPLAY)),
+      .requeue_idx(s4_op.replay_idx),
+      .requeue_now(s4_older_block || s4_s5_block),
+      .release_entry(s4_valid && s4_dec.pass && (s4_op.src == PSRC_REPLAY)),
+      .release_idx(s4_op.replay_idx),
+      .requeue_member(table_requeue_member),
+      .requeue_batch(table_requeue_batch),
+      .insert_wbb_wait(wbb_room <= s4_wbb_held),
+      .requeue_wbb_wait(wbb_room <= s4_wbb_held),
+      .wbb_waiting(table_wbb_waiting),
+      .s4_wbb_first(table_s4_wbb_first),
       .batch_mark       (s4_valid && (s4_op.src == PSRC_FILL) && s4_dec.fill_done &&
                          !s4_dec.fill_installed),
-      .batch_mark_idx   (s4_op.fill_idx),
-      .batch_drop       (batch_drop),
-      .batch_ready      (batch_ready),
-      .batch_open       (batch_open),
-      .issue_valid      (table_issue_valid),
-      .issue_req        (table_issue_req),
-      .issue_idx        (table_issue_idx),
-      .issue_take       (grant_table),
-      .count            (table_count),
-      .empty            (table_empty)
+      .batch_mark_idx(s4_op.fill_idx),
+      .batch_drop(batch_drop),
+      .batch_ready(batch_ready),
+      .batch_open(batch_open),
+      .issue_valid(table_issue_valid),
+      .issue_req(table_issue_req),
+      .issue_idx(table_issue_idx),
+      .issue_take(grant_table),
+      .count(table_count),
+      .empty(table_empty)
   );
 
   // lock table, also asked about the reserve location of a fill's victim
@@ -289,9 +284,11 @@ module idl_tag_pipe
   way_mask_t lock_waiting;
   logic lock_full;
   logic lock_empty;
+  rsv_mask_t lock_rsv_entries;
 
   idl_tag_pipe_lock #(
-      .ENTRIES(LOCK_ENTRIES)
+      .ENTRIES(LOCK_ENTRIES),
+      .SETS   (SETS)
   ) u_lock (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -304,6 +301,7 @@ module idl_tag_pipe
       .waiting_ways     (lock_waiting),
       .full             (lock_full),
       .empty            (lock_empty),
+      .rsv_locked       (lock_rsv_entries),
       .alloc            (s4_valid && s4_dec.lock_alloc),
       .alloc_line       (s4_op.req.line),
       .alloc_set        (s4_dec.da_set_valid ? s4_dec.da_set : s4_set),
@@ -329,312 +327,139 @@ module idl_tag_pipe
   part_t swap_part;
   bucket_t swap_bucket;
   logic swap_room;
+  logic swap_request_ok;
   logic [1:0] swap_in_pipe;
+  logic [1:0] request_in_pipe;
 
   assign swap_push = s5_valid && (s5_dec.swap_push || s5_dec.swap_requeue);
-  assign swap_in_pipe = 2'(s2_valid && (s2_op.src == PSRC_SWAP)) +
-      2'(s3_valid && (s3_op.src == PSRC_SWAP)) + 2'(s4_valid && (s4_op.src == PSRC_SWAP));
-
-  // fellow group of a set
-  // a build of four sets or fewer has one group
-  localparam int unsigned GroupW = (SetW > 2) ? SetW - 2 : 1;
-
-  // only the group bits are read
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [GroupW-1:0] group_of(set_idx_t set);
-    return (SetW > 2) ? GroupW'(set[GroupW-1:0]) : '0;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // stage 1: admission and arbitration
-  logic ecc_ok;
-  logic fill_ok;
-  logic fill_line_busy;
-  logic fill_set_busy;
-  logic swap_set_busy;
-  logic new_ok;
-  logic lower_open;
-  logic new_first;
-  logic issue;
-  pipe_op_t s1_op;
-  set_idx_t s1_set;
-
-  // A fill waits while an op on its line is in stages 3 to 5, because that op may
-  // still merge into the entry after the fill has copied the fill buffer.
-  assign fill_line_busy = (s3_valid && (s3_op.req.line == fill.fill.line)) ||
-      (s4_valid && (s4_op.req.line == fill.fill.line)) ||
-      (s5_valid && (s5_op.req.line == fill.fill.line));
-
-  // A fill chooses its victim at stage 3, so it enters only when the op ahead of it
-  // cannot write the same set at stage 5 while the fill is at stage 4. A fill whose reserve
-  // row was written meanwhile is sent back. An ECC re-run that drops a reserve entry cannot
-  // be sent back, so it waits while the op ahead is in its group.
-  logic ecc_group_busy;
-
-  assign fill_set_busy = s2_valid && (s2_set == set_idx_t'(fill.fill.line[SetW-1:0]));
-
-  // A swap op chooses its victim at stage 3 too, and takes the victim's dirty bit from that
-  // choice, so it waits behind an op of its set in the same way as a fill.
-  assign swap_set_busy = s2_valid && (s2_set == set_idx_t'(swap_line[SetW-1:0]));
-
-  assign ecc_group_busy = s2_valid && (ecc_head.way >= WAY_W'(NUM_WAYS)) &&
-      (group_of(s2_set) == group_of(set_idx_t'(ecc_head.req.line)));
-
-  // ECC re-runs and fills never replay, so they enter only when every op ahead of
-  // them could take its share of the write-back buffer, MSHRs and bank queues.
-  // While one waits, the lower sources stay out so that the pipe drains for it.
-  always_comb begin
-    ecc_ok = !ecc_empty && !ecc_group_busy &&
-        (mshr_cmd.free_count > (MSHR_IDX_W + 1)'(inflight_s2_s5)) &&
-        (wbb_alloc.free_count > (WBB_IDX_W + 1)'(inflight_s2_s5) + evict_extra);
-    fill_ok = fill.valid && !fill_line_busy && !fill_set_busy &&
-        (wbb_alloc.free_count > (WBB_IDX_W + 1)'(inflight_s2_s5) + evict_extra);
-    for (int b = 0; b < DA_BANKS; b++) begin
-      if (bank_credit[b] <= BankCreditW'(inflight_s2_s4)) begin
-        fill_ok = 1'b0;
-      end
-    end
-  end
-
-  assign new_ok = req_in.valid &&
-      ((TableCountW + 1)'(table_count) + (TableCountW + 1)'(new_s2_s4) <
-       (TableCountW + 1)'(REPLAY_ENTRIES));
-  assign new_first = (new_wait >= ShareW'(NEW_SHARE - 1));
-
-  always_comb begin
-    grant_ecc = ecc_ok && !walk_block;
-    grant_fill = !grant_ecc && fill_ok && !walk_block;
-    lower_open = !walk_block && !grant_ecc && !grant_fill && !fill.valid && ecc_empty;
-    grant_new = lower_open && new_ok && (new_first || (!table_issue_valid && !walk.valid));
-    grant_table = lower_open && !grant_new && table_issue_valid;
-    grant_walk = lower_open && !grant_new && !table_issue_valid && walk.valid;
-    // swap ops only fill idle slots, so a swap that waits for the walk unit lock never holds
-    // back the walker
-    grant_swap = lower_open && !req_in.valid && !table_issue_valid && !walk.valid && swap_valid &&
-        !swap_set_busy;
-    issue = grant_ecc || grant_fill || grant_swap || grant_table || grant_walk || grant_new;
-  end
+  idl_tag_pipe_arb #(
+      .SETS          (SETS),
+      .REPLAY_ENTRIES(REPLAY_ENTRIES),
+      .NEW_SHARE     (NEW_SHARE)
+  ) u_arb (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ecc_valid      (!ecc_empty),
+      .ecc_req        (ecc_head.req),
+      .ecc_way        (ecc_head.way),
+      .ecc_lock_idx   (ecc_head.lock_idx),
+      .fill_valid     (fill.valid),
+      .fill           (fill.fill),
+      .fill_writes    (fill_writes),
+      .swap_valid     (swap_valid),
+      .swap_line      (swap_line),
+      .swap_part      (swap_part),
+      .swap_bucket    (swap_bucket),
+      .swap_request_ok(swap_request_ok),
+      .table_valid    (table_issue_valid),
+      .table_req      (table_issue_req),
+      .table_idx      (table_issue_idx),
+      .table_count    (table_count),
+      .walk_valid     (walk.valid),
+      .walk_slot      (walk.slot),
+      .req_valid      (req_in.valid),
+      .req            (req_in.req),
+      .s2_valid       (s2_valid),
+      .s2_op          (s2_op),
+      .s2_set         (s2_set),
+      .s3_valid       (s3_valid),
+      .s3_op          (s3_op),
+      .s4_valid       (s4_valid),
+      .s4_op          (s4_op),
+      .s5_valid       (s5_valid),
+      .s5_line        (s5_op.req.line),
+      .s5_evict_count (s5_evict_count),
+      .s5_hold        (s5_hold),
+      .mshr_free      (mshr_cmd.free_count),
+      .wbb_free       (wbb_alloc.free_count),
+      .bank_credit    (bank_credit),
+      .grant_ecc      (grant_ecc),
+      .grant_fill     (grant_fill),
+      .grant_swap     (grant_swap),
+      .grant_table    (grant_table),
+      .grant_walk     (grant_walk),
+      .grant_new      (grant_new),
+      .issue          (issue),
+      .s1_op          (s1_op),
+      .s1_set         (s1_set),
+      .s4_walk        (s4_walk),
+      .walk_block     (walk_block),
+      .swap_in_pipe   (swap_in_pipe),
+      .request_in_pipe(request_in_pipe)
+  );
 
   assign ecc_pop = grant_ecc;
   assign fill.ready = grant_fill;
   assign walk.ready = grant_walk;
   assign req_in.ready = grant_new;
 
-  always_comb begin
-    s1_op = '0;
-    if (grant_ecc) begin
-      s1_op.src = PSRC_ECC;
-      s1_op.req = ecc_head.req;
-      s1_op.ecc_way = ecc_head.way;
-      s1_op.lock_idx = ecc_head.lock_idx;
-    end else if (grant_fill) begin
-      s1_op.src = PSRC_FILL;
-      s1_op.req.op = LREQ_WRITE;
-      s1_op.req.line = fill.fill.line;
-      s1_op.req.part = fill.fill.part;
-      s1_op.req.bucket = fill.fill.bucket;
-      s1_op.req.mask = fill.fill.mask;
-      s1_op.req.data = fill.fill.data;
-      s1_op.fill_idx = fill.fill.idx;
-      s1_op.fill_writes = fill_writes;
-      s1_op.fill_dirty = fill.fill.dirty;
-      s1_op.fill_error = fill.fill.error;
-    end else if (grant_swap) begin
-      s1_op.src = PSRC_SWAP;
-      s1_op.req.op = LREQ_READ;
-      s1_op.req.line = swap_line;
-      s1_op.req.part = swap_part;
-      s1_op.req.bucket = swap_bucket;
-    end else if (grant_table) begin
-      s1_op.src = PSRC_REPLAY;
-      s1_op.req = table_issue_req;
-      s1_op.replay_idx = table_issue_idx;
-    end else if (grant_walk) begin
-      s1_op.src = PSRC_WALK;
-      s1_op.walk = walk.slot;
-      s1_op.req.line = LINE_ADDR_W'(walk.slot.set);
-    end else begin
-      s1_op.src = PSRC_NEW;
-      s1_op.req = req_in.req;
-    end
-    s1_set = set_idx_t'(s1_op.req.line[SetW-1:0]);
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      new_wait <= '0;
-    end else if (grant_new || !req_in.valid) begin
-      new_wait <= '0;
-    end else if (!new_first) begin
-      new_wait <= new_wait + 1'b1;
-    end
-  end
-
-  // normal tag rows
-  logic [RowW-1:0] ram_rdata;
-
-  idl_ram_1r1w #(
-      .WIDTH(RowW),
-      .DEPTH(SETS)
-  ) u_tag_ram (
-      .clk    (clk),
-      .powered(powered),
-      .ren    (issue),
-      .raddr  (s1_set[SetW-1:0]),
-      .rdata  (ram_rdata),
-      .wen    (s5_row_write),
-      .waddr  (s5_set[SetW-1:0]),
-      .wdata  (RowW'(s5_row))
-  );
-
-  // stage 2: tag row read
-  // the reserve tag row of the group is read here too once reserve storage exists
-  tag_row_t s2_row;
-
-  assign s2_row = s2_override ? s2_override_row : tag_row_t'(ram_rdata);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s2_valid <= 1'b0;
-      s3_valid <= 1'b0;
-      s4_valid <= 1'b0;
-      s5_valid <= 1'b0;
-    end else begin
-      s2_valid <= issue;
-      s3_valid <= s2_valid;
-      s4_valid <= s3_valid;
-      s5_valid <= s4_valid || s5_hold;
-    end
-  end
-
-  // the RAM returns the old row for a read in the cycle of its write
-  always_ff @(posedge clk) begin
-    s2_op <= s1_op;
-    s2_set <= s1_set;
-    s2_override <= s5_row_write && (s5_set == s1_set);
-    s2_override_row <= s5_row;
-  end
-
-  // The victim choice takes the partition mask a cycle early. Stage 4 reads the mask
-  // again, and a fill whose choice no longer matches goes back to the MSHR.
-  always_ff @(posedge clk) begin
-    s3_op <= s2_op;
-    s3_set <= s2_set;
-    s3_alloc_mask <= cfg.alloc_mask[s2_op.req.part];
-    s3_row <= (s5_row_write && (s5_set == s2_set)) ? s5_row : s2_row;
-  end
-
-  // stage 3: compare and hazard check
-  // the reserve row compare (16 entries, tag and member) sits beside the normal one
-  tag_row_t s3_row_fwd;
-  way_mask_t s3_hit_vec;
-  logic s3_mshr_match;
-  mshr_idx_t s3_mshr_idx;
-  logic s3_mshr_read_ok;
-  logic s3_mshr_write_ok;
-  logic s3_wbb_match;
-  logic [WBB_ENTRIES-1:0] s3_wbb_hit;
-  logic s3_wbb_fresh;
-  logic s3_older_block;
-  // read by the bound checker only
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic s3_mshr_multi;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign s3_row_fwd = (s5_row_write && (s5_set == s3_set)) ? s5_row : s3_row;
-
-  always_comb begin
-    for (int w = 0; w < NUM_WAYS; w++) begin
-      s3_hit_vec[w] = s3_row_fwd.way[w].valid &&
-          (s3_row_fwd.way[w].tag == s3_op.req.line[LINE_ADDR_W-1:SetW]);
-    end
-  end
-
-  idl_tag_pipe_hazard u_hazard (
-      .line         (s3_op.req.line),
-      .mshr_status  (mshr_cmd.status),
-      .wbb_status   (wbb_alloc.status),
-      .mshr_match   (s3_mshr_match),
-      .mshr_idx     (s3_mshr_idx),
-      .mshr_read_ok (s3_mshr_read_ok),
-      .mshr_write_ok(s3_mshr_write_ok),
-      .wbb_match    (s3_wbb_match),
-      .wbb_hit      (s3_wbb_hit),
-      .mshr_multi   (s3_mshr_multi)
-  );
-
-  // an allocation in stage 5 this cycle is not in the status vector yet
-  assign s3_wbb_fresh = wbb_alloc.valid && !wbb_alloc.merge &&
-      (wbb_alloc.alloc.line == s3_op.req.line);
-
+  // stages 2 and 3: tag row read, compare and hazard check
   // A request that replayed changed nothing but the replay table. A table entry behind it in
   // the pipe that is older, which every entry is against a new request, does not replay on it.
   logic s5_request_replay;
-  logic s3_passes_s5;
   logic s4_passes_s5;
 
   assign s5_request_replay = s5_valid && s5_dec.replay &&
       ((s5_op.src == PSRC_NEW) || (s5_op.src == PSRC_REPLAY));
-  assign s3_passes_s5 = s5_request_replay && (s3_op.src == PSRC_REPLAY) &&
-      ((s5_op.src == PSRC_NEW) || table_s3_first);
   assign s4_passes_s5 = s5_request_replay && (s4_op.src == PSRC_REPLAY) &&
       ((s5_op.src == PSRC_NEW) || table_s4_first);
 
-  // the op in stage 5 has issued, but the status vectors show it only next cycle
-  assign s3_older_block = s5_valid &&
-      ((s5_dec.line_effect && !s3_passes_s5 && (s5_op.req.line == s3_op.req.line)) ||
-       (s5_dec.victim_valid && (s5_dec.victim_line == s3_op.req.line)));
+  idl_tag_pipe_lookup #(
+      .SETS(SETS)
+  ) u_lookup (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .powered          (powered),
+      .issue            (issue),
+      .s1_op            (s1_op),
+      .s1_set           (s1_set),
+      .alloc_mask       (cfg.alloc_mask),
+      .s3_set           (s3_set),
+      .s3_lock_ways     (s3_lock_ways),
+      .s5_row_write     (s5_row_write),
+      .s5_set           (s5_set),
+      .s5_row           (RowW'(s5_row)),
+      .s5_valid         (s5_valid),
+      .s5_line          (s5_op.req.line),
+      .s5_line_effect   (s5_dec.line_effect),
+      .s5_victim_valid  (s5_dec.victim_valid),
+      .s5_victim_line   (s5_dec.victim_line),
+      .s5_request_replay(s5_request_replay),
+      .s5_from_new      (s5_op.src == PSRC_NEW),
+      .mshr_status      (mshr_cmd.status),
+      .wbb_status       (wbb_alloc.status),
+      .wbb_fresh_valid  (wbb_alloc.valid && !wbb_alloc.merge),
+      .wbb_fresh_line   (wbb_alloc.alloc.line),
+      .table_search_hit (table_search_hit),
+      .table_s3_first   (table_s3_first),
+      .lock_search_hit  (lock_search_hit),
+      .s2_valid         (s2_valid),
+      .s2_op            (s2_op),
+      .s2_set           (s2_set),
+      .s3_valid         (s3_valid),
+      .s3_op            (s3_op),
+      .s3_row_fwd       (s3_row_fwd),
+      .s3_mshr_multi    (s3_mshr_multi),
+      .s4_valid         (s4_valid),
+      .s4_op            (s4_op),
+      .s4_set           (s4_set),
+      .s4_row           (s4_row),
+      .s4_hit_vec       (s4_hit_vec),
+      .s4_hit_way       (s4_hit_way),
+      .s4_choice        (s4_choice),
+      .s4_order_block   (s4_order_block),
+      .s4_older_block   (s4_older_block),
+      .s4_mshr_match    (s4_mshr_match),
+      .s4_mshr_idx      (s4_mshr_idx),
+      .s4_mshr_read_ok  (s4_mshr_read_ok),
+      .s4_mshr_write_ok (s4_mshr_write_ok),
+      .s4_wbb_match     (s4_wbb_match),
+      .s4_wbb_hit       (s4_wbb_hit),
+      .s4_wbb_fresh     (s4_wbb_fresh)
+  );
 
-  // victim of a fill and way of a hit
-  way_mask_t s3_invalid_allowed;
-  way_t s3_hit_way;
-  fill_choice_t s3_choice;
-
-  always_comb begin
-    s3_hit_way = '0;
-    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
-      if (s3_hit_vec[w]) begin
-        s3_hit_way = WAY_W'(w);
-      end
-    end
-  end
-
-  always_comb begin
-    s3_choice.allowed = s3_alloc_mask & ~s3_lock_ways;
-    for (int w = 0; w < NUM_WAYS; w++) begin
-      s3_invalid_allowed[w] = s3_choice.allowed[w] && !s3_row_fwd.way[w].valid;
-    end
-    s3_choice.way = WAY_W'(plru_victim(s3_row_fwd.plru, s3_choice.allowed));
-    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
-      if (s3_invalid_allowed[w]) begin
-        s3_choice.way = WAY_W'(w);
-      end
-    end
-    s3_choice.valid = s3_row_fwd.way[s3_choice.way].valid;
-    s3_choice.dirty = s3_row_fwd.way[s3_choice.way].dirty;
-    s3_choice.line  = LINE_ADDR_W'({s3_row_fwd.way[s3_choice.way].tag, s3_set[SetW-1:0]});
-    s3_choice.plru  = plru_touch(s3_row_fwd.plru, s3_choice.way);
-  end
-
-  always_ff @(posedge clk) begin
-    s4_op <= s3_op;
-    s4_set <= s3_set;
-    s4_row <= s3_row_fwd;
-    s4_hit_vec <= s3_hit_vec;
-    s4_hit_way <= s3_hit_way;
-    s4_choice <= s3_choice;
-    s4_order_block <= table_search_hit || lock_search_hit || s3_older_block;
-    s4_older_block <= s3_older_block;
-    s4_mshr_match <= s3_mshr_match;
-    s4_mshr_idx <= s3_mshr_idx;
-    s4_mshr_read_ok <= s3_mshr_read_ok;
-    s4_mshr_write_ok <= s3_mshr_write_ok;
-    // A walker slot's last write-back leaves stage 5 as the op behind it reaches stage 4,
-    // so the op sees that entry only as a fresh allocation at stage 3.
-    s4_wbb_match <= s3_wbb_match || s3_wbb_fresh;
-    s4_wbb_hit <= s3_wbb_hit;
-    s4_wbb_fresh <= s3_wbb_fresh;
-  end
 
   // stage 4: decide and reserve
   tag_row_t s4_row_fwd;
@@ -658,11 +483,6 @@ module idl_tag_pipe
   end
 
   // write-back buffer room, with the entries that a waiting walker slot has claimed
-  logic [WBB_IDX_W:0] wbb_room;
-  logic [WBB_IDX_W:0] walk_need;
-  logic [WBB_IDX_W:0] walk_held;
-  logic [WBB_IDX_W:0] walk_held_new;
-
   assign wbb_room = wbb_alloc.free_count -
       (WBB_IDX_W + 1)'(s5_valid && s5_dec.wbb_valid && !s5_dec.wbb_merge);
 
@@ -712,37 +532,39 @@ module idl_tag_pipe
   idl_tag_pipe_walk #(
       .SETS(SETS)
   ) u_walk (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .walk_base      (walk_base),
-      .walk_limit     (walk_limit),
-      .walk_buckets   (walk_buckets),
-      .s3_ways        (s3_row_fwd.way),
-      .s3_set         (s3_set[SetW-1:0]),
-      .s3_filter      (s3_op.walk.filter),
-      .mshr_status    (mshr_cmd.status),
-      .install_flag   (install_flag[MSHR_ENTRIES-1:0]),
-      .s4_ways        (s4_row_fwd.way),
-      .s4_set         (s4_set[SetW-1:0]),
-      .s4_walk        (s4_walk),
-      .s4_rsv_row     (s4_op.walk.rsv_row),
-      .s4_pass        (s4_dec.pass),
-      .s4_replay      (s4_dec.replay),
-      .wbb_room       (wbb_room),
-      .bank_credit    (bank_credit),
-      .request_take   (s4_valid && (s4_op.src == PSRC_REPLAY) && s4_dec.pass && s4_dec.wbb_valid &&
-                       !s4_dec.wbb_merge),
-      .request_replay (s4_valid && !s4_walk && s4_dec.replay && (wbb_room <= walk_held_new)),
-      .covered        (s4_walk_covered),
-      .evict          (s4_walk_evict),
-      .evict_count    (s4_way_evict_count),
-      .evict_bank     (s4_way_evict_bank),
-      .room_ok        (s4_walk_room_ok),
-      .mshr_busy      (s4_walk_mshr_busy),
-      .need           (walk_need),
-      .held           (walk_held),
-      .held_new       (walk_held_new),
-      .unit_locked    (unit_locked)
+      .clk(clk),
+      .rst_n(rst_n),
+      .walk_base(walk_base),
+      .walk_limit(walk_limit),
+      .walk_buckets(walk_buckets),
+      .s3_ways(s3_row_fwd.way),
+      .s3_set(s3_set[SetW-1:0]),
+      .s3_filter(s3_op.walk.filter),
+      .mshr_status(mshr_cmd.status),
+      .install_flag(install_flag[MSHR_ENTRIES-1:0]),
+      .s4_ways(s4_row_fwd.way),
+      .s4_set(s4_set[SetW-1:0]),
+      .s4_walk(s4_walk),
+      .s4_rsv_row(s4_op.walk.rsv_row),
+      .s4_pass(s4_dec.pass),
+      .s4_replay(s4_dec.replay),
+      .wbb_room(wbb_room),
+      .bank_credit(bank_credit),
+      .slot_evict_count(s4_evict_count),
+      .requests_waiting(table_wbb_waiting),
+      .request_first(s4_valid && s4_wbb_first),
+      .request_take   (s4_valid && s4_wbb_first && s4_dec.pass && s4_dec.wbb_valid && !s4_dec.wbb_merge),
+      .covered(s4_walk_covered),
+      .evict(s4_walk_evict),
+      .evict_count(s4_way_evict_count),
+      .evict_bank(s4_way_evict_bank),
+      .room_ok(s4_walk_room_ok),
+      .mshr_busy(s4_walk_mshr_busy),
+      .need(walk_need),
+      .held(walk_held),
+      .held_new(walk_held_new),
+      .keep_oldest(walk_keep_oldest),
+      .unit_locked(unit_locked)
   );
 
   // reserve storage
@@ -750,6 +572,7 @@ module idl_tag_pipe
   // unit plans at stage 4 what the op does to it.
   rsv_plan_t rsv_plan;
   logic rsv_room_ok;
+  rsv_mask_t rsv_walk_covered;
   line_addr_t rsv_s5_lines[RSV_ROW_ENTRIES];
   set_idx_t rsv_s5_sets[RSV_ROW_ENTRIES];
   way_t rsv_s5_ways[RSV_ROW_ENTRIES];
@@ -765,12 +588,14 @@ module idl_tag_pipe
       .swap_push         (swap_push),
       .swap_push_req     (s5_op.req),
       .swap_in_pipe      (swap_in_pipe),
+      .request_in_pipe   (request_in_pipe),
       .swap_pop          (grant_swap),
       .swap_valid        (swap_valid),
       .swap_line         (swap_line),
       .swap_part         (swap_part),
       .swap_bucket       (swap_bucket),
       .swap_room         (swap_room),
+      .swap_request_ok   (swap_request_ok),
       .read_en           (issue),
       .read_set          (s1_set),
       .s3_op             (s3_op),
@@ -796,6 +621,7 @@ module idl_tag_pipe
       .s4_evict_count    (s4_evict_count),
       .s4_evict_bank     (s4_evict_bank),
       .walk_room_ok      (rsv_room_ok),
+      .walk_covered      (rsv_walk_covered),
       .s5_hold           (s5_hold),
       .s5_lines          (rsv_s5_lines),
       .s5_sets           (rsv_s5_sets),
@@ -825,27 +651,25 @@ module idl_tag_pipe
       .walk_covered(s4_walk_covered),
       .rsv(rsv_plan),
       .rsv_walk_room_ok(rsv_room_ok),
-      .rsv_walk_busy(!lock_empty),
+      .rsv_walk_busy((lock_rsv_entries & rsv_walk_covered) != '0),
       .swap_room(swap_room),
       .walk_evict(s4_walk_evict),
       .walk_room_ok(s4_walk_room_ok),
-      .walk_set_busy((lock_ways != '0) || s4_walk_mshr_busy || s4_walk_stale),
+      .walk_set_busy(((lock_ways & s4_walk_covered) != '0) || s4_walk_mshr_busy || s4_walk_stale),
       .alloc_mask(cfg.alloc_mask[s4_op.req.part]),
       .draining(cfg.draining[s4_op.req.bucket]),
       .entry_install(install_flag[s4_op.fill_idx]),
       .mshr_avail    (mshr_cmd.free_count >
                       (MSHR_IDX_W + 1)'(s5_valid && s5_dec.mshr_valid && s5_dec.mshr_alloc)),
-      .wbb_avail(wbb_room > ((s4_op.src == PSRC_REPLAY) ? walk_held : walk_held_new)),
+      .wbb_avail(wbb_room > s4_wbb_held),
       .wbb_merge_ok(s4_wbb_merge_ok),
       .wbb_merge_idx(s4_wbb_merge_idx),
       .bank_credit_ok(bank_credit_ok),
-      .read_credit_ok(read_credit != '0),
+      .read_credit_ok((read_credit != '0) && read_room[s4_op.req.port]),
       .ack_credit_ok(ack_credit != '0),
       .decision(s4_dec),
       .new_row(s4_new_row_bits)
   );
-
-  assign s4_new_row = tag_row_t'(s4_new_row_bits);
 
   // A batch member that its entry refuses closes the round and waits for the next one. One that
   // replays on a same-line op ahead of it tries again in the same round, because new requests to a
@@ -864,6 +688,11 @@ module idl_tag_pipe
   end
 
   // credits
+  assign read_take = s4_valid && s4_dec.take_read_credit;
+  assign read_take_port = s4_op.req.port;
+  assign read_cancel = atomic_credit_return;
+  assign read_cancel_port = da_merge.done.req.port;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int b = 0; b < DA_BANKS; b++) begin
@@ -886,131 +715,57 @@ module idl_tag_pipe
     end
   end
 
-  rsv_mask_t s5_evict_next;
-  rsv_mask_t s5_evict_pick;
-  logic [EvictCountW-1:0] s4_pass_evicts;
-
-  assign s5_evict_pick = s5_evict_mask & ~(s5_evict_mask - 1'b1);
-  assign s5_evict_next = s5_evict_mask & ~s5_evict_pick;
-  assign s4_pass_evicts = (s4_valid && s4_dec.pass) ? s4_evict_count : '0;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s5_evict_count <= '0;
-      s5_first <= 1'b0;
-    end else if (s5_hold) begin
-      s5_evict_count <= s5_evict_count - 1'b1;
-      s5_first <= 1'b0;
-    end else begin
-      s5_evict_count <= (s4_valid && s4_walk) ? s4_pass_evicts : '0;
-      s5_first <= s4_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s5_hold) begin
-      s5_evict_mask <= s5_evict_next;
-      s5_dec.row_write <= 1'b0;
-      s5_dec.tag_change <= 1'b0;
-    end else begin
-      s5_op <= s4_op;
-      s5_set <= s4_set;
-      s5_dec <= s4_dec;
-      s5_row <= s4_new_row;
-      s5_evict_mask <= s4_dec.walk_evict;
-    end
-  end
-
-  // line of the walker write-back in stage 5
-  line_addr_t s5_evict_line;
-  set_idx_t s5_evict_set;
-  way_t s5_evict_way;
-
-  always_comb begin
-    s5_evict_line = '0;
-    s5_evict_set  = s5_set;
-    s5_evict_way  = '0;
-    for (int e = 0; e < RSV_ROW_ENTRIES; e++) begin
-      if (s5_evict_pick[e]) begin
-        if (s5_op.walk.rsv_row) begin
-          s5_evict_line = rsv_s5_lines[e];
-          s5_evict_set  = rsv_s5_sets[e];
-          s5_evict_way  = rsv_s5_ways[e];
-        end else if (e < NUM_WAYS) begin
-          s5_evict_line = LINE_ADDR_W'({s5_row.way[e].tag, s5_set[SetW-1:0]});
-          s5_evict_way  = WAY_W'(e);
-        end
-      end
-    end
-  end
-
-  assign walk_result_valid = s5_valid && s5_first && (s5_op.src == PSRC_WALK);
-  assign walk_result_replay = s5_dec.replay;
-  assign walk_evicting = s5_valid && (s5_evict_count != '0);
-
   // stage 5: write the row and issue
-  always_comb begin
-    da_cmd.valid = s5_valid && s5_dec.da_valid;
-    da_cmd.cmd = '0;
-    da_cmd.cmd.op = s5_dec.da_op;
-    da_cmd.cmd.set = s5_dec.da_set_valid ? s5_dec.da_set : s5_set;
-    da_cmd.cmd.way = s5_dec.da_way;
-    da_cmd.cmd.move_set = s5_dec.da_move_set;
-    da_cmd.cmd.move_way = s5_dec.da_move_way;
-    da_cmd.cmd.line_clean = s5_dec.da_line_clean;
-    da_cmd.cmd.wbb = wbb_alloc.alloc_idx;
-    da_cmd.cmd.evict_line = s5_dec.victim_line;
-    da_cmd.cmd.req = s5_op.req;
-    if (walk_evicting) begin
-      da_cmd.cmd.set = s5_evict_set;
-      da_cmd.cmd.way = s5_evict_way;
-      da_cmd.cmd.evict_line = s5_evict_line;
-    end
+  logic [RowW-1:0] s5_row_bits;
 
-    mshr_cmd.valid = s5_valid && s5_dec.mshr_valid;
-    mshr_cmd.cmd.alloc = s5_dec.mshr_alloc;
-    mshr_cmd.cmd.idx = s5_dec.mshr_alloc ? mshr_cmd.alloc_idx : s5_dec.mshr_idx;
-    mshr_cmd.cmd.install = s5_dec.mshr_install;
-    mshr_cmd.cmd.req = s5_op.req;
+  assign s5_row = tag_row_t'(s5_row_bits);
 
-    wbb_alloc.valid = s5_valid && s5_dec.wbb_valid;
-    wbb_alloc.alloc.line = s5_dec.wbb_line;
-    wbb_alloc.alloc.data_valid = s5_dec.wbb_data_valid;
-    wbb_alloc.alloc.poison = 1'b0;
-    wbb_alloc.alloc.writeback = s5_dec.wbb_writeback;
-    wbb_alloc.alloc.bucket = s5_op.req.bucket;
-    wbb_alloc.alloc.retire_count = s5_dec.wbb_retire_count;
-    wbb_alloc.alloc.strobe = s5_dec.wbb_strobe;
-    wbb_alloc.alloc.data = s5_op.req.data;
-    wbb_alloc.overlay = s5_dec.wbb_overlay;
-    wbb_alloc.merge = s5_dec.wbb_merge;
-    wbb_alloc.merge_idx = s5_dec.wbb_merge_idx;
-    if (walk_evicting) begin
-      wbb_alloc.alloc.line   = s5_evict_line;
-      wbb_alloc.alloc.bucket = bucket_of(s5_evict_line);
-    end
+  idl_tag_pipe_issue #(
+      .SETS(SETS)
+  ) u_issue (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .s4_valid           (s4_valid),
+      .s4_op              (s4_op),
+      .s4_set             (s4_set),
+      .s4_dec             (s4_dec),
+      .s4_new_row         (s4_new_row_bits),
+      .s4_walk            (s4_walk),
+      .s4_evict_count     (s4_evict_count),
+      .rsv_lines          (rsv_s5_lines),
+      .rsv_sets           (rsv_s5_sets),
+      .rsv_ways           (rsv_s5_ways),
+      .mshr_alloc_idx     (mshr_cmd.alloc_idx),
+      .wbb_alloc_idx      (wbb_alloc.alloc_idx),
+      .s5_valid           (s5_valid),
+      .s5_op              (s5_op),
+      .s5_set             (s5_set),
+      .s5_dec             (s5_dec),
+      .s5_row             (s5_row_bits),
+      .s5_row_write       (s5_row_write),
+      .s5_hold            (s5_hold),
+      .s5_evict_count     (s5_evict_count),
+      .walk_result_valid  (walk_result_valid),
+      .walk_result_replay (walk_result_replay),
+      .walk_evicting      (walk_evicting),
+      .da_valid           (da_cmd.valid),
+      .da_cmd             (da_cmd.cmd),
+      .mshr_valid         (mshr_cmd.valid),
+      .mshr_cmd           (mshr_cmd.cmd),
+      .wbb_valid          (wbb_alloc.valid),
+      .wbb_alloc          (wbb_alloc.alloc),
+      .wbb_overlay        (wbb_alloc.overlay),
+      .wbb_merge          (wbb_alloc.merge),
+      .wbb_merge_idx      (wbb_alloc.merge_idx),
+      .fill_done_valid    (fill.done_valid),
+      .fill_done_idx      (fill.done_idx),
+      .fill_done_installed(fill.done_installed),
+      .fill_retry         (fill_retry),
+      .ack_valid          (ack_valid),
+      .ack                (ack),
+      .event_pulse        (event_pulse)
+  );
 
-    fill.done_valid = s5_valid && s5_dec.fill_done;
-    fill_retry = s5_valid && s5_dec.fill_retry;
-    fill.done_idx = s5_op.fill_idx;
-    fill.done_installed = s5_dec.fill_installed;
-
-    ack_valid = s5_valid && s5_dec.ack_valid;
-    ack = '0;
-    ack.rsp.kind = LRSP_WRITE;
-    ack.rsp.port = s5_op.req.port;
-    ack.rsp.txn = s5_op.req.txn;
-    ack.bucket = s5_op.req.bucket;
-    ack.retire = s5_dec.ack_retire;
-
-    event_pulse = '0;
-    event_pulse[EVT_DIRECT_HIT] = s5_valid && s5_dec.event_hit;
-    event_pulse[EVT_MISS] = s5_valid && s5_dec.event_miss;
-    event_pulse[EVT_EVICT] = s5_valid && s5_dec.event_evict;
-    event_pulse[EVT_INDIRECT_HIT] = s5_valid && s5_dec.event_indirect;
-    event_pulse[EVT_SWAP] = s5_valid && s5_dec.event_swap;
-    event_pulse[EVT_MOVE] = s5_valid && s5_dec.event_move;
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

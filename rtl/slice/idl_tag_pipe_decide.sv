@@ -125,14 +125,70 @@ module idl_tag_pipe_decide
   // an indirect hit is served where the line sits, from either bank
   logic rsv_bank;
   logic move_banks_ok;
-  logic rsv_through;
 
   assign rsv_bank = rsv.entry_way[0];
   assign move_banks_ok = bank_credit_ok[choice.way[0]] && bank_credit_ok[rsv_bank];
-  assign rsv_through = rsv.entry_dirty && !full_write;
+
+  // location of a hit line, its normal way or its reserve entry
+  logic loc_set_valid;
+  set_idx_t loc_set;
+  way_t loc_way;
+  logic loc_dirty;
+  logic loc_bank;
+
+  assign loc_set_valid = !hit_any;
+  assign loc_set = hit_any ? '0 : rsv.entry_set;
+  assign loc_way = hit_any ? hit_way : rsv.entry_way;
+  assign loc_dirty = hit_any ? hit_dirty : rsv.entry_dirty;
+  assign loc_bank = hit_any ? hit_way[0] : rsv_bank;
 
   // a draining write to a dirty line sends the whole line, so the array supplies the rest
-  assign through_array = hit_dirty && !full_write;
+  assign through_array = loc_dirty && !full_write;
+
+  // line read out of the array into the write-back buffer
+  function automatic pipe_decision_t array_evict(pipe_decision_t d, logic set_valid, set_idx_t set,
+                                                 way_t way);
+    d.da_valid = 1'b1;
+    d.da_op = DA_EVICT;
+    d.da_set_valid = set_valid;
+    d.da_set = set;
+    d.da_way = way;
+    d.take_bank_credit = 1'b1;
+    return d;
+  endfunction
+
+  // whole-line write-back of a dirty line
+  function automatic pipe_decision_t write_back(pipe_decision_t d, line_addr_t line,
+                                                logic set_valid, set_idx_t set, way_t way);
+    d = array_evict(d, set_valid, set, way);
+    d.wbb_valid = 1'b1;
+    d.wbb_writeback = 1'b1;
+    d.wbb_line = line;
+    d.wbb_strobe = '1;
+    return d;
+  endfunction
+
+  // a draining write or atomic drops the line it hit, from its normal way or its reserve entry
+  function automatic pipe_decision_t drop_hit(pipe_decision_t d, logic normal);
+    if (normal) begin
+      d.event_hit = 1'b1;
+      d.row_write = 1'b1;
+    end else begin
+      d.event_indirect = 1'b1;
+      d.rsv_commit = 1'b1;
+    end
+    return d;
+  endfunction
+
+  function automatic tag_row_t drop_way(tag_row_t r, logic normal, way_t way,
+                                        logic [PLRU_W-1:0] plru);
+    if (normal) begin
+      r.plru = plru_touch(plru, way);
+      r.way[way].valid = 1'b0;
+      r.way[way].dirty = 1'b0;
+    end
+    return r;
+  endfunction
 
   // The victim was chosen at stage 3. A mask or lock change since then sends the
   // fill back to the MSHR, which presents it again.
@@ -181,16 +237,42 @@ module idl_tag_pipe_decide
           end else begin
             decision.replay = 1'b1;
           end
-        end else if (hit_any && draining && is_write) begin
-          if ((through_array && !bank_credit_ok[hit_way[0]]) || !wbb_avail || !ack_credit_ok) begin
+        end else if (hit_any && draining && is_write && (full_write || !hit_dirty)) begin
+          // The line stays valid and becomes clean, and memory takes the written bytes. A partial
+          // write keeps the ECC lock of a clean line and retires at its result, so its write-through
+          // is not counted; the invalidating walk cannot pass the locked set before it.
+          if (!bank_credit_ok[hit_way[0]] || !ack_credit_ok ||
+              (full_write ? !(wbb_avail || wbb_merge_ok) : (!wbb_avail || lock_full))) begin
             decision.replay = 1'b1;
           end else begin
             decision.pass = 1'b1;
             decision.event_hit = 1'b1;
             decision.row_write = 1'b1;
             row_out.plru = plru_touch(row_in.plru, hit_way);
-            row_out.way[hit_way].valid = 1'b0;
             row_out.way[hit_way].dirty = 1'b0;
+            decision.da_valid = 1'b1;
+            decision.da_op = full_write ? DA_WRITE : DA_MERGE;
+            decision.da_way = hit_way;
+            decision.da_line_clean = !full_write;
+            decision.take_bank_credit = 1'b1;
+            decision.lock_alloc = !full_write;
+            decision.wbb_valid = 1'b1;
+            decision.wbb_merge = full_write && wbb_merge_ok;
+            decision.wbb_merge_idx = wbb_merge_idx;
+            decision.wbb_data_valid = 1'b1;
+            decision.wbb_line = op.req.line;
+            decision.wbb_strobe = op.req.mask;
+            decision.wbb_retire_count = RETIRE_COUNT_W'(full_write);
+            decision.ack_valid = 1'b1;
+            decision.take_ack_credit = 1'b1;
+            decision.victim_line = op.req.line;
+          end
+        end else if ((hit_any || rsv.indirect_hit) && draining && is_write) begin
+          // a dropped reserve entry is left out of the plan's row
+          if ((through_array && !bank_credit_ok[loc_bank]) || !wbb_avail || !ack_credit_ok) begin
+            decision.replay = 1'b1;
+          end else begin
+            decision.pass = 1'b1;
             decision.wbb_valid = 1'b1;
             decision.wbb_data_valid = !through_array;
             decision.wbb_overlay = through_array;
@@ -201,37 +283,26 @@ module idl_tag_pipe_decide
             decision.take_ack_credit = 1'b1;
             decision.victim_line = op.req.line;
             if (through_array) begin
-              decision.da_valid = 1'b1;
-              decision.da_op = DA_EVICT;
-              decision.da_way = hit_way;
-              decision.take_bank_credit = 1'b1;
+              decision = array_evict(decision, loc_set_valid, loc_set, loc_way);
             end
+            decision = drop_hit(decision, hit_any);
+            row_out = drop_way(row_out, hit_any, hit_way, row_in.plru);
           end
-        end else if (hit_any && draining && is_atomic) begin
+        end else if ((hit_any || rsv.indirect_hit) && draining && is_atomic) begin
           // A draining atomic hit sends a dirty line back to memory and drops the line, then
           // runs as a miss that fetches without install and writes its result through.
-          if ((hit_dirty && (!bank_credit_ok[hit_way[0]] || !wbb_avail)) || !mshr_avail) begin
+          if ((loc_dirty && (!bank_credit_ok[loc_bank] || !wbb_avail)) || !mshr_avail) begin
             decision.replay = 1'b1;
           end else begin
             decision.pass = 1'b1;
-            decision.event_hit = 1'b1;
-            decision.row_write = 1'b1;
-            row_out.plru = plru_touch(row_in.plru, hit_way);
-            row_out.way[hit_way].valid = 1'b0;
-            row_out.way[hit_way].dirty = 1'b0;
             decision.mshr_valid = 1'b1;
             decision.mshr_alloc = 1'b1;
             decision.victim_line = op.req.line;
-            if (hit_dirty) begin
-              decision.wbb_valid = 1'b1;
-              decision.wbb_writeback = 1'b1;
-              decision.wbb_line = op.req.line;
-              decision.wbb_strobe = '1;
-              decision.da_valid = 1'b1;
-              decision.da_op = DA_EVICT;
-              decision.da_way = hit_way;
-              decision.take_bank_credit = 1'b1;
+            if (loc_dirty) begin
+              decision = write_back(decision, op.req.line, loc_set_valid, loc_set, loc_way);
             end
+            decision = drop_hit(decision, hit_any);
+            row_out = drop_way(row_out, hit_any, hit_way, row_in.plru);
           end
         end else if (hit_any && is_atomic) begin
           // an atomic on a clean line holds the line locked until its ECC result
@@ -274,56 +345,6 @@ module idl_tag_pipe_decide
               decision.ack_retire = full_write || hit_dirty;
               decision.lock_alloc = !full_write && !hit_dirty;
               row_out.way[hit_way].dirty = 1'b1;
-            end
-          end
-        end else if (rsv.indirect_hit && draining && is_write) begin
-          // the reserve entry was dropped by the plan
-          if ((rsv_through && !bank_credit_ok[rsv_bank]) || !wbb_avail || !ack_credit_ok) begin
-            decision.replay = 1'b1;
-          end else begin
-            decision.pass = 1'b1;
-            decision.event_indirect = 1'b1;
-            decision.rsv_commit = 1'b1;
-            decision.wbb_valid = 1'b1;
-            decision.wbb_data_valid = !rsv_through;
-            decision.wbb_overlay = rsv_through;
-            decision.wbb_line = op.req.line;
-            decision.wbb_strobe = op.req.mask;
-            decision.wbb_retire_count = RETIRE_COUNT_W'(1);
-            decision.ack_valid = 1'b1;
-            decision.take_ack_credit = 1'b1;
-            decision.victim_line = op.req.line;
-            if (rsv_through) begin
-              decision.da_valid = 1'b1;
-              decision.da_op = DA_EVICT;
-              decision.da_set_valid = 1'b1;
-              decision.da_set = rsv.entry_set;
-              decision.da_way = rsv.entry_way;
-              decision.take_bank_credit = 1'b1;
-            end
-          end
-        end else if (rsv.indirect_hit && draining && is_atomic) begin
-          // the reserve entry was dropped by the plan, and the atomic runs as a miss
-          if ((rsv.entry_dirty && (!bank_credit_ok[rsv_bank] || !wbb_avail)) || !mshr_avail) begin
-            decision.replay = 1'b1;
-          end else begin
-            decision.pass = 1'b1;
-            decision.event_indirect = 1'b1;
-            decision.rsv_commit = 1'b1;
-            decision.mshr_valid = 1'b1;
-            decision.mshr_alloc = 1'b1;
-            decision.victim_line = op.req.line;
-            if (rsv.entry_dirty) begin
-              decision.wbb_valid = 1'b1;
-              decision.wbb_writeback = 1'b1;
-              decision.wbb_line = op.req.line;
-              decision.wbb_strobe = '1;
-              decision.da_valid = 1'b1;
-              decision.da_op = DA_EVICT;
-              decision.da_set_valid = 1'b1;
-              decision.da_set = rsv.entry_set;
-              decision.da_way = rsv.entry_way;
-              decision.take_bank_credit = 1'b1;
             end
           end
         end else if (rsv.indirect_hit && is_atomic) begin
@@ -482,16 +503,7 @@ module idl_tag_pipe_decide
           decision.victim_valid = 1'b1;
           decision.victim_line = rsv.evict_line;
           if (rsv.evict_dirty) begin
-            decision.da_valid = 1'b1;
-            decision.da_op = DA_EVICT;
-            decision.da_set_valid = 1'b1;
-            decision.da_set = rsv.entry_set;
-            decision.da_way = rsv.entry_way;
-            decision.take_bank_credit = 1'b1;
-            decision.wbb_valid = 1'b1;
-            decision.wbb_writeback = 1'b1;
-            decision.wbb_line = rsv.evict_line;
-            decision.wbb_strobe = '1;
+            decision = write_back(decision, rsv.evict_line, 1'b1, rsv.entry_set, rsv.entry_way);
           end
         end else if (fill_install && (rsv.move == RSV_MOVE_PLACE)) begin
           // the victim moves into a free reserve entry, and the fill comes back for its way
@@ -563,8 +575,8 @@ module idl_tag_pipe_decide
             row_out = '0;
           end
         end else if (op.walk.rsv_row) begin
-          // A reserve-row slot replays while any line is locked, since a lock may sit on one
-          // of the four sets whose reserve ways the row holds.
+          // A reserve-row slot replays while a covered entry of its row is locked, since the lock
+          // may sit on any of the four sets whose reserve ways the row holds.
           if (rsv_walk_busy || !rsv_walk_room_ok || rsv.replay) begin
             decision.replay = 1'b1;
           end else begin

@@ -1,9 +1,13 @@
 module idl_tag_pipe_lock
   import idl_pkg::*;
   import idl_tag_pipe_pkg::*;
+  import idl_rsv_store_pkg::*;
 #(
     parameter int unsigned ENTRIES = 4,
-    localparam int unsigned IdxW = LOCK_IDX_W
+    parameter int unsigned SETS = 1024,
+    localparam int unsigned IdxW = LOCK_IDX_W,
+    localparam int unsigned SetW = $clog2(SETS),
+    localparam int unsigned GroupW = (SetW > MEMBER_W) ? SetW - MEMBER_W : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,6 +24,9 @@ module idl_tag_pipe_lock
     output way_mask_t waiting_ways,
     output logic      full,
     output logic      empty,
+
+    // reserve entries of the group of the filter set that are locked
+    output rsv_mask_t rsv_locked,
 
     // stage 3 check of the reserve location that a fill would place its victim in
     input  set_idx_t place_set,
@@ -52,6 +59,31 @@ module idl_tag_pipe_lock
   set_idx_t entry_set[ENTRIES];
   way_t entry_way[ENTRIES];
   logic [IdxW-1:0] free_idx;
+
+  // group and member of a set; a build of four sets or fewer has one group
+  // only the index bits of the set are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [GroupW-1:0] group_of(set_idx_t set);
+    return (SetW > MEMBER_W) ? GroupW'(set[GroupW-1:0]) : '0;
+  endfunction
+
+  function automatic logic [MEMBER_W-1:0] member_of(set_idx_t set);
+    return (SetW >= MEMBER_W) ? MEMBER_W'(set[SetW-1-:MEMBER_W]) : MEMBER_W'(set);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    rsv_locked = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (valid[i] && (entry_way[i] >= WAY_W'(NUM_WAYS)) && (group_of(
+              entry_set[i]
+          ) == group_of(
+              filter_set
+          ))) begin
+        rsv_locked[{member_of(entry_set[i]), entry_way[i][RSV_ENTRY_W-MEMBER_W-1:0]}] = 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     search_hit = 1'b0;
@@ -89,7 +121,7 @@ module idl_tag_pipe_lock
     end
   end
 
-  assign full = &valid;
+  assign full  = &valid;
   assign empty = (valid == '0);
 
   always_ff @(posedge clk) begin

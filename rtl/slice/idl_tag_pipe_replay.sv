@@ -25,23 +25,30 @@ module idl_tag_pipe_replay
     output logic            s4_before_ahead,
 
     // stage 4 outcome
-    input logic                 insert,
-    input line_req_t            insert_req,
-    input logic                 requeue,
-    input logic      [IdxW-1:0] requeue_idx,
-    input logic                 requeue_now,
-    input logic                 release_entry,
-    input logic      [IdxW-1:0] release_idx,
-    output logic                requeue_member,
-    output mshr_idx_t           requeue_batch,
+    input  logic                 insert,
+    input  line_req_t            insert_req,
+    input  logic                 requeue,
+    input  logic      [IdxW-1:0] requeue_idx,
+    input  logic                 requeue_now,
+    input  logic                 release_entry,
+    input  logic      [IdxW-1:0] release_idx,
+    output logic                 requeue_member,
+    output mshr_idx_t            requeue_batch,
+
+    // entries that replayed for want of a write-back buffer entry, and whether the one in
+    // stage 4 is the oldest of them
+    input  logic insert_wbb_wait,
+    input  logic requeue_wbb_wait,
+    output logic wbb_waiting,
+    output logic s4_wbb_first,
 
     // batches: the entries of a line that wait when a fill leaves the line out, named by
     // the fill's miss entry, which takes them as further targets once it reopens
-    input  logic                  batch_mark,
-    input  mshr_idx_t             batch_mark_idx,
-    input  logic [BatchSlots-1:0] batch_drop,
-    input  logic [BatchSlots-1:0] batch_ready,
-    output logic [BatchSlots-1:0] batch_open,
+    input  logic                       batch_mark,
+    input  mshr_idx_t                  batch_mark_idx,
+    input  logic      [BatchSlots-1:0] batch_drop,
+    input  logic      [BatchSlots-1:0] batch_ready,
+    output logic      [BatchSlots-1:0] batch_open,
 
     // stage 1 issue
     output logic                   issue_valid,
@@ -59,6 +66,8 @@ module idl_tag_pipe_replay
   logic [ENTRIES-1:0] batch;
   mshr_idx_t batch_idx[ENTRIES];
   logic [ENTRIES-1:0] batch_held;
+  logic [ENTRIES-1:0] wbb_wait;
+  logic [ENTRIES-1:0] wbb_first;
   logic [DelayW-1:0] cooldown[ENTRIES];
   line_req_t entry_req[ENTRIES];
 
@@ -85,8 +94,23 @@ module idl_tag_pipe_replay
   assign s3_before_ahead = older[s3_idx][ahead_idx];
   assign s4_before_ahead = older[s4_idx][ahead_idx];
 
-  assign requeue_member = batch[requeue_idx];
-  assign requeue_batch = batch_idx[requeue_idx];
+  assign requeue_member  = batch[requeue_idx];
+  assign requeue_batch   = batch_idx[requeue_idx];
+
+  // The last round of a miss entry counts as older than any request.
+  always_comb begin
+    for (int j = 0; j < ENTRIES; j++) begin
+      wbb_first[j] = wbb_wait[j];
+      for (int i = 0; i < ENTRIES; i++) begin
+        if (wbb_wait[i] && ((batch[i] && !batch[j]) || ((batch[i] == batch[j]) && older[i][j]))) begin
+          wbb_first[j] = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign wbb_waiting  = |wbb_wait;
+  assign s4_wbb_first = wbb_first[s4_idx];
 
   // a batch member waits until its entry is open for it, so it is not refused by an entry
   // that is still answering
@@ -216,6 +240,23 @@ module idl_tag_pipe_replay
   always_ff @(posedge clk) begin
     if (insert && free_any) begin
       entry_req[free_idx] <= insert_req;
+    end
+  end
+
+  // write-back waits, kept from the entry's last replay
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wbb_wait <= '0;
+    end else begin
+      if (requeue) begin
+        wbb_wait[requeue_idx] <= requeue_wbb_wait;
+      end
+      if (release_entry) begin
+        wbb_wait[release_idx] <= 1'b0;
+      end
+      if (insert && free_any) begin
+        wbb_wait[free_idx] <= insert_wbb_wait;
+      end
     end
   end
 

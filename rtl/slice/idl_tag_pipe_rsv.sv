@@ -21,12 +21,14 @@ module idl_tag_pipe_rsv
     input  line_req_t        swap_push_req,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic       [1:0] swap_in_pipe,
+    input  logic       [1:0] request_in_pipe,
     input  logic             swap_pop,
     output logic             swap_valid,
     output line_addr_t       swap_line,
     output part_t            swap_part,
     output bucket_t          swap_bucket,
     output logic             swap_room,
+    output logic             swap_request_ok,
 
     // stage 1: row read
     input logic     read_en,
@@ -68,6 +70,7 @@ module idl_tag_pipe_rsv
     output logic       [EvictCountW-1:0]                  s4_evict_count,
     output logic       [   DA_BANKS-1:0][EvictCountW-1:0] s4_evict_bank,
     output logic                                          walk_room_ok,
+    output rsv_mask_t                                     walk_covered,
 
     // stage 5: the entries of the row written, for a walker slot's write-backs
     input  logic       s5_hold,
@@ -101,6 +104,12 @@ module idl_tag_pipe_rsv
       };
   assign swap_room = ((SwapCountW + 2)'(swap_count) + (SwapCountW + 2)'(swap_push) +
                       (SwapCountW + 2)'(swap_in_pipe)) < (SwapCountW + 2)'(SWAP_ENTRIES);
+
+  // A request enters only while the queue has an entry for it and for every op ahead of it
+  // that may still push, so the swap of every indirect hit finds room at stage 4.
+  assign swap_request_ok = ((SwapCountW + 2)'(swap_count) + (SwapCountW + 2)'(swap_push) +
+                            (SwapCountW + 2)'(swap_in_pipe) + (SwapCountW + 2)'(request_in_pipe)) <
+      (SwapCountW + 2)'(SWAP_ENTRIES);
 
   idl_fifo #(
       .WIDTH($bits(swap_entry_t)),
@@ -164,9 +173,7 @@ module idl_tag_pipe_rsv
     request.victim_valid = s4_choice.valid;
     request.victim_dirty = s4_choice.dirty;
     request.victim_line = s4_choice.line;
-    // A fill whose group a walk unit holds evicts its victim rather than moving it, because
-    // the walk's slot of that set may be waiting for this fill's miss entry.
-    request.enable = enable && !((s4_op.src == PSRC_FILL) && unit_locked);
+    request.enable = enable;
     request.unit_locked = unit_locked;
     request.place_locked = s4_place_locked;
     request.walk_invalidate = (s4_op.walk.op != WALK_CLEAN);
@@ -220,6 +227,8 @@ module idl_tag_pipe_rsv
       .evict_bank  (row_evict_bank),
       .room_ok     (walk_room_ok)
   );
+
+  assign walk_covered = covered;
 
   always_comb begin
     if (s4_op.walk.rsv_row) begin

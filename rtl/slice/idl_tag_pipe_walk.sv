@@ -6,6 +6,7 @@ module idl_tag_pipe_walk
     localparam int unsigned TagW = LINE_ADDR_W - SetW,
     localparam int unsigned WaysW = NUM_WAYS * (TagW + 2),
     localparam int unsigned EvictCountW = $clog2(NUM_WAYS + 1),
+    localparam int unsigned SlotEvictW = $clog2(RSV_ROW_ENTRIES + 1),
     localparam int unsigned BankCreditW = $clog2(DA_QUEUE_DEPTH + 1),
     localparam int unsigned GroupW = (SetW > 2) ? SetW - 2 : 1
 ) (
@@ -38,11 +39,15 @@ module idl_tag_pipe_walk
     input logic                   s4_pass,
     input logic                   s4_replay,
     input logic [    WBB_IDX_W:0] wbb_room,
-    input logic [BankCreditW-1:0] bank_credit[DA_BANKS],
+    input logic [BankCreditW-1:0] bank_credit     [DA_BANKS],
+    // write-backs of the slot, from its normal ways or its reserve row
+    input logic [ SlotEvictW-1:0] slot_evict_count,
 
-    // other ops at stage 4: a write-back entry taken, or a replay while entries are held
+    // requests waiting for a write-back entry, whether the op at stage 4 is the oldest of
+    // them, and whether it took one
+    input logic requests_waiting,
+    input logic request_first,
     input logic request_take,
-    input logic request_replay,
 
     output way_mask_t                                    covered,
     output way_mask_t                                    evict,
@@ -53,6 +58,7 @@ module idl_tag_pipe_walk
     output logic      [    WBB_IDX_W:0]                  need,
     output logic      [    WBB_IDX_W:0]                  held,
     output logic      [    WBB_IDX_W:0]                  held_new,
+    output logic                                         keep_oldest,
 
     // the set in stage 4 belongs to the group under the walk unit lock
     output logic unit_locked
@@ -89,12 +95,20 @@ module idl_tag_pipe_walk
     end
   end
 
-  // A slot replays while a line of its set belongs to a miss entry that has stopped
-  // gathering and installs, whose targets may still replay against it.
+  // A slot replays while a line of its set that the walk covers belongs to a miss entry
+  // that has stopped gathering and installs, whose targets may still replay against it.
+  // Entries of other lines never hold it back.
   always_comb begin
+    logic entry_covered;
     s3_mshr_busy = 1'b0;
     for (int i = 0; i < MSHR_ENTRIES; i++) begin
-      if (mshr_status[i].valid && !mshr_status[i].read_merge_ok && install_flag[i] &&
+      unique case (s3_filter)
+        WFILT_RANGE:
+        entry_covered = (mshr_status[i].line >= walk_base) && (mshr_status[i].line <= walk_limit);
+        WFILT_BUCKET: entry_covered = walk_buckets[bucket_of(mshr_status[i].line)];
+        default: entry_covered = 1'b1;
+      endcase
+      if (mshr_status[i].valid && !mshr_status[i].read_merge_ok && install_flag[i] && entry_covered &&
           (mshr_status[i].line[SetW-1:0] == s3_set)) begin
         s3_mshr_busy = 1'b1;
       end
@@ -108,6 +122,9 @@ module idl_tag_pipe_walk
 
   // write-backs and their room at stage 4
   logic wbb_ok;
+  logic slot_wbb_ok;
+
+  assign slot_wbb_ok = (wbb_room >= (WBB_IDX_W + 1)'(slot_evict_count));
 
   always_comb begin
     evict_count = '0;
@@ -131,22 +148,19 @@ module idl_tag_pipe_walk
   // may only take entries beyond those held for it. While other ops also replay for want
   // of an entry, freed entries go to the slot and to them in turn, so that neither a
   // stream of write-throughs nor the walk starves the other.
-  localparam int unsigned RequestWindow = 32;
-  localparam int unsigned WindowW = $clog2(RequestWindow + 1);
-
   logic [WBB_IDX_W:0] claim;
   logic request_turn;
-  logic [WindowW-1:0] request_recent;
-  logic requests_waiting;
   logic slot_waiting;
   logic claim_step;
 
   assign slot_waiting = (need != '0);
-  assign requests_waiting = (request_recent != '0);
-  assign claim_step = slot_waiting && !request_turn && (claim < need) && (wbb_room > claim);
+  assign claim_step   = slot_waiting && !request_turn && (claim < need) && (wbb_room > claim);
 
-  // On the requests' turn the open entry goes to a request that comes back from the replay
-  // table, so that a new request does not take it ahead of one that has waited.
+  // On the requests' turn the open entry is kept for the oldest waiting request in the
+  // replay table, so that neither a new request nor a younger one takes it first. Once the
+  // slot holds all it needs, one entry beyond them is kept for that request in the same way.
+  assign keep_oldest  = slot_waiting && (claim >= need) && requests_waiting;
+
   always_comb begin
     held = '0;
     held_new = '0;
@@ -155,7 +169,7 @@ module idl_tag_pipe_walk
         held = need;
         held_new = need;
       end else begin
-        held = request_turn ? claim : claim + 1'b1;
+        held = (request_turn && request_first) ? claim : claim + 1'b1;
         held_new = claim + 1'b1;
       end
     end
@@ -166,16 +180,9 @@ module idl_tag_pipe_walk
       need <= '0;
       claim <= '0;
       request_turn <= 1'b0;
-      request_recent <= '0;
     end else begin
       if (s4_walk) begin
-        need <= (s4_replay && !wbb_ok) ? (WBB_IDX_W + 1)'(evict_count) : '0;
-      end
-
-      if (request_replay && slot_waiting) begin
-        request_recent <= WindowW'(RequestWindow);
-      end else if (request_recent != '0) begin
-        request_recent <= request_recent - 1'b1;
+        need <= (s4_replay && !slot_wbb_ok) ? (WBB_IDX_W + 1)'(slot_evict_count) : '0;
       end
 
       if (!slot_waiting || (s4_walk && !s4_replay)) begin

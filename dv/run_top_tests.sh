@@ -6,7 +6,7 @@
 # A test is stopped by a limit of CPU seconds, which a loaded machine does not bring closer, and by a far
 # longer wall-clock limit for a process that stops taking CPU time.
 # usage: dv/run_top_tests.sh run BUILD_DIR CONFIG TEST CPU_LIMIT TIMEOUT
-#        dv/run_top_tests.sh report BUILD_DIR CONFIG KNOWN_FAILURES TEST...
+#        dv/run_top_tests.sh report BUILD_DIR CONFIG LISTED_AS KNOWN_FAILURES TEST...
 set -u
 mode=$1
 build=$2
@@ -32,11 +32,12 @@ if [ "$mode" = run ]; then
   exit 0
 fi
 
-known=$4
-shift 4
+listed_as=$4
+known=$5
+shift 5
 
 # the tests that make ran must be exactly those that the build lists for itself
-listed=$("$build/$cfg/tb" --list | awk -v cfg="$cfg" '($2 == "full") == (cfg == "full") { print $1 }' | sort)
+listed=$("$build/$cfg/tb" --list | awk -v kind="$listed_as" '$2 == kind { print $1 }' | sort)
 given=$(printf '%s\n' "$@" | sort)
 if [ -z "$listed" ] || [ "$listed" != "$given" ]; then
   echo "top-level tests of the $cfg build: the registrations read by make differ from --list"

@@ -1,10 +1,12 @@
 # top-level harness: one binary per build configuration, every named test run by name
 
 TOP_BUILD := $(BUILD)/top
-TOP_CONFIGS := small full
+TOP_CONFIGS := small four full
 TOP_PARAMS_small := -GNUM_SLICES=16 -GSETS=64
+TOP_PARAMS_four := -GNUM_SLICES=4 -GSETS=64
 TOP_PARAMS_full := -GNUM_SLICES=16 -GSETS=1024
 TOP_DEFS_small := -DIDL_TB_SLICES=16 -DIDL_TB_SETS=64
+TOP_DEFS_four := -DIDL_TB_SLICES=4 -DIDL_TB_SETS=64
 TOP_DEFS_full := -DIDL_TB_SLICES=16 -DIDL_TB_SETS=1024
 
 TOP_RTL_F ?= rtl/idl_top.f
@@ -38,50 +40,54 @@ $(TOP_BUILD)/%/tb: $(TOP_DEPS)
 # of 1,800 s of wall-clock time, which bounds their CPU time, so a known failure that hangs stops there.
 TOP_TEST_CPU_full ?= 4800
 TOP_TEST_CPU_small ?= 1800
+# The longest four-slice tests took 300 to 335 s of CPU time.
+TOP_TEST_CPU_four ?= 900
 TOP_TEST_TIMEOUT ?= 28800
 
 # Tests with a budget of their own. The policy makes its first decision at the end of the first remap period,
 # which keeps the reset length of 100,000 cycles, and twelve power rounds with their returns take as long.
 TOP_TEST_CPU_policy_skew ?= 3600
 TOP_TEST_CPU_power_cycle_many ?= 3600
-# The reserve LRU trace runs close to 100,000 cycles, some 1,500 s of CPU time in the last full run.
-TOP_TEST_CPU_hitclass_reserve_lru ?= 3600
 top_cpu = $(or $(TOP_TEST_CPU_$(2)),$(TOP_TEST_CPU_$(1)))
 
-# test names by the build they need, from their registrations; the report checks them against --list
+# test names by the build they need, from their registrations (true: full size, false: 16 slices, any: any
+# slice count); the report checks them against --list
 TOP_REGISTERED := $(shell sed -n 's/^IDL_TEST(\([A-Za-z0-9_]*\), *[0-9]*, *\([a-z]*\)).*/\1:\2/p' dv/tb/tests*.cpp)
-TOP_TESTS_full := $(patsubst %:true,%,$(filter %:true,$(TOP_REGISTERED)))
-TOP_TESTS_small := $(patsubst %:false,%,$(filter %:false,$(TOP_REGISTERED)))
+TOP_TAG_full := true
+TOP_TAG_small := false
+TOP_TAG_four := any
+TOP_LIST_full := full
+TOP_LIST_small := sixteen
+TOP_LIST_four := any
+$(foreach c,$(TOP_CONFIGS),$(eval TOP_TESTS_$(c) := $(patsubst %:$(TOP_TAG_$(c)),%,$(filter %:$(TOP_TAG_$(c)),$(TOP_REGISTERED)))))
 
 # Longest first, so that none of them starts last: the named tests lead, in the order of their CPU time in
-# the last full run, then the known failures, which may run to their CPU budget, then the rest. The full-size throughput test and the full
-# build before it are the longest chain of a run.
+# the last full run, then the known failures, which may run to their CPU budget, then the rest. The full-size
+# throughput test and the full build before it are the longest chain of a run.
 TOP_FIRST_full ?= throughput reconfig_under_traffic
-TOP_FIRST_small ?= policy_skew power_cycle_many hitclass_reserve_lru rsv_disable_under_traffic walk_whole_slice \
-  rsv_enable_under_traffic rsv_enable_classes ecc_evict_log hitclass_normal atomic_reserve reset_mid_power_down \
-  hitclass reset_mid_power_up atomic_ecc_lock_walk power_down_full_reserve ecc_lock_victim_fill_early \
-  ecc_lock_victim_fill_late power_down_atomic_in_mshr
+TOP_FIRST_small ?= policy_skew power_cycle_many rsv_disable_under_traffic hitclass_normal atomic_ecc_lock_walk \
+  power_down_full_reserve ecc_lock_victim_fill_early ecc_lock_victim_fill_late power_down_atomic_in_mshr
+# in the order of their CPU time on the four-slice build, 335 s down to 150 s
+TOP_FIRST_four ?= reset_mid_power_up hitclass_reserve_lru reset_mid_power_down rsv_enable_under_traffic \
+  walk_whole_slice rsv_enable_classes ecc_evict_log atomic_reserve hitclass
 TOP_KNOWN_NAMES := $(shell awk '{ print $$1 }' $(TOP_KNOWN))
 top_named = $(foreach t,$(TOP_FIRST_$(1)),$(filter $(t),$(TOP_TESTS_$(1))))
 top_known = $(filter-out $(TOP_FIRST_$(1)),$(filter $(TOP_KNOWN_NAMES),$(TOP_TESTS_$(1))))
 top_order = $(call top_named,$(1)) $(call top_known,$(1)) \
   $(filter-out $(TOP_FIRST_$(1)) $(TOP_KNOWN_NAMES),$(TOP_TESTS_$(1)))
-TOP_RESULTS_full := $(patsubst %,$(TOP_BUILD)/logs/%.rc,$(call top_order,full))
-TOP_RESULTS_small := $(patsubst %,$(TOP_BUILD)/logs/%.rc,$(call top_order,small))
+$(foreach c,$(TOP_CONFIGS),$(eval TOP_RESULTS_$(c) := $(patsubst %,$(TOP_BUILD)/logs/%.rc,$(call top_order,$(c)))))
 
-.PHONY: $(TOP_RESULTS_full) $(TOP_RESULTS_small)
+.PHONY: $(foreach c,$(TOP_CONFIGS),$(TOP_RESULTS_$(c)))
 
-$(TOP_RESULTS_full): $(TOP_BUILD)/logs/%.rc: $(TOP_BUILD)/full/tb
-	@dv/run_top_tests.sh run $(TOP_BUILD) full $* $(call top_cpu,full,$*) $(TOP_TEST_TIMEOUT)
+define top_results_rule
+$$(TOP_RESULTS_$(1)): $$(TOP_BUILD)/logs/%.rc: $$(TOP_BUILD)/$(1)/tb
+	@dv/run_top_tests.sh run $$(TOP_BUILD) $(1) $$* $$(call top_cpu,$(1),$$*) $$(TOP_TEST_TIMEOUT)
 
-$(TOP_RESULTS_small): $(TOP_BUILD)/logs/%.rc: $(TOP_BUILD)/small/tb
-	@dv/run_top_tests.sh run $(TOP_BUILD) small $* $(call top_cpu,small,$*) $(TOP_TEST_TIMEOUT)
+top-tests-$(1): $$(TOP_RESULTS_$(1))
+endef
+$(foreach c,$(TOP_CONFIGS),$(eval $(call top_results_rule,$(c))))
 
-top-tests: top-tests-full top-tests-small
-
-top-tests-full: $(TOP_RESULTS_full)
-
-top-tests-small: $(TOP_RESULTS_small)
+top-tests: $(addprefix top-tests-,$(TOP_CONFIGS))
 
 $(addprefix top-tests-,$(TOP_CONFIGS)): top-tests-%: $(TOP_BUILD)/%/tb
-	@dv/run_top_tests.sh report $(TOP_BUILD) $* $(TOP_KNOWN) $(TOP_TESTS_$*)
+	@dv/run_top_tests.sh report $(TOP_BUILD) $* $(TOP_LIST_$*) $(TOP_KNOWN) $(TOP_TESTS_$*)

@@ -3,8 +3,8 @@
 
 Lines are those of the lcov file that verilator_coverage writes from the merged counts. Branches are
 the arms of every if, else, case item and conditional operator, counted from the merged points.
-Exits 1 when either total is below its minimum or a design file with code has no counts, and 2 when
-the inputs cannot be read.
+Exits 1 when either total is below its minimum, a design file with code has no counts, or a top-level
+test or unit testbench did not pass, and 2 when the inputs cannot be read or a line of them does not parse.
 """
 
 import argparse
@@ -14,18 +14,25 @@ import sys
 from collections import defaultdict
 
 ARMS = {"if", "elsif", "else", "case", "cond_then", "cond_else"}
-CODE = re.compile(r"^\s*(always\w*|assign|function|task)\b", re.MULTILINE)
+INFO_KEYS = ("TN:", "SF:", "DA:", "FN:", "FNDA:", "FNF:", "FNH:", "BRDA:", "BRF:", "BRH:", "LF:", "LH:", "end_of_record")
+# Verilator counts procedural code only. A file of continuous assignments and instances has no points.
+PROCEDURAL = re.compile(r"^\s*(always\w*|initial|final|function|task)\b", re.MULTILINE)
+ASSIGN = re.compile(r"^\s*assign\b", re.MULTILINE)
 
 
 def read_points(path):
     points = defaultdict(int)
     user = defaultdict(int)
     with open(path, encoding="utf-8", errors="replace") as data:
-        for text in data:
-            if not text.startswith("C '"):
+        for number, text in enumerate(data, 1):
+            if text.startswith("#") or not text.strip():
                 continue
+            if not text.startswith("C '") or "' " not in text:
+                raise ValueError(f"{path}:{number}: not a coverage point")
             key, _, count = text.rstrip("\n").rpartition("' ")
             fields = dict(item.split("\x02", 1) for item in key[3:].split("\x01") if "\x02" in item)
+            if "f" not in fields or "l" not in fields or "t" not in fields:
+                raise ValueError(f"{path}:{number}: a point without file, line or type")
             kind = fields.get("t", "")
             source = fields.get("f", "")
             line = int(fields.get("l", "0"))
@@ -47,6 +54,8 @@ def read_lines(path):
             elif text.startswith("DA:") and source is not None:
                 number, count = text[3:].split(",")[:2]
                 lines[(source, int(number))] = max(lines[(source, int(number))], int(count))
+            elif text and not text.startswith(INFO_KEYS):
+                raise ValueError(f"{path}: line '{text}' does not parse")
     return lines
 
 
@@ -77,6 +86,18 @@ def excluded_by(rules, source, line):
     return None
 
 
+def read_statuses(items):
+    statuses = []
+    for item in items:
+        name, _, status_file = item.partition("=")
+        try:
+            with open(status_file, encoding="utf-8") as status:
+                statuses.append((name, status.read().strip()))
+        except OSError:
+            statuses.append((name, "missing"))
+    return statuses
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -88,6 +109,9 @@ def main():
     parser.add_argument("--min-branch", type=float, required=True)
     parser.add_argument("--root", default="rtl/")
     parser.add_argument("--design", required=True)
+    parser.add_argument("--build", default="", help="parameters of the measured top-level build")
+    parser.add_argument("--unit", action="append", default=[], help="NAME=FILE holding the exit status of a unit run")
+    parser.add_argument("--run", action="append", default=[], help="NAME=FILE holding the exit status of a top-level run")
     parser.add_argument("data")
     parser.add_argument("info")
     options = parser.parse_args()
@@ -99,11 +123,18 @@ def main():
         with open(options.design, encoding="utf-8") as listing:
             design = [name.strip() for name in listing if name.strip().endswith(".sv")]
         unmeasured = []
+        uncountable = []
         for source in design:
             with open(source, encoding="utf-8") as text:
-                has_code = CODE.search(text.read()) is not None
-            if has_code and excluded_by(rules, source, 0) is None:
+                body = text.read()
+            if excluded_by(rules, source, 0) is not None:
+                continue
+            if PROCEDURAL.search(body):
                 unmeasured.append(source)
+            elif ASSIGN.search(body):
+                uncountable.append(source)
+        units = read_statuses(options.unit)
+        runs = read_statuses(options.run)
     except (OSError, ValueError) as error:
         print(f"coverage: cannot read the inputs: {error}")
         return 2
@@ -129,6 +160,8 @@ def main():
         return 2
     unmeasured = [source for source in unmeasured if source not in per_file]
 
+    if options.build:
+        print(f"top-level build: {options.build}\n")
     print(f"{'file':<48} {'lines':>15} {'branches':>15}")
     totals = [0, 0, 0, 0]
     for source in sorted(per_file):
@@ -145,21 +178,36 @@ def main():
     for count, rule in zip(removed, rules):
         print(f"{count:>6}  {rule[4]}")
 
+    for source in uncountable:
+        print(f"no points: {source}, which holds only continuous assignments and instances")
     for source in unmeasured:
         print(f"not measured: {source}, which no run built")
 
+    failed_runs = [name for name, status in runs if status != "0"]
+    print(f"\ntop-level tests: {len(runs) - len(failed_runs)} of {len(runs)} passed")
+    for name, status in runs:
+        if status != "0":
+            print(f"  test {name}: exit status {status}, its counts end where it stopped")
+
+    failed_units = [name for name, status in units if status != "0"]
+    print(f"\nunit testbenches: {len(units) - len(failed_units)} of {len(units)} passed, each with its own scenarios reached")
+    for name, status in units:
+        if status != "0":
+            print(f"  unit {name}: exit status {status}, its counts are partial or missing")
+
     missed = sorted(key for key, count in user.items() if count == 0)
     print(f"\ncover points: {len(user) - len(missed)} of {len(user)} reached")
-    for source, line, name in missed:
-        print(f"  not reached: {source}:{line} {name}")
+    for (source, line, name), count in sorted(user.items()):
+        print(f"  {'hit' if count else 'not reached':<11} {count:>8}  {source}:{line} {name}")
 
     worst = sorted(per_file.items(), key=lambda item: item[1][0] - item[1][1] + item[1][2] - item[1][3])[:5]
     print("\nmost lines and branches missed: " + ", ".join(source for source, _ in worst))
 
-    failed = line_total < options.min_line or arm_total < options.min_branch or bool(unmeasured)
+    failed = line_total < options.min_line or arm_total < options.min_branch or bool(unmeasured) or bool(failed_units) or bool(failed_runs)
     verdict = "FAIL" if failed else "PASS"
     print(f"\n{verdict} coverage: lines {line_total:.1f}% (minimum {options.min_line:g}%), "
-          f"branches {arm_total:.1f}% (minimum {options.min_branch:g}%), {len(unmeasured)} design files not measured")
+          f"branches {arm_total:.1f}% (minimum {options.min_branch:g}%), {len(unmeasured)} design files not measured, "
+          f"{len(failed_runs)} top-level tests and {len(failed_units)} unit testbenches failed")
     return 1 if failed else 0
 
 

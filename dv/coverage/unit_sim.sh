@@ -28,7 +28,7 @@ done
 key=$(printf '%s\n' "$top" "$seed" "$random_init" "${args[@]}" | md5sum | cut -c1-8)
 dir=$out/${top}_$key
 mkdir -p "$dir"
-"$COV_VERILATOR" --binary --timing -j "$COV_JOBS" --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint \
+"$COV_VERILATOR" --binary --timing -j "$COV_JOBS" --assert --coverage-line --coverage-user --unroll-count 4 --unroll-stmts 64 -Wno-fatal -Wno-lint \
   -Wno-style --top-module "$top" -Mdir "$dir/obj" -o sim "${args[@]}" >"$dir/build.log" 2>&1 ||
   { tail -n 20 "$dir/build.log"; echo "unit_sim.sh: $top does not build under Verilator" >&2; exit 3; }
 

@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <iterator>
 #include <set>
 
 namespace idl {
@@ -135,8 +136,8 @@ bool RefMemory::byte_allowed(uint64_t addr, uint8_t value, uint64_t ar_time, uin
   return false;
 }
 
-bool RefMemory::line_consistent(const std::vector<std::pair<uint64_t, uint8_t>>& observed, uint64_t ar_time,
-                                uint64_t now, std::string* why) const {
+std::vector<uint64_t> RefMemory::visible_writes(const std::vector<std::pair<uint64_t, uint8_t>>& observed,
+                                               uint64_t ar_time, uint64_t now) const {
   auto in_flight = [&](const ModelWrite& w) { return w.aw_time <= now && (w.b_time == kNever || w.b_time >= ar_time); };
   std::set<uint64_t> candidates;
   for (const auto& [addr, value] : observed) {
@@ -146,10 +147,8 @@ bool RefMemory::line_consistent(const std::vector<std::pair<uint64_t, uint8_t>>&
       if (in_flight(writes_.at(e.write_uid))) candidates.insert(e.write_uid);
     }
   }
+  std::vector<uint64_t> visible;
   for (uint64_t uid : candidates) {
-    const ModelWrite& w = writes_.at(uid);
-    // is this write certainly visible: a byte shows its value and no other source could explain it
-    bool visible = false;
     for (const auto& [addr, value] : observed) {
       auto found = bytes_.find(addr);
       if (found == bytes_.end()) continue;
@@ -165,10 +164,57 @@ bool RefMemory::line_consistent(const std::vector<std::pair<uint64_t, uint8_t>>&
       }
       std::vector<uint8_t> scratch;
       for (uint8_t v : committed_at(byte, ar_time, addr, &scratch)) other |= v == value;
-      if (own && !other) visible = true;
+      if (own && !other) {
+        visible.push_back(uid);
+        break;
+      }
     }
-    if (!visible) continue;
-    // then every byte of it in this read shows it, or a write that may come after it
+  }
+  return visible;
+}
+
+void RefMemory::read_completed(uint64_t line, const std::vector<uint64_t>& seen, uint64_t now, int port, int id,
+                               uint64_t ar_time) {
+  if (seen.empty()) return;
+  // a floor whose writes an older floor of the same port and ID already holds adds nothing, because the older
+  // one applies to more reads
+  std::vector<ReadFloor>& list = floors_[line];
+  if (!list.empty() && list.back().port == port && list.back().id == id &&
+      std::all_of(seen.begin(), seen.end(), [&](uint64_t uid) {
+        return std::find(list.back().writes.begin(), list.back().writes.end(), uid) != list.back().writes.end();
+      })) {
+    return;
+  }
+  list.push_back({now, seen, port, id, ar_time});
+}
+
+bool RefMemory::line_consistent(const std::vector<std::pair<uint64_t, uint8_t>>& observed, uint64_t ar_time,
+                                uint64_t now, std::string* why, int port, int id) const {
+  std::vector<uint64_t> visible = visible_writes(observed, ar_time, now);
+  std::set<uint64_t> from_floor;
+  if (!observed.empty()) {
+    // writes shown by reads of the line ordered before this one (last R beat before its address handshake, or
+    // same port and ID with an earlier address handshake), whose B had not arrived by then (after their B the
+    // committed image already holds them)
+    auto it = floors_.find(observed.front().first / 64);
+    if (it != floors_.end()) {
+      for (const ReadFloor& floor : it->second) {
+        const bool same_id = port >= 0 && floor.port == port && floor.id == id && floor.ar_time < ar_time;
+        if (floor.time >= ar_time && !same_id) continue;
+        for (uint64_t uid : floor.writes) {
+          auto w = writes_.find(uid);
+          if (w == writes_.end() || (w->second.b_time != kNever && w->second.b_time < ar_time)) continue;
+          if (std::find(visible.begin(), visible.end(), uid) == visible.end()) {
+            visible.push_back(uid);
+            from_floor.insert(uid);
+          }
+        }
+      }
+    }
+  }
+  for (uint64_t uid : visible) {
+    const ModelWrite& w = writes_.at(uid);
+    // every byte of it in this read shows it, or a write that may come after it
     for (const auto& [addr, value] : observed) {
       auto found = bytes_.find(addr);
       if (found == bytes_.end()) continue;
@@ -189,9 +235,16 @@ bool RefMemory::line_consistent(const std::vector<std::pair<uint64_t, uint8_t>>&
         if (other.aw_time <= now && !ordered_before(other, w)) later = true;
       }
       if (!later) {
-        char buf[200];
-        snprintf(buf, sizeof buf, "write of port %d id %d is seen in part: byte %#llx is %02x instead of its %02x",
-                 w.port, w.id, (unsigned long long)addr, value, own_value);
+        char buf[240];
+        if (from_floor.count(uid)) {
+          snprintf(buf, sizeof buf,
+                   "older than an earlier read of the line: byte %#llx is %02x, but a read ordered before this one "
+                   "returned %02x of the write of port %d id %d",
+                   (unsigned long long)addr, value, own_value, w.port, w.id);
+        } else {
+          snprintf(buf, sizeof buf, "write of port %d id %d is seen in part: byte %#llx is %02x instead of its %02x",
+                   w.port, w.id, (unsigned long long)addr, value, own_value);
+        }
         *why = buf;
         return false;
       }
@@ -259,6 +312,7 @@ bool RefMemory::line_written_since(uint64_t line, uint64_t t) const {
 void RefMemory::rebase(std::function<uint8_t(uint64_t)> base) {
   base_ = std::move(base);
   lines_.clear();
+  floors_.clear();
   bytes_.clear();
   writes_.clear();
   write_bytes_.clear();
@@ -279,6 +333,20 @@ void RefMemory::collect_garbage(uint64_t oldest_live_time) {
     }
     write_bytes_.erase(uid);
     writes_.erase(uid);
+  }
+  // a read floor matters while one of its writes may still be in flight at a later address handshake
+  for (auto it = floors_.begin(); it != floors_.end();) {
+    auto& list = it->second;
+    list.erase(std::remove_if(list.begin(), list.end(),
+                              [&](const ReadFloor& floor) {
+                                for (uint64_t uid : floor.writes) {
+                                  auto w = writes_.find(uid);
+                                  if (w != writes_.end() && (w->second.b_time == kNever || w->second.b_time >= oldest_live_time)) return false;
+                                }
+                                return true;
+                              }),
+               list.end());
+    it = list.empty() ? floors_.erase(it) : std::next(it);
   }
   for (auto& [addr, byte] : bytes_) {
     size_t keep = 0;

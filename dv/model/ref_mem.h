@@ -30,7 +30,9 @@ struct ModelWrite {
 // first arrived before the address handshake of the second; otherwise their order is free, so the model keeps
 // per byte the set of values still allowed. A read accepted at time t may return a value of that set as it
 // stood before t, or the value of any write whose address was accepted before the beat and whose B had not
-// arrived before t.
+// arrived before t. A read whose address handshake follows the last R beat of an earlier read of the line, or
+// that follows an earlier read of the same port and ID, is ordered after it, so every write that the earlier
+// read was seen to return is visible to it as well, whole or behind a write that may follow it.
 class RefMemory {
  public:
   explicit RefMemory(uint32_t seed) : seed_(seed) {}
@@ -45,11 +47,21 @@ class RefMemory {
   // the bytes of one line that one read returned must show each in-flight write whole or not at all,
   // except where a write that may follow it covers them
   bool line_consistent(const std::vector<std::pair<uint64_t, uint8_t>>& observed, uint64_t ar_time, uint64_t now,
-                       std::string* why) const;
+                       std::string* why, int port = -1, int id = -1) const;
   std::string describe_byte(uint64_t addr, uint64_t ar_time, uint64_t now) const;
+  // in-flight writes that the bytes of one line certainly show: a byte holds the write's value and no other
+  // allowed source explains it
+  std::vector<uint64_t> visible_writes(const std::vector<std::pair<uint64_t, uint8_t>>& observed, uint64_t ar_time,
+                                       uint64_t now) const;
+  // the last R beat of a read of the line arrived at time now, showing these writes; a later read of the
+  // same port and ID is ordered after it as well
+  void read_completed(uint64_t line, const std::vector<uint64_t>& seen, uint64_t now, int port = -1, int id = -1,
+                      uint64_t ar_time = 0);
 
   // the value with no write in flight; false if the ordering left it ambiguous
   bool settled_value(uint64_t addr, uint8_t* value) const;
+  // the byte has been written since the last rebase
+  bool byte_written(uint64_t addr) const { return bytes_.count(addr) != 0; }
   // every byte the model has seen written
   std::vector<uint64_t> touched_lines() const;
 
@@ -80,6 +92,14 @@ class RefMemory {
     uint64_t last_b = 0;
     int pending = 0;
   };
+  // writes that a completed read of a line showed, from the cycle of its last R beat
+  struct ReadFloor {
+    uint64_t time;
+    std::vector<uint64_t> writes;
+    int port;
+    int id;
+    uint64_t ar_time;
+  };
   struct ByteState {
     std::vector<Entry> writes;  // writes not yet garbage collected
     std::vector<Snapshot> history;  // committed value sets, oldest first
@@ -97,6 +117,7 @@ class RefMemory {
   std::unordered_map<uint64_t, std::vector<uint64_t>> write_bytes_;
   std::unordered_map<uint64_t, ByteState> bytes_;
   std::unordered_map<uint64_t, LineActivity> lines_;
+  std::unordered_map<uint64_t, std::vector<ReadFloor>> floors_;
   std::function<uint8_t(uint64_t)> base_;
 };
 

@@ -38,6 +38,7 @@ UNITS = [
     ("atomic", ["rtl/slice/idl_atomic*.sv"], "unit-atomic"),
     ("hold_queue", ["rtl/front/idl_hold_queue.sv"], "unit-bucket_map"),
     ("rsv_store", ["rtl/slice/idl_rsv_store*.sv"], "unit-rsv_store"),
+    ("slice", ["rtl/slice/idl_slice*.sv"], "unit-slice"),
 ]
 
 # fixed operator list: name, pattern on the expression, replacement

@@ -6,7 +6,9 @@
 #
 # A survivor listed in equivalent.tsv (id, module, signals left unmatched, reason)
 # is checked by eqy, module against module; a proof makes it equivalent. The module
-# may have interface ports. A survivor listed in known.tsv still needs a new test or a
+# may have interface ports. Where the module column names a proof target of the
+# Makefile (formal-FILE.TASK) instead, that proof runs on the mutated copy and must
+# show that the changed expression is never selected; it then counts as equivalent. A survivor listed in known.tsv still needs a new test or a
 # proof. It is a known issue, listed in the README, and does not fail the run.
 #
 # usage: dv/mutants/run.sh [-b] [-e EQUIVALENT] [-j JOBS] [-s FIFO] [-t SECONDS] [-w WAIVED] TABLE [UNIT...]
@@ -78,7 +80,7 @@ run_row() {
   local copy=$work/$id
   rm -rf "$copy"
   mkdir -p "$copy"
-  cp -r "$root/Makefile" "$root/rtl" "$root/dv" "$root/tools" "$copy/"
+  cp -r "$root/Makefile" "$root/rtl" "$root/dv" "$root/tools" "$root/formal" "$copy/"
   [ -d "$root/model" ] && cp -r "$root/model" "$copy/"
 
   local found
@@ -111,7 +113,13 @@ run_row() {
   if [ $status -eq 0 ]; then
     local module unmatched
     IFS=$'\t' read -r _ module unmatched _ < <(awk -F'\t' -v id="$id" '$1 == id' "$equivalent" 2>/dev/null)
-    if [ -n "${module:-}" ] && prove "$copy" "$module" "$unmatched"; then
+    if [[ ${module:-} == formal-* ]]; then
+      if (cd "$copy" && $make --no-print-directory BUILD=build "$module") >"$copy/proof.log" 2>&1; then
+        echo "equivalent$moved: $test passed in $took, $module proved the changed expression unused" >"$copy/result"
+      else
+        echo "survived$moved: $test passed in $took, $module did not pass" >"$copy/result"
+      fi
+    elif [ -n "${module:-}" ] && prove "$copy" "$module" "$unmatched"; then
       echo "equivalent$moved: $test passed in $took, eqy proved $module unchanged" >"$copy/result"
     else
       echo "survived$moved: $test passed in $took" >"$copy/result"
@@ -120,7 +128,7 @@ run_row() {
     echo "timed out$moved: $test ran past ${limit}s" >"$copy/result"
   else
     echo "killed$moved: $test failed in $took" >"$copy/result"
-    rm -rf "$copy/rtl" "$copy/dv" "$copy/tools" "$copy/model" "$copy/build"
+    rm -rf "$copy/rtl" "$copy/dv" "$copy/tools" "$copy/model" "$copy/formal" "$copy/build"
   fi
 }
 

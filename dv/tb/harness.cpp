@@ -232,6 +232,7 @@ void AxiMaster::sample(Vidl_top* t) {
         }
         x->done = true;
         x->t_done = now;
+        sim_->on_complete(*this, *x);
       }
     }
   }
@@ -258,6 +259,7 @@ void AxiMaster::sample(Vidl_top* t) {
     if (!x->atomic_returns || x->r_rx) {
       x->done = true;
       x->t_done = now;
+      sim_->on_complete(*this, *x);
     }
   }
 
@@ -281,23 +283,41 @@ uint64_t AxiMaster::oldest_live(uint64_t now) const {
   return oldest;
 }
 
+uint64_t AxiMaster::bound_of(const Txn& x) const {
+  const uint64_t stalls = (x.write ? b_stalls : r_stalls) - x.stall_at_accept;
+  return 2000 + 8ull * x.bound_lines + stalls;
+}
+
+static uint64_t bound_start(const Txn& x, uint64_t init_time) {
+  uint64_t start = x.t_accept;
+  if (x.write) start = std::max(start, x.t_wlast);
+  return std::max(start, init_time);
+}
+
 void AxiMaster::check_bound(uint64_t now, uint64_t init_time) const {
   for (const TxnP& x : live_) {
     if (!x->accepted) continue;
-    uint64_t start = x->t_accept;
-    if (x->write) {
-      if (x->beats_sent != x->len + 1) continue;
-      start = std::max(start, x->t_wlast);
-    }
-    start = std::max(start, init_time);
+    if (x->write && x->beats_sent != x->len + 1) continue;
+    const uint64_t start = bound_start(*x, init_time);
     if (now < start) continue;
-    const uint64_t stalls = (x->write ? b_stalls : r_stalls) - x->stall_at_accept;
-    const uint64_t bound = 2000 + 8ull * x->bound_lines + stalls;
+    const uint64_t bound = bound_of(*x);
     if (now - start > bound) {
       fail("port %d %s id %d addr %#llx len %d: not complete %llu cycles after acceptance (bound %llu)", port_,
            x->write ? "write" : "read", x->id, (unsigned long long)x->addr, x->len,
            (unsigned long long)(now - start), (unsigned long long)bound);
     }
+  }
+}
+
+void AxiMaster::check_done(const Txn& x, uint64_t now, uint64_t init_time) const {
+  const uint64_t start = bound_start(x, init_time);
+  if (now < start) return;
+  const uint64_t bound = bound_of(x);
+  if (now - start > bound) {
+    fail("port %d %s id %d addr %#llx len %d: completed %llu cycles after its address handshake%s at cycle %llu "
+         "(bound %llu)",
+         port_, x.write ? "write" : "read", x.id, (unsigned long long)x.addr, x.len, (unsigned long long)(now - start),
+         x.write ? " or last W beat" : "", (unsigned long long)start, (unsigned long long)bound);
   }
 }
 
@@ -354,47 +374,103 @@ void MemModel::apply_write(const AwInfo& aw, const uint8_t* data, const bool* st
   write_time.push_back(sim_->now);
 }
 
-void MemModel::drive(Vidl_top* t) {
+// the oldest pending entry of an ID goes first: AXI keeps the order of responses of one ID
+template <typename T>
+static bool oldest_of_id(const std::vector<T>& pending, size_t index) {
+  for (size_t i = 0; i < index; i++) {
+    if (pending[i].id == pending[index].id) return false;
+  }
+  return true;
+}
+
+void MemModel::drive_pins(MemPins& pins) {
   const bool run = !sim_->in_reset;
   arready_ = run && ready_now(ar_low_);
   awready_ = run && !stall_writes && ready_now(aw_low_);
   wready_ = run && !stall_writes && ready_now(w_low_);
-  set_bit(t->m_axi_arready, index_, arready_);
-  set_bit(t->m_axi_awready, index_, awready_);
-  set_bit(t->m_axi_wready, index_, wready_);
+  pins.arready = arready_;
+  pins.awready = awready_;
+  pins.wready = wready_;
 
   if (r_cur_ < 0 && run) {
     std::vector<int> due;
     for (size_t i = 0; i < reads_.size(); i++) {
-      if (reads_[i].due <= sim_->now) due.push_back(static_cast<int>(i));
+      if (reads_[i].due <= sim_->now && oldest_of_id(reads_, i)) due.push_back(static_cast<int>(i));
     }
     if (!due.empty()) r_cur_ = due[rng_.range(0, static_cast<int>(due.size()) - 1)];
   }
-  set_bit(t->m_axi_rvalid, index_, r_cur_ >= 0);
+  pins.rvalid = r_cur_ >= 0;
   if (r_cur_ >= 0) {
     const Pending& p = reads_[r_cur_];
-    set_field(t->m_axi_rid, index_ * kMemIdW, kMemIdW, p.id);
-    set_bytes(t->m_axi_rdata, index_ * kMemDataBytes, p.data.data(), kMemDataBytes);
-    set_field(t->m_axi_rresp, index_ * kRespW, kRespW, p.resp);
-    set_bit(t->m_axi_rlast, index_, true);
+    pins.rid = p.id;
+    std::copy(p.data.begin(), p.data.end(), pins.rdata);
+    pins.rresp = p.resp;
+    pins.rlast = true;
   }
 
   if (b_cur_ < 0 && run) {
     std::vector<int> due;
     for (size_t i = 0; i < writes_.size(); i++) {
-      if (writes_[i].due <= sim_->now) due.push_back(static_cast<int>(i));
+      if (writes_[i].due <= sim_->now && oldest_of_id(writes_, i)) due.push_back(static_cast<int>(i));
     }
     if (!due.empty()) b_cur_ = due[rng_.range(0, static_cast<int>(due.size()) - 1)];
   }
-  set_bit(t->m_axi_bvalid, index_, b_cur_ >= 0);
+  pins.bvalid = b_cur_ >= 0;
   if (b_cur_ >= 0) {
     const Pending& p = writes_[b_cur_];
-    set_field(t->m_axi_bid, index_ * kMemIdW, kMemIdW, p.id);
-    set_field(t->m_axi_bresp, index_ * kRespW, kRespW, p.resp);
+    pins.bid = p.id;
+    pins.bresp = p.resp;
+  }
+}
+
+void MemModel::drive(Vidl_top* t) {
+  drive_pins(pins_);
+  set_bit(t->m_axi_arready, index_, pins_.arready);
+  set_bit(t->m_axi_awready, index_, pins_.awready);
+  set_bit(t->m_axi_wready, index_, pins_.wready);
+  set_bit(t->m_axi_rvalid, index_, pins_.rvalid);
+  if (pins_.rvalid) {
+    set_field(t->m_axi_rid, index_ * kMemIdW, kMemIdW, pins_.rid);
+    set_bytes(t->m_axi_rdata, index_ * kMemDataBytes, pins_.rdata, kMemDataBytes);
+    set_field(t->m_axi_rresp, index_ * kRespW, kRespW, pins_.rresp);
+    set_bit(t->m_axi_rlast, index_, pins_.rlast);
+  }
+  set_bit(t->m_axi_bvalid, index_, pins_.bvalid);
+  if (pins_.bvalid) {
+    set_field(t->m_axi_bid, index_ * kMemIdW, kMemIdW, pins_.bid);
+    set_field(t->m_axi_bresp, index_ * kRespW, kRespW, pins_.bresp);
   }
 }
 
 void MemModel::sample(Vidl_top* t) {
+  MemPins& pins = pins_;
+  pins.arvalid = get_bit(t->m_axi_arvalid, index_);
+  pins.arid = static_cast<int>(get_field(t->m_axi_arid, index_ * kMemIdW, kMemIdW));
+  pins.araddr = get_field(t->m_axi_araddr, index_ * kAddrW, kAddrW);
+  pins.arlen = get_field(t->m_axi_arlen, index_ * kLenW, kLenW);
+  pins.arsize = get_field(t->m_axi_arsize, index_ * kSizeW, kSizeW);
+  pins.arburst = get_field(t->m_axi_arburst, index_ * kBurstW, kBurstW);
+  pins.arcache = get_field(t->m_axi_arcache, index_ * 4, 4);
+  pins.arprot = get_field(t->m_axi_arprot, index_ * 3, 3);
+  pins.awvalid = get_bit(t->m_axi_awvalid, index_);
+  pins.awid = static_cast<int>(get_field(t->m_axi_awid, index_ * kMemIdW, kMemIdW));
+  pins.awaddr = get_field(t->m_axi_awaddr, index_ * kAddrW, kAddrW);
+  pins.awlen = get_field(t->m_axi_awlen, index_ * kLenW, kLenW);
+  pins.awsize = get_field(t->m_axi_awsize, index_ * kSizeW, kSizeW);
+  pins.awburst = get_field(t->m_axi_awburst, index_ * kBurstW, kBurstW);
+  pins.awcache = get_field(t->m_axi_awcache, index_ * 4, 4);
+  pins.awprot = get_field(t->m_axi_awprot, index_ * 3, 3);
+  pins.awuser = get_bit(t->m_axi_awuser, index_);
+  pins.wvalid = get_bit(t->m_axi_wvalid, index_);
+  get_bytes(t->m_axi_wdata, index_ * kMemDataBytes, pins.wdata, kMemDataBytes);
+  for (int b = 0; b < kLineBytes; b++) pins.wstrb[b] = get_bit(t->m_axi_wstrb, index_ * kMemDataBytes + b);
+  pins.wlast = get_bit(t->m_axi_wlast, index_);
+  pins.rready = get_bit(t->m_axi_rready, index_);
+  pins.bready = get_bit(t->m_axi_bready, index_);
+  sample_pins(pins);
+}
+
+void MemModel::sample_pins(const MemPins& pins) {
   if (sim_->in_reset) return;
   const uint64_t now = sim_->now;
 
@@ -411,8 +487,8 @@ void MemModel::sample(Vidl_top* t) {
       fail("memory port %d: %s of line %#llx that belongs to port %d", index_, kind, (unsigned long long)line,
            mem_port_of(line));
     }
-    if (live_ids_.count(id)) fail("memory port %d: %s reuses ID %d that is still outstanding", index_, kind, id);
-    if (live_lines_.count(line)) {
+    if (distinct_ids && live_ids_.count(id)) fail("memory port %d: %s reuses ID %d that is still outstanding", index_, kind, id);
+    if (one_per_line && live_lines_.count(line)) {
       fail("memory port %d: %s of line %#llx while an older request to it is outstanding", index_, kind,
            (unsigned long long)line);
     }
@@ -420,13 +496,10 @@ void MemModel::sample(Vidl_top* t) {
     live_lines_.insert(line);
   };
 
-  if (arready_ && get_bit(t->m_axi_arvalid, index_)) {
-    const int id = static_cast<int>(get_field(t->m_axi_arid, index_ * kMemIdW, kMemIdW));
-    const uint64_t addr = get_field(t->m_axi_araddr, index_ * kAddrW, kAddrW);
-    check_request("read", id, addr, get_field(t->m_axi_arlen, index_ * kLenW, kLenW),
-                  get_field(t->m_axi_arsize, index_ * kSizeW, kSizeW),
-                  get_field(t->m_axi_arburst, index_ * kBurstW, kBurstW), get_field(t->m_axi_arcache, index_ * 4, 4),
-                  get_field(t->m_axi_arprot, index_ * 3, 3));
+  if (arready_ && pins.arvalid) {
+    const int id = pins.arid;
+    const uint64_t addr = pins.araddr;
+    check_request("read", id, addr, pins.arlen, pins.arsize, pins.arburst, pins.arcache, pins.arprot);
     Pending p;
     p.id = id;
     p.line = addr / kLineBytes;
@@ -435,6 +508,7 @@ void MemModel::sample(Vidl_top* t) {
     auto err = read_errors.find(p.line);
     if (err != read_errors.end() && err->second > 0) {
       p.resp = kSlvErr;
+      read_error_lines.insert(p.line);
       if (--err->second == 0) read_errors.erase(err);
     }
     for (int b = 0; b < kLineBytes; b++) p.data[b] = byte_at(addr + b);
@@ -443,14 +517,11 @@ void MemModel::sample(Vidl_top* t) {
     if (sim_->opt.verbose) printf("%llu: memory %d AR id %d line %#llx\n", (unsigned long long)now, index_, id, (unsigned long long)p.line);
   }
 
-  if (awready_ && get_bit(t->m_axi_awvalid, index_)) {
-    const int id = static_cast<int>(get_field(t->m_axi_awid, index_ * kMemIdW, kMemIdW));
-    const uint64_t addr = get_field(t->m_axi_awaddr, index_ * kAddrW, kAddrW);
-    check_request("write", id, addr, get_field(t->m_axi_awlen, index_ * kLenW, kLenW),
-                  get_field(t->m_axi_awsize, index_ * kSizeW, kSizeW),
-                  get_field(t->m_axi_awburst, index_ * kBurstW, kBurstW), get_field(t->m_axi_awcache, index_ * 4, 4),
-                  get_field(t->m_axi_awprot, index_ * 3, 3));
-    aw_wait_.push_back({id, addr / kLineBytes, get_bit(t->m_axi_awuser, index_), now});
+  if (awready_ && pins.awvalid) {
+    const int id = pins.awid;
+    const uint64_t addr = pins.awaddr;
+    check_request("write", id, addr, pins.awlen, pins.awsize, pins.awburst, pins.awcache, pins.awprot);
+    aw_wait_.push_back({id, addr / kLineBytes, pins.awuser, now});
     if (aw_wait_.back().poison && !allow_poison) {
       fail("memory port %d: write of line %#llx with AWUSER poison and no data error injected", index_,
            (unsigned long long)(addr / kLineBytes));
@@ -458,16 +529,13 @@ void MemModel::sample(Vidl_top* t) {
     if (sim_->opt.verbose) printf("%llu: memory %d AW id %d line %#llx\n", (unsigned long long)now, index_, id, (unsigned long long)(addr / kLineBytes));
   }
 
-  if (wready_ && get_bit(t->m_axi_wvalid, index_)) {
+  if (wready_ && pins.wvalid) {
     if (aw_wait_.empty()) fail("memory port %d: W beat before its write address", index_);
     const AwInfo aw = aw_wait_.front();
     aw_wait_.pop_front();
-    if (!get_bit(t->m_axi_wlast, index_)) fail("memory port %d: W beat without WLAST", index_);
-    uint8_t data[kLineBytes];
-    bool strobe[kLineBytes];
-    get_bytes(t->m_axi_wdata, index_ * kMemDataBytes, data, kMemDataBytes);
-    for (int b = 0; b < kLineBytes; b++) strobe[b] = get_bit(t->m_axi_wstrb, index_ * kMemDataBytes + b);
-    apply_write(aw, data, strobe);
+    if (!pins.wlast) fail("memory port %d: W beat without WLAST", index_);
+    if (check_strobes) sim_->check_partial_write(index_, aw.line, pins.wstrb);
+    apply_write(aw, pins.wdata, pins.wstrb);
     Pending p;
     p.id = aw.id;
     p.line = aw.line;
@@ -485,16 +553,17 @@ void MemModel::sample(Vidl_top* t) {
   max_outstanding = std::max(max_outstanding, live);
   outstanding_sum += live;
 
-  if (r_cur_ >= 0 && get_bit(t->m_axi_rready, index_)) {
-    live_ids_.erase(reads_[r_cur_].id);
-    live_lines_.erase(reads_[r_cur_].line);
+  if (r_cur_ >= 0 && pins.rready) {
+    live_ids_.erase(live_ids_.find(reads_[r_cur_].id));
+    live_lines_.erase(live_lines_.find(reads_[r_cur_].line));
     reads_.erase(reads_.begin() + r_cur_);
     r_cur_ = -1;
     reads_done++;
   }
-  if (b_cur_ >= 0 && get_bit(t->m_axi_bready, index_)) {
-    live_ids_.erase(writes_[b_cur_].id);
-    live_lines_.erase(writes_[b_cur_].line);
+  if (b_cur_ >= 0 && pins.bready) {
+    live_ids_.erase(live_ids_.find(writes_[b_cur_].id));
+    live_lines_.erase(live_lines_.find(writes_[b_cur_].line));
+    b_log.push_back({writes_[b_cur_].id, writes_[b_cur_].line});
     writes_.erase(writes_.begin() + b_cur_);
     b_cur_ = -1;
     writes_done++;
@@ -617,6 +686,7 @@ void Sim::check_reset_outputs() {
 
 void Sim::reset(int cycles) {
   in_reset = true;
+  part_mask_ = make_part_masks();
   for (auto& m : masters) m.clear();
   for (auto& m : mems) m.reset_channels();
   for (auto& q : qch) q.reset();
@@ -631,13 +701,17 @@ void Sim::reset(int cycles) {
 void Sim::wait_tags_ready() {
   const uint32_t want = static_cast<uint32_t>(((1ull << opt.num_slices) - 1) << 16);
   const uint64_t start = now;
+  // The bound counts from the end of tag initialization, which lies after the last read that did not show it;
+  // that cycle is taken, not the later poll that saw it.
+  uint64_t not_ready = reset_end;
   for (;;) {
     const uint32_t status = apb_read(kRegSliceStatus);
     if ((status & want) == want) break;
+    not_ready = apb_sample_time_;
     if (now - start > 200000) fail("slices never finished tag initialization (SLICE_STATUS %#x)", status);
     run(16);
   }
-  init_time = now;
+  init_time = not_ready + 1;
 }
 
 bool Sim::idle() const {
@@ -665,6 +739,7 @@ void Sim::sample_apb() {
   if (in_reset) return;
   if (apb_state_ == 2) {
     if (!top->pready) fail("APB access to %#x with pready low (the port has no wait states)", apb_addr_);
+    apb_sample_time_ = now;
     apb_rdata_ = top->prdata;
     apb_err_ = top->pslverr;
     apb_state_ = 3;
@@ -690,7 +765,58 @@ uint32_t Sim::apb_read(uint32_t addr, bool* slverr) {
   return apb_rdata_;
 }
 
+void Sim::note_apb_write(uint32_t addr, uint32_t data, uint8_t strb) {
+  uint32_t byte_mask = 0;
+  for (int k = 0; k < 4; k++) {
+    if ((strb >> k) & 1) byte_mask |= 0xffu << (8 * k);
+  }
+  if (addr == IDL_REG_CMD && strb == 0xf) {
+    const uint32_t op = (data & IDL_CMD_OP_MASK) >> IDL_CMD_OP_SHIFT;
+    const int slice = static_cast<int>((data & IDL_CMD_SLICE_MASK) >> IDL_CMD_SLICE_SHIFT);
+    const int bucket = static_cast<int>((data & IDL_CMD_BUCKET_MASK) >> IDL_CMD_BUCKET_SHIFT);
+    // a power-down or power-up drains the slice's home buckets (a bucket that came to the slice from elsewhere
+    // was drained, and marked, on its way there); a move drains its bucket
+    if (op == 0 || op == 1) {
+      for (int b = 0; b < 256; b++) {
+        if (b % opt.num_slices == slice) drain_marked_[b] = true;
+      }
+    } else if (op == 2) {
+      drain_marked_[bucket] = true;
+    }
+  } else if (addr == IDL_REG_POLICY_CTRL && (byte_mask & 0xff) && (data & IDL_POLICY_ENABLE)) {
+    drain_all_ = true;
+  } else if (addr >= IDL_REG_PART_MASK(0) && addr <= IDL_REG_PART_MASK(15) && addr % 4 == 0) {
+    const int part = static_cast<int>((addr - IDL_REG_PART_MASK(0)) / 4);
+    part_mask_[part] = (part_mask_[part] & ~byte_mask) | (data & byte_mask);
+    if ((part_mask_[part] & IDL_PART_MASK_WAYS_MASK) == 0) empty_parts_ |= 1u << part;
+  }
+}
+
+void Sim::check_partial_write(int port, uint64_t line, const bool* strobe) {
+  int set = 0;
+  for (int b = 0; b < kLineBytes; b++) set += strobe[b];
+  if (set == kLineBytes) return;
+  auto parts = line_parts_.find(line);
+  const bool empty_mask = parts != line_parts_.end() && (parts->second & empty_parts_);
+  const bool drained = drain_all_ || drain_marked_[bucket_of(line)];
+  const bool fetch_failed = mems[port].read_error_lines.count(line) != 0;
+  if (!drained && !empty_mask && !fetch_failed) {
+    fail("cycle %llu: memory port %d: write of line %#llx (bucket %d) with %d of 64 strobes; a write-back carries "
+         "the whole line, and no command drained the bucket, no partition that wrote the line had an empty mask "
+         "and no fetch of the line failed",
+         (unsigned long long)now, port, (unsigned long long)line, bucket_of(line), set);
+  }
+  for (int b = 0; b < kLineBytes; b++) {
+    if (strobe[b] && !model.byte_written(line * kLineBytes + b)) {
+      fail("cycle %llu: memory port %d: write-through of line %#llx strobes byte %d, which no upstream write "
+           "wrote",
+           (unsigned long long)now, port, (unsigned long long)line, b);
+    }
+  }
+}
+
 void Sim::apb_write(uint32_t addr, uint32_t data, uint8_t strb, bool* slverr) {
+  note_apb_write(addr, data, strb);
   apb_addr_ = addr;
   apb_wdata_ = data;
   apb_strb_ = strb;
@@ -745,6 +871,9 @@ void Sim::submit(const TxnP& txn) { masters[txn->port].push(txn); }
 
 void Sim::on_aw_accept(Txn& x) {
   if (x.expect_error) return;
+  for (int beat = 0; beat <= x.len; beat++) {
+    line_parts_[beat_lanes(x.addr, x.len, x.size, x.burst, beat).addr / kLineBytes] |= 1u << (x.user & 15);
+  }
   std::vector<std::pair<uint64_t, uint8_t>> bytes;
   if (x.atop != 0) {
     // an atomic's own bytes are registered by the atomic test, here or through the model directly
@@ -798,16 +927,23 @@ void Sim::on_read_beat(Txn& x, int beat, const Beat& data, uint8_t resp) {
   if (want != kOkay || !x.check_data) return;
   auto check_piece = [&]() {
     std::string why;
-    if (!x.piece.empty() && !model.line_consistent(x.piece, x.t_accept, now, &why)) {
-      fail("port %d read id %d addr %#llx len %d: line %#llx: %s", x.port, x.id, (unsigned long long)x.addr, x.len,
-           (unsigned long long)x.piece_line, why.c_str());
+    if (x.piece.empty()) return;
+    if (!model.line_consistent(x.piece, x.t_accept, now, &why, x.port, x.id)) {
+      fail("port %d read id %d addr %#llx len %d: line %#llx: %s (AR at %llu, now %llu)", x.port, x.id,
+           (unsigned long long)x.addr, x.len, (unsigned long long)x.piece_line, why.c_str(),
+           (unsigned long long)x.t_accept, (unsigned long long)now);
     }
+    x.seen.push_back({x.piece_line, model.visible_writes(x.piece, x.t_accept, now)});
     x.piece.clear();
   };
   if (line != x.piece_line) check_piece();
   x.piece_line = line;
   for (int lane = lanes.first_lane; lane <= lanes.last_lane; lane++) x.piece.push_back({lanes.bus_base + lane, data[lane]});
-  if (beat == x.len) check_piece();
+  if (beat == x.len) {
+    check_piece();
+    // later reads of these lines are ordered after this one
+    for (const auto& [seen_line, writes] : x.seen) model.read_completed(seen_line, writes, now, x.port, x.id, x.t_accept);
+  }
   for (int lane = lanes.first_lane; lane <= lanes.last_lane; lane++) {
     const uint64_t addr = lanes.bus_base + lane;
     if (!model.byte_allowed(addr, data[lane], x.t_accept, now)) {
@@ -825,6 +961,10 @@ void Sim::on_b(Txn& x) {
          (unsigned long long)x.addr, x.len, x.size, x.burst, x.atop, resp_name(x.bresp), resp_name(want));
   }
   if (x.model_write) model.write_completed(x.model_write, now);
+}
+
+void Sim::on_complete(const AxiMaster& master, const Txn& x) {
+  if (bound_check && init_time != kNever) master.check_done(x, now, std::max(init_time, bound_restart));
 }
 
 void Sim::on_done(Txn& x) {

@@ -88,6 +88,7 @@ struct Txn {
   uint64_t model_write = 0;
   uint64_t piece_line = ~0ull;
   std::vector<std::pair<uint64_t, uint8_t>> piece;  // bytes of the current line seen by a read
+  std::vector<std::pair<uint64_t, std::vector<uint64_t>>> seen;  // per line, in-flight writes the read showed
 };
 using TxnP = std::shared_ptr<Txn>;
 
@@ -104,6 +105,8 @@ class AxiMaster {
   bool idle() const;
   size_t outstanding() const;
   void check_bound(uint64_t now, uint64_t init_time) const;
+  // the completion bound of one transaction, checked at the cycle it completes
+  void check_done(const Txn& x, uint64_t now, uint64_t init_time) const;
   uint64_t oldest_live(uint64_t now) const;
 
   int valid_percent = 100;
@@ -119,6 +122,7 @@ class AxiMaster {
 
  private:
   bool id_busy(int id) const;
+  uint64_t bound_of(const Txn& x) const;
 
   Sim* sim_ = nullptr;
   int port_ = 0;
@@ -132,12 +136,31 @@ class AxiMaster {
   int read_lines_ = 0, write_lines_ = 0;
 };
 
+// one downstream port's channels as the memory model sees them
+struct MemPins {
+  bool arvalid = false, awvalid = false, wvalid = false, wlast = false, rready = false, bready = false;
+  int arid = 0, awid = 0;
+  uint64_t araddr = 0, arlen = 0, arsize = 0, arburst = 0, arcache = 0, arprot = 0;
+  uint64_t awaddr = 0, awlen = 0, awsize = 0, awburst = 0, awcache = 0, awprot = 0;
+  bool awuser = false;
+  uint8_t wdata[kLineBytes] = {};
+  bool wstrb[kLineBytes] = {};
+  bool arready = false, awready = false, wready = false;
+  bool rvalid = false, rlast = false, bvalid = false;
+  int rid = 0, bid = 0;
+  uint8_t rdata[kLineBytes] = {};
+  uint8_t rresp = 0, bresp = 0;
+};
+
 class MemModel {
  public:
   MemModel() : rng_(1) {}
   void init(Sim* sim, int index, uint64_t seed);
   void drive(Vidl_top* top);
   void sample(Vidl_top* top);
+  // the same without the design, for the model's own tests
+  void drive_pins(MemPins& pins);
+  void sample_pins(const MemPins& pins);
   void reset_channels();  // global reset: outstanding requests are dropped, contents kept
   bool idle() const { return reads_.empty() && writes_.empty() && aw_wait_.empty(); }
   uint8_t byte_at(uint64_t addr) const;
@@ -150,14 +173,22 @@ class MemModel {
   int max_latency = 300;
   bool stall_writes = false;
   bool allow_poison = false;
+  // rules of the specification for the block's side: every outstanding request has an ID of its own, and a
+  // line has at most one request outstanding
+  bool distinct_ids = true;
+  bool one_per_line = true;
+  // partial strobes only where the specification allows a write-through
+  bool check_strobes = true;
   std::map<uint64_t, int> read_errors;   // line -> count of reads to answer with SLVERR
   std::map<uint64_t, int> write_errors;  // line -> count of writes to answer with SLVERR
+  std::set<uint64_t> read_error_lines;   // lines whose fetch was answered with SLVERR
   uint64_t reads_done = 0, writes_done = 0;
   size_t max_outstanding = 0;
   uint64_t outstanding_sum = 0;
   std::vector<uint64_t> write_log;  // lines written, in arrival order
   std::vector<uint64_t> write_time;  // cycle of each write_log entry
   std::vector<std::pair<uint64_t, uint64_t>> read_log;  // (line, cycle) of every read address taken
+  std::vector<std::pair<int, uint64_t>> b_log;  // (ID, line) of every B handshake, in order
 
  private:
   struct Pending {
@@ -179,12 +210,13 @@ class MemModel {
   Sim* sim_ = nullptr;
   int index_ = 0;
   Rng rng_;
+  MemPins pins_;
   std::unordered_map<uint64_t, std::array<uint8_t, kLineBytes>> lines_;
   std::unordered_map<uint64_t, bool> poison_;
   std::vector<Pending> reads_, writes_;
   std::deque<AwInfo> aw_wait_;
-  std::set<int> live_ids_;
-  std::set<uint64_t> live_lines_;
+  std::multiset<int> live_ids_;
+  std::multiset<uint64_t> live_lines_;
   bool arready_ = false, awready_ = false, wready_ = false;
   bool ar_low_ = false, aw_low_ = false, w_low_ = false;
   int r_cur_ = -1, b_cur_ = -1;
@@ -335,6 +367,9 @@ class Sim {
   void on_read_beat(Txn& txn, int beat, const Beat& data, uint8_t resp);
   void on_b(Txn& txn);
   void on_done(Txn& txn);
+  void on_complete(const AxiMaster& master, const Txn& x);
+  // a downstream write without every strobe must be a write-through that the specification names
+  void check_partial_write(int port, uint64_t line, const bool* strobe);
 
   // readback of every line the model has seen written, through the cache
   void check_image_by_readback(int port);
@@ -367,8 +402,23 @@ class Sim {
   void check_reset_outputs();
   void print_progress();
   void note_bucket_word(int word, uint32_t value);
+  void note_apb_write(uint32_t addr, uint32_t data, uint8_t strb);
 
   uint64_t next_uid_ = 1;
+  uint64_t apb_sample_time_ = 0;
+  // what makes a write-through possible: buckets that a command may have drained (all of them once the
+  // policy was enabled), partitions whose allocation mask was empty at some time, and the partitions that
+  // wrote each line
+  std::vector<bool> drain_marked_ = std::vector<bool>(256, false);
+  bool drain_all_ = false;
+  std::array<uint32_t, 16> part_mask_ = make_part_masks();
+  uint32_t empty_parts_ = 0;
+  std::unordered_map<uint64_t, uint32_t> line_parts_;
+  static std::array<uint32_t, 16> make_part_masks() {
+    std::array<uint32_t, 16> masks;
+    masks.fill(0xfff);
+    return masks;
+  }
   int apb_state_ = 0;  // 0 idle, 1 setup, 2 access, 3 done
   uint32_t apb_addr_ = 0, apb_wdata_ = 0, apb_rdata_ = 0;
   uint8_t apb_strb_ = 0;

@@ -51,6 +51,14 @@ static void on_terminate(int signal) {
   _exit(128 + signal);
 }
 
+static const char* build_name(TestBuild build) {
+  switch (build) {
+    case TestBuild::full_size: return "full";
+    case TestBuild::sixteen_slices: return "sixteen";
+    default: return "any";
+  }
+}
+
 static int usage() {
   fprintf(stderr, "usage: tb TEST [--seed N] [--max-cycles N] [--progress N] [--verbose] | --list\n");
   return 2;
@@ -61,7 +69,7 @@ int main(int argc, char** argv) {
   setvbuf(stdout, nullptr, _IOLBF, 0);
   const bool full_build = IDL_TB_SLICES == 16 && IDL_TB_SETS == 1024;
   if (!strcmp(argv[1], "--list")) {
-    for (const TestCase& t : test_registry()) printf("%s %s\n", t.name.c_str(), t.full_size ? "full" : "any");
+    for (const TestCase& t : test_registry()) printf("%s %s\n", t.name.c_str(), build_name(t.build));
     return 0;
   }
   const TestCase* test = nullptr;
@@ -92,8 +100,8 @@ int main(int argc, char** argv) {
       opt.max_cycles = strtoull(argv[++i], nullptr, 0);
     }
   }
-  if (test->full_size && !full_build) {
-    printf("FAIL %s: needs the full-size build (16 slices, 1024 sets), this one has %d and %d\n", test->name.c_str(),
+  if ((test->build == TestBuild::full_size && !full_build) || (test->build == TestBuild::sixteen_slices && IDL_TB_SLICES != 16)) {
+    printf("FAIL %s: needs the %s build, this one has %d slices of %d sets\n", test->name.c_str(), build_name(test->build),
            IDL_TB_SLICES, IDL_TB_SETS);
     return 1;
   }

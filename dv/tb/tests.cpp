@@ -118,7 +118,7 @@ uint32_t read_event(Sim& sim, int slice, int event) { return sim.apb_read(reg_ev
 }  // namespace
 
 // single reads and writes, registers readable
-IDL_TEST(smoke, 11, false) {
+IDL_TEST(smoke, 11, any) {
   start(sim);
   expect_eq(sim.apb_read(kRegId), 0x49444C4C, "ID");
   expect_eq(sim.apb_read(kRegVersion), 0x00020000, "VERSION");
@@ -138,7 +138,7 @@ IDL_TEST(smoke, 11, false) {
 }
 
 // random traffic with backpressure on every channel, final image read back through the cache
-IDL_TEST(random, 21, false) {
+IDL_TEST(random, 21, any) {
   start(sim);
   Rng r(sim.opt.seed);
   set_random_backpressure(sim, r);
@@ -150,7 +150,7 @@ IDL_TEST(random, 21, false) {
 }
 
 // long INCR, WRAP, narrow and unaligned bursts
-IDL_TEST(bursts, 31, false) {
+IDL_TEST(bursts, 31, any) {
   start(sim);
   Rng r(sim.opt.seed);
   const uint64_t a = kBase + 0x200000;
@@ -188,7 +188,7 @@ IDL_TEST(bursts, 31, false) {
 }
 
 // FIXED, reserved and malformed bursts answer SLVERR and touch nothing
-IDL_TEST(illegal, 41, false) {
+IDL_TEST(illegal, 41, any) {
   start(sim);
   Rng r(sim.opt.seed);
   const uint64_t a = kBase + 0x300000;
@@ -216,7 +216,7 @@ IDL_TEST(illegal, 41, false) {
 }
 
 // exclusive accesses are performed as normal ones and answered OKAY
-IDL_TEST(exclusive, 51, false) {
+IDL_TEST(exclusive, 51, any) {
   start(sim);
   const uint64_t a = kBase + 0x400000;
   for (int p = 0; p < kPorts; p++) {
@@ -363,7 +363,7 @@ TxnP random_atomic(Sim& sim, Rng& r, int port, int ids) {
 }  // namespace
 
 // AXI5 atomics of every kind, operation, size and endianness, one at a time, then illegal ones
-IDL_TEST(atomics, 61, false) {
+IDL_TEST(atomics, 61, any) {
   start(sim);
   Rng r(sim.opt.seed);
   const uint64_t a = kBase + 0x500000;
@@ -413,7 +413,7 @@ IDL_TEST(atomics, 61, false) {
 }
 
 // downstream read and write errors
-IDL_TEST(mem_errors, 71, false) {
+IDL_TEST(mem_errors, 71, any) {
   start(sim);
   Rng r(sim.opt.seed);
   const uint64_t x_line = kBase / kLineBytes + 0x60000;
@@ -481,7 +481,7 @@ IDL_TEST(mem_errors, 71, false) {
 }
 
 // global reset in mid-traffic, then an access offered in the first cycle after reset
-IDL_TEST(reset, 81, false) {
+IDL_TEST(reset, 81, any) {
   start(sim);
   Rng r(sim.opt.seed);
   set_random_backpressure(sim, r);
@@ -526,7 +526,7 @@ IDL_TEST(reset, 81, false) {
 }
 
 // random initial state of every flop and RAM, short reset, traffic
-IDL_TEST(rand_init, 91, false) {
+IDL_TEST(rand_init, 91, any) {
   start(sim, 2);
   Rng r(sim.opt.seed);
   std::vector<uint64_t> shared;
@@ -634,16 +634,16 @@ void hitclass_run(Sim& sim, bool avoid_reserve) {
 }  // namespace
 
 // every hit class, reserve storage included, with partition masks changed in operation and an empty mask
-IDL_TEST(hitclass, 101, false) { hitclass_run(sim, false); }
+IDL_TEST(hitclass, 101, any) { hitclass_run(sim, false); }
 
 // normal-storage replacement and masks only: never touches a line that sits in reserve storage
 IDL_TEST(hitclass_normal, 102, false) { hitclass_run(sim, true); }
 
 // DR-1: MSHRs full, same-ID writes and read-write-read sequences to one line
-IDL_TEST(dr1, 111, false) {
+IDL_TEST(dr1, 111, any) {
   start(sim);
   Rng r(sim.opt.seed);
-  const int slice = 3;
+  const int slice = scaled_slice(sim, 3);
   // background misses into one slice from the other ports
   std::vector<uint64_t> flood;
   for (int i = 0; i < 2000; i++) flood.push_back(line_in(sim, slice, i % sim.opt.sets, i / sim.opt.sets, kBase / kLineBytes + 0x100000));
@@ -673,10 +673,10 @@ IDL_TEST(dr1, 111, false) {
 }
 
 // DR-2: dirty X evicted into a stalled memory write channel, then a partial write to X
-IDL_TEST(dr2, 121, false) {
+IDL_TEST(dr2, 121, any) {
   start(sim);
   Rng r(sim.opt.seed);
-  const int slice = 6, set = 9;
+  const int slice = scaled_slice(sim, 6), set = 9;
   const uint64_t x = line_in(sim, slice, set, 0);
   run_one(sim, full_line_write(sim, 0, 1, x));
   sim.bound_check = false;
@@ -725,10 +725,10 @@ IDL_TEST(dr2, 121, false) {
 }
 
 // DR-3: a partition mask emptied while its miss is in flight
-IDL_TEST(dr3, 131, false) {
+IDL_TEST(dr3, 131, any) {
   start(sim);
   Rng r(sim.opt.seed);
-  const int slice = 2;
+  const int slice = scaled_slice(sim, 2);
   const int part = 6;
   for (int round = 0; round < 4; round++) {
     const bool write = round & 1;
@@ -919,7 +919,7 @@ IDL_TEST(dr11, 161, false) {
 }
 
 // DR-12: heavy random traffic on few buckets, every request within its completion bound, nothing hangs
-IDL_TEST(dr12, 171, false) {
+IDL_TEST(dr12, 171, any) {
   start(sim);
   Rng r(sim.opt.seed);
   set_random_backpressure(sim, r);

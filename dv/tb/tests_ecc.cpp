@@ -143,17 +143,17 @@ IDL_TEST(ecc_single, 201, false) {
   const Case cases[] = {{3, 5, true, 2, 17}, {4, 6, true, 5, 66}, {5, 7, false, 0, 63}, {6, 8, false, 7, 71}};
   int port = 0;
   for (const Case& c : cases) {
-    const uint64_t line = install(sim, c.slice, c.set, c.dirty);
-    const uint32_t corr0 = event(sim, c.slice, kEvEccCorr);
-    const uint32_t uncorr0 = event(sim, c.slice, kEvEccUncorr);
-    inject_error(c.slice, c.set, 0, c.word, c.bit);
+    const uint64_t line = install(sim, scaled_slice(sim, c.slice), c.set, c.dirty);
+    const uint32_t corr0 = event(sim, scaled_slice(sim, c.slice), kEvEccCorr);
+    const uint32_t uncorr0 = event(sim, scaled_slice(sim, c.slice), kEvEccUncorr);
+    inject_error(scaled_slice(sim, c.slice), c.set, 0, c.word, c.bit);
     run_txn(sim, line_read(sim, port++ % kPorts, 3, line, false));
     settle(sim);
-    if (event(sim, c.slice, kEvEccCorr) != corr0 + 1) {
-      fail("slice %d line %#llx word %d bit %d: ECC_CORR counted %u lines, expected 1", c.slice,
-           (unsigned long long)line, c.word, c.bit, event(sim, c.slice, kEvEccCorr) - corr0);
+    if (event(sim, scaled_slice(sim, c.slice), kEvEccCorr) != corr0 + 1) {
+      fail("slice %d line %#llx word %d bit %d: ECC_CORR counted %u lines, expected 1", scaled_slice(sim, c.slice),
+           (unsigned long long)line, c.word, c.bit, event(sim, scaled_slice(sim, c.slice), kEvEccCorr) - corr0);
     }
-    check_eq(event(sim, c.slice, kEvEccUncorr) - uncorr0, 0, "ECC_UNCORR count after a single-bit error");
+    check_eq(event(sim, scaled_slice(sim, c.slice), kEvEccUncorr) - uncorr0, 0, "ECC_UNCORR count after a single-bit error");
     const uint32_t status = sim.apb_read(kRegIrqStatus);
     if ((status & (kIrqEccCorr | kIrqEccUncorr)) != kIrqEccCorr) {
       fail("IRQ_STATUS %#x after a single-bit error (word %d bit %d), expected ECC_CORR only", status, c.word, c.bit);
@@ -185,7 +185,7 @@ IDL_TEST(ecc_single, 201, false) {
 }
 
 // double-bit errors: SLVERR on the beats of that line only, logged, flagged, interrupt when enabled
-IDL_TEST(ecc_double_read, 202, false) {
+IDL_TEST(ecc_double_read, 202, any) {
   ecc_start(sim);
   auto check_log = [&](uint64_t line, int slice, const char* what) {
     const uint32_t info = sim.apb_read(kRegErrInfo);
@@ -198,7 +198,7 @@ IDL_TEST(ecc_double_read, 202, false) {
   };
 
   // dirty line, two data bits of one word
-  const int slice_a = 6, set_a = 9;
+  const int slice_a = scaled_slice(sim, 6), set_a = 9;
   const uint64_t la = install(sim, slice_a, set_a, true);
   const uint32_t uncorr_a = event(sim, slice_a, kEvEccUncorr);
   inject_error(slice_a, set_a, 0, 3, 5, 40);
@@ -229,7 +229,7 @@ IDL_TEST(ecc_double_read, 202, false) {
   check_eq(event(sim, slice_a, kEvEccUncorr) - uncorr_a, 4, "ECC_UNCORR count after four reads of the line");
 
   // clean line, one data and one check bit; the log keeps the first error
-  const int slice_b = 7, set_b = 30;
+  const int slice_b = scaled_slice(sim, 7), set_b = 30;
   const uint64_t lb = install(sim, slice_b, set_b, false);
   const uint32_t uncorr_b = event(sim, slice_b, kEvEccUncorr);
   inject_error(slice_b, set_b, 0, 6, 12, 70);
@@ -244,7 +244,7 @@ IDL_TEST(ecc_double_read, 202, false) {
   sim.run(2);
   if (sim.top->irq) fail("irq still high after IRQ_STATUS was cleared");
   if (sim.apb_read(kRegErrInfo) & IDL_ERR_INFO_VALID) fail("ERR_INFO.VALID not cleared by writing 1");
-  const int slice_c = 8, set_c = 40;
+  const int slice_c = scaled_slice(sim, 8), set_c = 40;
   const uint64_t lc = install(sim, slice_c, set_c, true);
   inject_error(slice_c, set_c, 0, 0, 64, 65);
   run_txn(sim, line_read(sim, 5, 6, lc, true));
@@ -271,8 +271,8 @@ IDL_TEST(ecc_clean_partial_write, 203, false) {
       {12, 15, 1, true, "word 1 covered by W2, two ports in one cycle"},
   };
   for (const Variant& v : variants) {
-    const uint64_t line = install(sim, v.slice, v.set, false);
-    inject_error(v.slice, v.set, 0, v.error_word, 9, 50);
+    const uint64_t line = install(sim, scaled_slice(sim, v.slice), v.set, false);
+    inject_error(scaled_slice(sim, v.slice), v.set, 0, v.error_word, 9, 50);
     const uint64_t reads0 = memory_reads(sim);
     TxnP w1 = word_write(sim, v.two_ports ? 1 : 0, 1, line * kLineBytes);
     TxnP w2 = word_write(sim, v.two_ports ? 2 : 0, 2, line * kLineBytes + 8);
@@ -347,11 +347,11 @@ IDL_TEST(ecc_dirty_partial_write, 204, false) {
       {0, 19, {1, 4}, 8, 3, "words 1 and 4 bad, write of word 1"},
   };
   for (const Variant& v : variants) {
-    const uint64_t line = install(sim, v.slice, v.set, true);
+    const uint64_t line = install(sim, scaled_slice(sim, v.slice), v.set, true);
     uint8_t lost = 0;
     for (int w : v.error_words) {
       if (w < 0) continue;
-      inject_error(v.slice, v.set, 0, w, 3, 33);
+      inject_error(scaled_slice(sim, v.slice), v.set, 0, w, 3, 33);
       // a word that the write covers entirely is rewritten; any other stays poisoned
       const uint64_t lo = v.offset, hi = v.offset + (1u << v.size);
       if (!(lo <= static_cast<uint64_t>(8 * w) && hi >= static_cast<uint64_t>(8 * w + 8))) lost |= 1u << w;
@@ -376,7 +376,7 @@ IDL_TEST(ecc_dirty_partial_write, 204, false) {
 IDL_TEST(ecc_dirty_covering_write, 205, false) {
   ecc_start(sim);
   for (auto& m : sim.mems) m.allow_poison = true;
-  const int slice = 15, set = 18;
+  const int slice = scaled_slice(sim, 15), set = 18;
   // control: the same injection without a covering write reads as uncorrectable
   const uint64_t control = install(sim, 14, set, true);
   inject_error(14, set, 0, 2, 0, 63);
@@ -400,9 +400,9 @@ IDL_TEST(ecc_dirty_covering_write, 205, false) {
     const char* what;
   } full[] = {{12, 31, true, "full-line write over a dirty line"}, {13, 32, false, "full-line write over a clean line"}};
   for (const auto& f : full) {
-    const uint64_t target = install(sim, f.slice, f.set, f.dirty);
-    inject_error(f.slice, f.set, 0, 2, 10, 11);
-    if (f.dirty) inject_error(f.slice, f.set, 0, 5, 66, 12);
+    const uint64_t target = install(sim, scaled_slice(sim, f.slice), f.set, f.dirty);
+    inject_error(scaled_slice(sim, f.slice), f.set, 0, 2, 10, 11);
+    if (f.dirty) inject_error(scaled_slice(sim, f.slice), f.set, 0, 5, 66, 12);
     run_txn(sim, sim.write(0, 2, target * kLineBytes, 1, 5, kIncr, 0, sim.rng, 100));
     settle(sim);
     run_txn(sim, line_read(sim, 1, 2, target, false));
@@ -520,8 +520,8 @@ IDL_TEST(ecc_single_merge, 207, false) {
       {9, 28, false, 0, 68, 0, 2, "clean line, check bit of word 0, write of bytes 0-3"},
   };
   for (const Variant& v : variants) {
-    const uint64_t line = install(sim, v.slice, v.set, v.dirty);
-    inject_error(v.slice, v.set, 0, v.word, v.bit);
+    const uint64_t line = install(sim, scaled_slice(sim, v.slice), v.set, v.dirty);
+    inject_error(scaled_slice(sim, v.slice), v.set, 0, v.word, v.bit);
     run_txn(sim, word_write(sim, 0, 1, line * kLineBytes + v.offset, v.size));
     settle(sim);
     run_txn(sim, line_read(sim, 1, 2, line, false));
@@ -601,26 +601,26 @@ IDL_TEST(ecc_reserve_move, 209, false) {
   const Variant variants[] = {{10, 29, 33, "double-bit error"}, {11, 30, -1, "single-bit error"}};
   for (const Variant& v : variants) {
     const bool bad = v.bit_b >= 0;
-    const uint64_t line = install(sim, v.slice, v.set, true);
+    const uint64_t line = install(sim, scaled_slice(sim, v.slice), v.set, true);
     tags.access(line, true, 0);
-    inject_error(v.slice, v.set, 0, 6, 2, v.bit_b);
+    inject_error(scaled_slice(sim, v.slice), v.set, 0, 6, 2, v.bit_b);
     // serialized fills of the set until the model has moved the line to the reserve row
     for (int i = 0; !tags.in_reserve(line); i++) {
       if (i == 24) fail("%s: harness never moved the line to reserve storage", v.what);
-      const uint64_t other = line_at(sim, v.slice, v.set, i, kPushLines);
+      const uint64_t other = line_at(sim, scaled_slice(sim, v.slice), v.set, i, kPushLines);
       run_txn(sim, sim.read(1, 1, other * kLineBytes, 1, 5));
       settle(sim);
       tags.access(other, false, 0);
     }
     if (writes_of(sim, line) != 0) fail("%s: line moved to reserve storage was written back", v.what);
-    const uint32_t indirect0 = event(sim, v.slice, kEvIndirectHit);
-    const uint32_t corr0 = event(sim, v.slice, kEvEccCorr);
-    const uint32_t uncorr0 = event(sim, v.slice, kEvEccUncorr);
+    const uint32_t indirect0 = event(sim, scaled_slice(sim, v.slice), kEvIndirectHit);
+    const uint32_t corr0 = event(sim, scaled_slice(sim, v.slice), kEvEccCorr);
+    const uint32_t uncorr0 = event(sim, scaled_slice(sim, v.slice), kEvEccUncorr);
     run_txn(sim, line_read(sim, 2, 2, line, bad));
     settle(sim);
     if (tags.access(line, false, 0) != kIndirectHit) fail("harness: model does not predict an indirect hit");
-    check_eq(event(sim, v.slice, kEvIndirectHit) - indirect0, 1, "INDIRECT_HIT count of the moved line");
-    check_eq(event(sim, v.slice, bad ? kEvEccUncorr : kEvEccCorr) - (bad ? uncorr0 : corr0), 1,
+    check_eq(event(sim, scaled_slice(sim, v.slice), kEvIndirectHit) - indirect0, 1, "INDIRECT_HIT count of the moved line");
+    check_eq(event(sim, scaled_slice(sim, v.slice), bad ? kEvEccUncorr : kEvEccCorr) - (bad ? uncorr0 : corr0), 1,
              "ECC count of the read served from reserve storage");
     // swapped back into the normal set with its error
     run_txn(sim, line_read(sim, 3, 3, line, bad));
@@ -639,7 +639,7 @@ IDL_TEST(ecc_reserve_move, 209, false) {
 // by its ECC result and answered from its miss, and read hits of the slice still complete afterwards
 IDL_TEST(ecc_atomic_credits, 210, false) {
   ecc_start(sim);
-  constexpr int kSlice = 4;
+  const int kSlice = scaled_slice(sim, 4);
   constexpr int kAtomics = 12;
   uint64_t last = 0;
   for (int k = 0; k < kAtomics; k++) {

@@ -290,7 +290,7 @@ IDL_TEST(ecc_lock_victim_write, 301, false) {
 // evicted line logs X's own address (not that of the line whose fill evicted it), TYPE 2, X's slice and
 // downstream port, counts once in ECC_UNCORR of that slice, and the write-back carries AWUSER poison. The
 // fills are serialized and the log is cleared before each, so every count and log entry is tied to one fill.
-IDL_TEST(ecc_evict_log, 302, false) {
+IDL_TEST(ecc_evict_log, 302, any) {
   begin(sim);
   for (auto& m : sim.mems) m.allow_poison = true;  // checked per line below
   struct Case {
@@ -302,25 +302,25 @@ IDL_TEST(ecc_evict_log, 302, false) {
   int moves_counted = 0;
   for (const Case& c : cases) {
     char name[96];
-    snprintf(name, sizeof name, "slice %d set %d, %s fills", c.slice, c.set, c.write_fills ? "full-line write" : "read");
+    snprintf(name, sizeof name, "slice %d set %d, %s fills", scaled_slice(sim, c.slice), c.set, c.write_fills ? "full-line write" : "read");
     variant(name, [&] {
       sim.apb_write(kRegErrInfo, IDL_ERR_INFO_VALID);
       sim.apb_write(kRegIrqStatus, IDL_IRQ_ALL);
       if (sim.apb_read(kRegErrInfo) & IDL_ERR_INFO_VALID) fail("ERR_INFO.VALID not cleared by writing 1");
 
-      const uint64_t x = line_in(sim, c.slice, c.set, 0, kLockLines);
+      const uint64_t x = line_in(sim, scaled_slice(sim, c.slice), c.set, 0, kLockLines);
       poisoned_ok.push_back(x);
       run_txn(sim, sim.write(0, 0, x * kLineBytes, 1, 5, kIncr, 0, sim.rng, 100));
       settle(sim);
-      inject_error(c.slice, c.set, 0, c.bad_word, 5, 40);
+      inject_error(scaled_slice(sim, c.slice), c.set, 0, c.bad_word, 5, 40);
 
       bool evicted = false;
       for (int i = 0; i < 64 && !evicted; i++) {
         sim.apb_write(kRegErrInfo, IDL_ERR_INFO_VALID);
         sim.apb_write(kRegIrqStatus, IDL_IRQ_ALL);
-        const uint32_t uncorr0 = event(sim, c.slice, kEvEccUncorr);
+        const uint32_t uncorr0 = event(sim, scaled_slice(sim, c.slice), kEvEccUncorr);
         const size_t writes0 = writes_of(sim, x);
-        const uint64_t filler = line_in(sim, c.slice, c.set, i, kFillLines);
+        const uint64_t filler = line_in(sim, scaled_slice(sim, c.slice), c.set, i, kFillLines);
         if (c.write_fills) {
           run_txn(sim, sim.write(1 + i % 7, 1, filler * kLineBytes, 1, 5, kIncr, 0, sim.rng, 100));
         } else {
@@ -332,7 +332,7 @@ IDL_TEST(ecc_evict_log, 302, false) {
         sim.wait_until([&] { return memory_idle(sim); }, 20000, "memory idle");
         sim.run(50);
 
-        const uint32_t counted = event(sim, c.slice, kEvEccUncorr) - uncorr0;
+        const uint32_t counted = event(sim, scaled_slice(sim, c.slice), kEvEccUncorr) - uncorr0;
         const uint32_t info = sim.apb_read(kRegErrInfo);
         const uint32_t status = sim.apb_read(kRegIrqStatus);
         evicted = writes_of(sim, x) != writes0;
@@ -355,7 +355,7 @@ IDL_TEST(ecc_evict_log, 302, false) {
         if (!(info & IDL_ERR_INFO_VALID)) fail("%s: ERR_INFO %#x not valid after an uncorrectable read", step, info);
         expect((info & IDL_ERR_INFO_TYPE_MASK) >> IDL_ERR_INFO_TYPE_SHIFT, IDL_ERR_TYPE_ECC_UNCORR,
                std::string(step) + ": ERR_INFO.TYPE");
-        expect((info & IDL_ERR_INFO_SLICE_MASK) >> IDL_ERR_INFO_SLICE_SHIFT, static_cast<uint64_t>(c.slice),
+        expect((info & IDL_ERR_INFO_SLICE_MASK) >> IDL_ERR_INFO_SLICE_SHIFT, static_cast<uint64_t>(scaled_slice(sim, c.slice)),
                std::string(step) + ": ERR_INFO.SLICE");
         expect((info & IDL_ERR_INFO_PORT_MASK) >> IDL_ERR_INFO_PORT_SHIFT, static_cast<uint64_t>(mem_port_of(x)),
                std::string(step) + ": ERR_INFO.MEM_PORT");
@@ -396,7 +396,7 @@ IDL_TEST(busy_line_writes, 303, false) {
     m.rready_percent = 85;
     m.bready_percent = 85;
   }
-  const int slice = 5, set = 10;
+  const int slice = scaled_slice(sim, 5), set = 10;
   const uint64_t busy = line_in(sim, slice, set, 0, kLockLines);
   std::vector<uint64_t> neighbours;
   for (int i = 0; i < 20; i++) neighbours.push_back(line_in(sim, slice, set, i, kFillLines));

@@ -218,7 +218,7 @@ void stall_writes(Sim& sim, bool on) {
 // buckets, with the sequence status, bucket table, service and power state checked at each end.
 IDL_TEST(power_down_up, 401, false) {
   begin(sim);
-  constexpr int kSlice = 5;
+  const int kSlice = scaled_slice(sim, 5);
   Traffic traffic(sim.opt.seed);
   traffic.lines = slice_pool(sim, 1u << kSlice, 192, kPoolLines);
   const std::vector<uint64_t> others = slice_pool(sim, all_slices(sim), 384, kPoolLines + 0x10000);
@@ -481,11 +481,11 @@ IDL_TEST(move_rejected, 405, false) {
 
   // a bucket already moving, and any move while another runs; a slow walk keeps the first move running
   sim.apb_write(IDL_REG_SEQ_CTRL, 15);
-  sim.move_bucket(40, 9);
-  expect_rejected_move(sim, 40, 11, "second move of a moving bucket");
-  expect_rejected_move(sim, 41, 12, "move while another move runs");
+  sim.move_bucket(40, scaled_slice(sim, 9));
+  expect_rejected_move(sim, 40, scaled_slice(sim, 11), "second move of a moving bucket");
+  expect_rejected_move(sim, 41, scaled_slice(sim, 12), "move while another move runs");
   wait_sequence(sim, kSequenceLimit, "first move");
-  expect(sim.read_bucket(40).slice, 9, "slice of the moved bucket");
+  expect(sim.read_bucket(40).slice, scaled_slice(sim, 9), "slice of the moved bucket");
   sim.apb_write(IDL_REG_SEQ_CTRL, 1);
 
   // a command written without all four strobes does nothing
@@ -497,18 +497,19 @@ IDL_TEST(move_rejected, 405, false) {
   expect(sim.apb_read(IDL_REG_CMD), 0, "CMD readback");
 
   // slice out of service: powered down, then in tag initialization
-  power_down_and_check(sim, 7, "power-down of slice 7");
-  expect_rejected_move(sim, 43, 7, "move to a powered-down slice");
-  sim.power_down(7);
+  const int off = scaled_slice(sim, 7);
+  power_down_and_check(sim, off, "power-down");
+  expect_rejected_move(sim, 43, off, "move to a powered-down slice");
+  sim.power_down(off);
   sim.wait_irq(IDL_IRQ_CMD_REFUSED, kRejectLimit, "CMD_REFUSED for a power-down of a slice out of service");
-  sim.power_up(3);
+  sim.power_up(scaled_slice(sim, 3));
   sim.wait_irq(IDL_IRQ_CMD_REFUSED, kRejectLimit, "CMD_REFUSED for a power-up of a powered slice");
-  sim.power_up(7);
-  expect_rejected_move(sim, 44, 7, "move to a slice in power-up");
-  sim.power_down(2);
+  sim.power_up(off);
+  expect_rejected_move(sim, 44, off, "move to a slice in power-up");
+  sim.power_down(scaled_slice(sim, 2));
   sim.wait_irq(IDL_IRQ_CMD_REFUSED, kRejectLimit, "CMD_REFUSED for a power-down while a sequence runs");
-  wait_sequence(sim, kSequenceLimit, "power-up of slice 7");
-  check_after_power_up(sim, 7, "power-up of slice 7");
+  wait_sequence(sim, kSequenceLimit, "power-up");
+  check_after_power_up(sim, off, "power-up");
   // the moved bucket back home, then no sequence and no rejection left
   move_and_check(sim, 40, 40 % sim.opt.num_slices, "move back");
   sim.check_home_table("at the end");
@@ -655,7 +656,7 @@ IDL_TEST(read_after_write_through, 408, false) {
 // in increasing order, and a later power-down of the same slice succeeds.
 IDL_TEST(deny_then_return, 409, false) {
   begin(sim);
-  constexpr int kSlice = 6;
+  const int kSlice = scaled_slice(sim, 6);
   sim.qch[kSlice].deny_percent = 100;
   sim.qch[kSlice].accept_delay_min = 50;
   sim.qch[kSlice].accept_delay_max = 300;
@@ -1031,9 +1032,9 @@ void reset_at(Sim& sim, Traffic& traffic, const char* what) {
 
 // global reset in the middle of a power-down: while its buckets drain, after the first flip, with qreqn
 // low waiting for the accept, and with the slice off
-IDL_TEST(reset_mid_power_down, 416, false) {
+IDL_TEST(reset_mid_power_down, 416, any) {
   begin(sim);
-  constexpr int kSlice = 11;
+  const int kSlice = scaled_slice(sim, 11);
   Traffic traffic(sim.opt.seed);
   traffic.lines = slice_pool(sim, 1u << kSlice, 192, kPoolLines);
   const std::vector<uint64_t> others = slice_pool(sim, all_slices(sim), 192, kPoolLines + 0x10000);
@@ -1066,9 +1067,9 @@ IDL_TEST(reset_mid_power_down, 416, false) {
 
 // global reset in the middle of a power-up: while the slice initializes its tags, while its buckets return,
 // and in Q_EXIT before qacceptn rises
-IDL_TEST(reset_mid_power_up, 417, false) {
+IDL_TEST(reset_mid_power_up, 417, any) {
   begin(sim);
-  constexpr int kSlice = 12;
+  const int kSlice = scaled_slice(sim, 12);
   Traffic traffic(sim.opt.seed);
   traffic.lines = slice_pool(sim, 1u << kSlice, 192, kPoolLines);
   const std::vector<uint64_t> others = slice_pool(sim, all_slices(sim), 192, kPoolLines + 0x10000);
@@ -1104,7 +1105,7 @@ IDL_TEST(reset_mid_power_up, 417, false) {
 // bucket back; the other ports keep every home bucket busy.
 IDL_TEST(access_after_flip, 418, false) {
   begin(sim);
-  constexpr int kSlice = 13;
+  const int kSlice = scaled_slice(sim, 13);
   Traffic traffic(sim.opt.seed);
   traffic.lines = slice_pool(sim, 1u << kSlice, 256, kPoolLines);
   traffic.ports = {0, 1, 2, 3, 4, 5, 6};
@@ -1262,7 +1263,7 @@ IDL_TEST(dr3_nonfill_targets, 421, false) {
 // logged with the dirty line's address.
 IDL_TEST(drain_double_error, 422, false) {
   begin(sim);
-  constexpr int kSlice = 9;
+  const int kSlice = scaled_slice(sim, 9);
   constexpr int kCleanSet = 5, kDirtySet = 6;
   constexpr int kBadWord = 5;
   for (auto& m : sim.mems) m.allow_poison = true;
@@ -1316,7 +1317,7 @@ IDL_TEST(drain_double_error, 422, false) {
 // Then a fellow group whose reserve row is full and dirty, which needs reserve storage.
 IDL_TEST(dr4_walker_wbb_reserve, 423, false) {
   begin(sim);
-  constexpr int kSlice = 10;
+  const int kSlice = scaled_slice(sim, 10);
   auto drain_with_reads = [&](const std::vector<uint64_t>& lines, const char* what) {
     stall_writes(sim, true);
     const uint64_t start = sim.now;

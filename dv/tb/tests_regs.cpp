@@ -284,7 +284,7 @@ IDL_TEST(registers, 401, false) {
             "ERR_INFO.VALID and OVERFLOW after the clear");
 
   // uncorrectable data error
-  const int slice_u = 5, set_u = 11;
+  const int slice_u = scaled_slice(sim, 5), set_u = 11;
   const uint64_t uncorr_line = install_clean(sim, slice_u, set_u);
   check_cause(sim, IDL_IRQ_ECC_UNCORR, "ECC_UNCORR", [&] {
     inject_error(slice_u, set_u, 0, 2, 7, 33);
@@ -297,7 +297,7 @@ IDL_TEST(registers, 401, false) {
   sim.apb_write(IDL_REG_ERR_INFO, IDL_ERR_INFO_VALID);
 
   // corrected data error, not logged
-  const int slice_c = 9, set_c = 13;
+  const int slice_c = scaled_slice(sim, 9), set_c = 13;
   const uint64_t corr_line = install_clean(sim, slice_c, set_c);
   check_cause(sim, IDL_IRQ_ECC_CORR, "ECC_CORR", [&] {
     inject_error(slice_c, set_c, 0, 4, 21);

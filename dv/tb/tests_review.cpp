@@ -222,8 +222,8 @@ IDL_TEST(dr1_replay_reentry_ecc, 601, false) {
 // every hold and flip, waits for it.
 IDL_TEST(fw_walk_races_power_down, 602, false) {
   begin_sequences(sim);
-  constexpr int kDown = 5, kMoveFrom = 9, kMoveTo = 3;
-  constexpr int kMoved = kMoveFrom + 16;
+  const int kDown = scaled_slice(sim, 5), kMoveFrom = scaled_slice(sim, 9), kMoveTo = scaled_slice(sim, 3);
+  const int kMoved = kMoveFrom + 16;
   Traffic traffic(sim.opt.seed);
   for (uint64_t line = kBusyLines; traffic.lines.size() < 256; line += 5) traffic.lines.push_back(line);
   traffic.max_outstanding = 4;

@@ -96,14 +96,14 @@ TxnP atomic_add8(Sim& sim, Rng& r, int port, int id, uint64_t addr, bool load) {
 // victims into the full row, and random accesses over more lines than the group holds keep it overflowing.
 // Every access's class, the lines written to memory and the slice counters are checked against the tag
 // model.
-IDL_TEST(hitclass_reserve_lru, 103, false) {
+IDL_TEST(hitclass_reserve_lru, 103, any) {
   sim.reset(8);
   sim.wait_tags_ready();
   Rng r(sim.opt.seed);
   TagModel tags(sim.opt.num_slices, sim.opt.sets, true);
   const int groups = sim.opt.sets / kGroupSets;
   const int group = 5;
-  const std::vector<int> slices = {2, 9};
+  const std::vector<int> slices = {scaled_slice(sim, 2), scaled_slice(sim, 9)};
   auto line_of = [&](int slice, int member, int k) { return conflict_line(sim, slice, member * groups + group, k); };
   std::array<std::array<uint32_t, kEvents>, 16> base{};
   for (int s : slices) {
@@ -232,13 +232,13 @@ IDL_TEST(hitclass_reserve_lru, 103, false) {
 // Serialized single-port traffic on one fellow group of one slice, in which every access to a line that the
 // tag model places in reserve storage is an atomic. Each atomic must be an indirect hit that returns the
 // line's value before it, and every class and counter must match the tag model.
-IDL_TEST(atomic_reserve, 104, false) {
+IDL_TEST(atomic_reserve, 104, any) {
   sim.reset(8);
   sim.wait_tags_ready();
   Rng r(sim.opt.seed);
   TagModel tags(sim.opt.num_slices, sim.opt.sets, true);
   const int groups = sim.opt.sets / kGroupSets;
-  const int slice = 5;
+  const int slice = scaled_slice(sim, 5);
   std::vector<uint64_t> pool;
   for (int member = 0; member < kGroupSets; member++) {
     for (int k = 0; k < 18; k++) pool.push_back(conflict_line(sim, slice, member * groups + 3, k));
@@ -295,13 +295,13 @@ IDL_TEST(atomic_reserve, 104, false) {
 // Serialized single-port traffic on one fellow group of one slice while the slice's RSV_ENABLE bit is
 // cleared, a reserve disable walk empties its reserve rows, and the bit is set again. Every access's class
 // and the counters must match the tag model, which keeps lines in reserve storage while the bit is clear.
-IDL_TEST(rsv_enable_classes, 105, false) {
+IDL_TEST(rsv_enable_classes, 105, any) {
   sim.reset(8);
   sim.wait_tags_ready();
   Rng r(sim.opt.seed);
   TagModel tags(sim.opt.num_slices, sim.opt.sets, true);
   const int groups = sim.opt.sets / kGroupSets;
-  const int slice = 7;
+  const int slice = scaled_slice(sim, 7);
   std::vector<uint64_t> pool;
   for (int member = 0; member < kGroupSets; member++) {
     for (int k = 0; k < 18; k++) pool.push_back(conflict_line(sim, slice, member * groups + 2, k));

@@ -287,7 +287,7 @@ using namespace reserve_top;
 IDL_TEST(sr1_walk_unit_reserve_move, 401, false) {
   start_clean(sim);
   Rng r(sim.opt.seed);
-  const int slice = 5;
+  const int slice = scaled_slice(sim, 5);
   const GroupPool pool = group_pool(sim, slice, {0, 1, 2, 3}, 18);
   const std::vector<uint64_t> others = background_lines(sim, r, 256, {slice});
   std::vector<uint64_t> moving = pool.read;
@@ -355,10 +355,10 @@ IDL_TEST(sr1_walk_unit_reserve_move, 401, false) {
 
 // Reserve storage off from the start in four slices, then switched on in each in turn under traffic on all
 // eight ports. While off, no victim moves and nothing can hit indirectly; once on, both happen without a walk.
-IDL_TEST(rsv_enable_under_traffic, 402, false) {
+IDL_TEST(rsv_enable_under_traffic, 402, any) {
   start_clean(sim);
   Rng r(sim.opt.seed);
-  const std::vector<int> slices = {2, 6, 11, 15};
+  const std::vector<int> slices = {scaled_slice(sim, 2), scaled_slice(sim, 6), scaled_slice(sim, 11), scaled_slice(sim, 15)};
   uint32_t enabled = 0xffffu;
   for (int s : slices) enabled &= ~(1u << s);
   fw_write(sim, IDL_REG_RSV_ENABLE, enabled, "RSV_ENABLE");
@@ -408,7 +408,7 @@ IDL_TEST(rsv_disable_under_traffic, 403, false) {
   Rng r(sim.opt.seed);
   const uint32_t reset_value = fw_read(sim, IDL_REG_RSV_ENABLE, "RSV_ENABLE");
   if (reset_value != 0xffffu) fail("RSV_ENABLE reads %#x after reset, expected 0xffff", reset_value);
-  const std::vector<int> slices = {1, 4, 9, 12};
+  const std::vector<int> slices = {scaled_slice(sim, 1), scaled_slice(sim, 4), scaled_slice(sim, 9), scaled_slice(sim, 12)};
   std::vector<uint64_t> hot;
   for (int s : slices) {
     const GroupPool pool = group_pool(sim, s, {2, 7}, 20);
@@ -467,7 +467,7 @@ IDL_TEST(rsv_disable_under_traffic, 403, false) {
 IDL_TEST(power_down_full_reserve, 404, false) {
   start_clean(sim);
   Rng r(sim.opt.seed);
-  const int slice = 9;
+  const int slice = scaled_slice(sim, 9);
   const int per_set = kWays + kRsvEntries / kGroupSets;
   std::vector<uint64_t> full;
   for (int k = 0; k < per_set; k++) {
@@ -535,7 +535,8 @@ IDL_TEST(random_reserve, 405, false) {
     m.early_w = r.percent(50);
   }
   for (auto& m : sim.mems) m.ready_percent = r.range(50, 90);
-  const std::vector<int> slices = {0, 3, 8, 13};
+  // four slices apart, or every slice of a build of four
+  const std::vector<int> slices = sim.opt.num_slices >= 16 ? std::vector<int>{0, 3, 8, 13} : std::vector<int>{0, 1, 2, 3};
   std::vector<uint64_t> hot;
   for (int s : slices) {
     const GroupPool pool = group_pool(sim, s, {1, 6}, 19);

@@ -195,7 +195,7 @@ WalkSpec range_walk(int op, int slice, int steal, uint64_t first_line, uint64_t 
 
 void range_case(Sim& sim, int op, const char* name) {
   begin(sim);
-  constexpr int kSlice = 4;
+  const int kSlice = scaled_slice(sim, 4);
   std::vector<uint64_t> dirty = spread_in_slice(sim, kSlice, 48, kWalkLines);
   std::vector<uint64_t> clean = spread_in_slice(sim, kSlice, 16, kCleanLines);
   std::vector<uint64_t> all = dirty;
@@ -255,7 +255,8 @@ IDL_TEST(walk_clean_inv_range, 502, false) { range_case(sim, IDL_WALK_OP_CLEAN_I
 // the mask, two home buckets outside it
 IDL_TEST(walk_bucket_mask, 503, false) {
   begin(sim);
-  constexpr int kSlice = 7;
+  // every bucket named here is a home bucket of slice 7, or of slice 3 in a build of four slices
+  const int kSlice = 7 % sim.opt.num_slices;
   const int in_mask[] = {7, 39, 247};
   const int out_of_mask[] = {23, 135};
   WalkSpec walk;
@@ -288,13 +289,13 @@ IDL_TEST(walk_bucket_mask, 503, false) {
   for (uint64_t line : slice8) {
     if (written.count(line)) fail("line %#llx of slice 8 written by a walk of slice 7", (unsigned long long)line);
   }
-  if (serialized_misses(sim, 8, slice8)) fail("lines of slice 8 missed after a walk of slice 7");
+  if (serialized_misses(sim, 8 % sim.opt.num_slices, slice8)) fail("lines of slice 8 missed after a walk of slice 7");
   sim.check_final_image(1);
 }
 
 // whole-slice clean, then clean and invalidate, with another slice's lines untouched; walks at STEAL 8 and
 // STEAL 0 (which acts as 1) against the slot rate of one in STEAL cycles
-IDL_TEST(walk_whole_slice, 504, false) {
+IDL_TEST(walk_whole_slice, 504, any) {
   begin(sim);
   constexpr int kSlice = 2, kOther = 3;
   const std::vector<uint64_t> dirty = spread_in_slice(sim, kSlice, 2 * sim.opt.sets, kWalkLines);
@@ -440,7 +441,7 @@ IDL_TEST(walk_refused_busy, 505, false) {
 // or invalidate a line that the atomic then updates (lost at the readback of the final image).
 IDL_TEST(atomic_ecc_lock_walk, 506, false) {
   begin(sim);
-  constexpr int kSlice = 6;
+  const int kSlice = scaled_slice(sim, 6);
   const int sets = sim.opt.sets;
   const int groups = sets >= 4 ? sets / 4 : 1;
   const std::vector<uint64_t> lines = spread_in_slice(sim, kSlice, sets, kWalkLines);

@@ -5,7 +5,8 @@ module tb_handoff_props
     parameter int unsigned SLICES = MAX_SLICES,
     parameter int unsigned HOLDS = MAX_HOLD_QUEUES,
     parameter int unsigned INFLIGHT_W = 11,
-    parameter int unsigned BOUND_W = 5
+    parameter int unsigned BOUND_W = 6,
+    parameter int unsigned BOUND_INC_W = 4
 ) (
     input logic                                             clk,
     input logic                                             rst_n,
@@ -30,7 +31,8 @@ module tb_handoff_props
     input logic          [NUM_BUCKETS-1:0][ INFLIGHT_W-1:0] inflight,
     input logic          [      HOLDS-1:0]                  queue_busy,
     input bucket_t       [      HOLDS-1:0]                  queue_bucket,
-    input logic          [      HOLDS-1:0][    BOUND_W-1:0] queue_bound
+    input logic          [      HOLDS-1:0][    BOUND_W-1:0] queue_bound,
+    input logic          [      HOLDS-1:0][BOUND_INC_W-1:0] queue_bound_inc
 );
 
   logic [NUM_PORTS-1:0] port_take;
@@ -66,7 +68,8 @@ module tb_handoff_props
         .NUM_SLICES(SLICES),
         .NUM_HOLD  (HOLDS),
         .INFLIGHT_W(INFLIGHT_W),
-        .BOUND_W   (BOUND_W)
+        .BOUND_W   (BOUND_W),
+        .BOUND_INC_W(BOUND_INC_W)
     ) u_handoff_prop (
         .clk             (clk),
         .rst_n           (rst_n),
@@ -89,7 +92,8 @@ module tb_handoff_props
         .inflight        (inflight),
         .queue_busy      (queue_busy),
         .queue_bucket    (queue_bucket),
-        .queue_bound     (queue_bound)
+        .queue_bound     (queue_bound),
+        .queue_bound_inc (queue_bound_inc)
     );
   end
 
@@ -102,7 +106,7 @@ bind tb_xbar tb_handoff_props #(
     .clk         (clk),
     .rst_n       (rst_n),
     .route_valid (u_xbar_req.inc_valid | u_xbar_req.bound_valid),
-    .route_bucket(u_xbar_req.lookup_bucket),
+    .route_bucket(u_xbar_req.inc_bucket),
     .push_valid  (push_valid),
     .push_ready  (push_ready),
     .push_data   (push_data),
@@ -122,7 +126,8 @@ bind tb_xbar tb_handoff_props #(
     .inflight    (inflight),
     .queue_busy  (u_bucket_map.queue_busy),
     .queue_bucket(u_bucket_map.queue_bucket),
-    .queue_bound (u_bucket_map.queue_bound)
+    .queue_bound (u_bucket_map.queue_bound),
+    .queue_bound_inc(u_bucket_map.bound_inc)
 );
 
 bind idl_hold_queue idl_hold_queue_prop #(

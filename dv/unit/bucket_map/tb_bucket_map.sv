@@ -90,9 +90,7 @@ module tb_bucket_map;
       .hold_empty     (hold_empty),
       .hold_flipped   (hold_flipped),
       .hold_slice     (hold_slice),
-      .slice_retire   (slice_retire),
-      .inflight_zero  (inflight_zero),
-      .inflight       (inflight)
+      .slice_retire   (slice_retire)
   );
 
   // reduced build, reset mapping only
@@ -117,10 +115,14 @@ module tb_bucket_map;
       .hold_empty     ('1),
       .hold_flipped   (small_hold_flipped),
       .hold_slice     (small_hold_slice),
-      .slice_retire   (small_retire),
-      .inflight_zero  (small_inflight_zero),
-      .inflight       (small_inflight)
+      .slice_retire   (small_retire)
   );
+
+  // the counts are internal to the map and read through the hierarchy
+  assign inflight = u_dut.inflight;
+  assign inflight_zero = u_dut.inflight_zero;
+  assign small_inflight = u_small.inflight;
+  assign small_inflight_zero = u_small.inflight_zero;
 
   initial begin
     clk = 1'b0;
@@ -137,6 +139,7 @@ module tb_bucket_map;
   bucket_state_e model_state[NUM_BUCKETS];
   bit model_mask[NUM_BUCKETS];
   bit model_flipped[NUM_BUCKETS];
+  bit model_flip_old[NUM_BUCKETS];
   slice_idx_t model_target[NUM_BUCKETS];
   int model_queue[NUM_BUCKETS];
   int hold_cycle[NUM_BUCKETS];
@@ -180,6 +183,7 @@ module tb_bucket_map;
       model_state[b] = BKT_NORMAL;
       model_mask[b] = 1'b0;
       model_flipped[b] = 1'b0;
+      model_flip_old[b] = 1'b0;
       model_target[b] = '0;
       model_queue[b] = -1;
       hold_cycle[b] = 0;
@@ -266,56 +270,65 @@ module tb_bucket_map;
     end
   endtask
 
+  // The map answers a lookup in the next cycle, from the table as it was in the cycle of the
+  // lookup, so each cycle checks the answers to the last cycle's lookups.
+  bit asked_valid;
+  bucket_t asked_bucket[NUM_PORTS];
+  slice_idx_t asked_slice[NUM_PORTS];
+  bit asked_held[NUM_PORTS];
+  bit asked_wait[NUM_PORTS];
+
   task automatic check_lookups();
     int queue;
-    bit held;
-    bit wait_flip;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      // after the flip a lookup waits instead of joining the queue
-      held = (model_state[lookup_bucket[p]] == BKT_HELD) && !model_flipped[lookup_bucket[p]];
-      wait_flip = (model_state[lookup_bucket[p]] == BKT_HELD) && model_flipped[lookup_bucket[p]];
+    bucket_t bucket;
+    for (int p = 0; p < NUM_PORTS && asked_valid; p++) begin
+      bucket = asked_bucket[p];
       checks++;
-      if (lookup_slice[p] != model_slice[lookup_bucket[p]] || lookup_held[p] != held ||
-          lookup_wait[p] != wait_flip) begin
+      if (lookup_slice[p] != asked_slice[p] || lookup_held[p] != asked_held[p] ||
+          lookup_wait[p] != asked_wait[p]) begin
         fail($sformatf(
              "port %0d bucket %0d looked up slice %0d held %0b wait %0b, expected %0d %0b %0b",
              p,
-             lookup_bucket[p],
+             bucket,
              lookup_slice[p],
              lookup_held[p],
              lookup_wait[p],
-             model_slice[lookup_bucket[p]],
-             held,
-             wait_flip
+             asked_slice[p],
+             asked_held[p],
+             asked_wait[p]
              ));
       end
-      if (held && lookup_held[p]) begin
+      if (asked_held[p] && lookup_held[p]) begin
         queue = int'(lookup_queue[p]);
-        if (model_queue[lookup_bucket[p]] < 0) begin
+        if (model_queue[bucket] < 0) begin
           for (int b = 0; b < NUM_BUCKETS; b++) begin
             if (model_state[b] == BKT_HELD && model_queue[b] == queue) begin
-              fail($sformatf("buckets %0d and %0d share hold queue %0d", b, lookup_bucket[p], queue
-                   ));
+              fail($sformatf("buckets %0d and %0d share hold queue %0d", b, bucket, queue));
             end
           end
-          model_queue[lookup_bucket[p]] = queue;
-        end else if (model_queue[lookup_bucket[p]] != queue) begin
+          model_queue[bucket] = queue;
+        end else if (model_queue[bucket] != queue) begin
           fail($sformatf(
-               "bucket %0d moved from hold queue %0d to %0d",
-               lookup_bucket[p],
-               model_queue[lookup_bucket[p]],
-               queue
-               ));
+               "bucket %0d moved from hold queue %0d to %0d", bucket, model_queue[bucket], queue));
         end
       end
       checks++;
-      if (int'(small_lookup_slice[p]) != int'(lookup_bucket[p]) % SMALL_SLICES ||
-          small_lookup_held[p] || small_lookup_wait[p]) begin
-        fail($sformatf(
-             "reduced build bucket %0d looked up slice %0d", lookup_bucket[p], small_lookup_slice[p]
+      if (int'(small_lookup_slice[p]) != int'(bucket) % SMALL_SLICES || small_lookup_held[p] ||
+          small_lookup_wait[p]) begin
+        fail($sformatf("reduced build bucket %0d looked up slice %0d", bucket, small_lookup_slice[p]
              ));
       end
     end
+
+    // after the flip a lookup waits instead of joining the queue
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      bucket = lookup_bucket[p];
+      asked_bucket[p] = bucket;
+      asked_slice[p] = model_slice[bucket];
+      asked_held[p] = (model_state[bucket] == BKT_HELD) && !model_flipped[bucket];
+      asked_wait[p] = (model_state[bucket] == BKT_HELD) && model_flipped[bucket];
+    end
+    asked_valid = 1'b1;
     checks++;
     if (ctl.cmd_ready != (ctl.cmd_op != BCMD_HOLD || held_count < int'(MAX_HOLD_QUEUES))) begin
       fail($sformatf("command ready %0b with %0d buckets held", ctl.cmd_ready, held_count));
@@ -492,13 +505,15 @@ module tb_bucket_map;
         end
       endcase
     end
+    // a queue leaves no earlier than two cycles after its flip
     for (int b = 0; b < NUM_BUCKETS; b++) begin
-      if (model_state[b] == BKT_HELD && model_flipped[b] && queues_empty) begin
+      if (model_state[b] == BKT_HELD && model_flip_old[b] && queues_empty) begin
         model_state[b]   = BKT_NORMAL;
         model_flipped[b] = 1'b0;
         model_queue[b]   = -1;
         held_count--;
       end
+      model_flip_old[b] = model_flipped[b];
     end
     if (flip_seen) begin
       model_slice[flip_seen_bucket] = model_target[flip_seen_bucket];
@@ -526,6 +541,7 @@ module tb_bucket_map;
     end
     if (in_reset) begin
       model_reset();
+      asked_valid = 1'b0;
     end else begin
       update_table();
     end
@@ -617,6 +633,8 @@ module tb_bucket_map;
     if (!model_flipped[bucket]) begin
       fail($sformatf("bucket %0d never flipped", bucket));
     end
+    // the answers lag their lookups by one cycle
+    run(1);
     waits = 0;
     for (int n = 0; n < cycles; n++) begin
       run(1);
@@ -630,7 +648,7 @@ module tb_bucket_map;
                      cycles * NUM_PORTS, ctl.state[bucket]));
     end
     queues_empty_next = 1'b1;
-    run(2);
+    run(3);
     checks++;
     if (ctl.state[bucket] != BKT_NORMAL || lookup_wait != '0 || lookup_held != '0) begin
       fail($sformatf("bucket %0d not NORMAL after its queue emptied", bucket));

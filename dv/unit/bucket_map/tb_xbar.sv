@@ -11,7 +11,7 @@ module tb_xbar;
   localparam int unsigned LATENCY = 3;
   localparam int unsigned HISTORY = LATENCY + 1;
   // unloaded cycles from acceptance to the far side
-  localparam int unsigned REQ_LATENCY = 3;
+  localparam int unsigned REQ_LATENCY = 4;
   localparam int unsigned WRITE_DEPTH = 8;
   localparam int unsigned RSP_LATENCY = 2;
   localparam int unsigned MAX_RETIRE = 7;
@@ -133,10 +133,12 @@ module tb_xbar;
       .hold_empty     (hold_empty),
       .hold_flipped   (hold_flipped),
       .hold_slice     (hold_slice),
-      .slice_retire   (slice_retire),
-      .inflight_zero  (inflight_zero),
-      .inflight       (inflight)
+      .slice_retire   (slice_retire)
   );
+
+  // the counts are internal to the map and read through the hierarchy
+  assign inflight = u_bucket_map.inflight;
+  assign inflight_zero = u_bucket_map.inflight_zero;
 
   idl_xbar_req #(
       .NUM_SLICES (SLICES),
@@ -201,8 +203,13 @@ module tb_xbar;
   // direct writes and atomics per port, accepted and not yet at their slice
   int writes_open[NUM_PORTS];
   int rsp_open[SLICES][NUM_PORTS];
-  // the last request each port handed over, which may still sit in the input stage
+  // the last two requests each port handed over, which may still sit in the lookup and route
+  // stages, the one taken in the last cycle, which gets its answer in this one, and those whose
+  // bucket had flipped, oldest first
   int last_id[NUM_PORTS];
+  int prev_id[NUM_PORTS];
+  int look_id[NUM_PORTS];
+  int wait_ids[NUM_PORTS][$];
   line_rsp_t rsp_pending[SLICES][$];
   // entry of rsp_pending that the slice offers
   int source_index[SLICES];
@@ -223,7 +230,13 @@ module tb_xbar;
   bucket_state_e model_state[NUM_BUCKETS];
   bit model_mask[NUM_BUCKETS];
   bit model_flipped[NUM_BUCKETS];
+  bit model_flip_old[NUM_BUCKETS];
   slice_idx_t model_target[NUM_BUCKETS];
+  // the table as a lookup saw it in the last cycle, answered in this one
+  slice_idx_t seen_slice[NUM_BUCKETS];
+  bucket_state_e seen_state[NUM_BUCKETS];
+  bit seen_flipped[NUM_BUCKETS];
+  slice_idx_t seen_target[NUM_BUCKETS];
   int hold_cycle[NUM_BUCKETS];
   int flip_wait[NUM_BUCKETS];
   int queue_of[NUM_BUCKETS];
@@ -293,7 +306,12 @@ module tb_xbar;
       model_state[b] = BKT_NORMAL;
       model_mask[b] = 1'b0;
       model_flipped[b] = 1'b0;
+      model_flip_old[b] = 1'b0;
       model_target[b] = '0;
+      seen_slice[b] = slice_idx_t'(b % SLICES);
+      seen_state[b] = BKT_NORMAL;
+      seen_flipped[b] = 1'b0;
+      seen_target[b] = '0;
       hold_cycle[b] = 0;
       flip_wait[b] = -1;
       queue_of[b] = -1;
@@ -318,6 +336,9 @@ module tb_xbar;
         req_open[p][s] = 0;
         rsp_open[s][p] = 0;
         last_id[p] = -1;
+        prev_id[p] = -1;
+        look_id[p] = -1;
+        wait_ids[p].delete();
         writes_open[p] = 0;
       end
       rsp_pending[s].delete();
@@ -399,11 +420,13 @@ module tb_xbar;
       if (u_bucket_map.queue_busy[h]) begin
         queue_bucket = int'(u_bucket_map.queue_bucket[h]);
         checks++;
-        if (int'(u_bucket_map.queue_bound[h]) != bound[queue_bucket]) begin
+        if (int'(u_bucket_map.queue_bound[h]) + int'(u_bucket_map.bound_inc[h]) !=
+            bound[queue_bucket]) begin
           fail($sformatf(
-               "hold-bound count of bucket %0d is %0d, expected %0d",
+               "hold-bound count of bucket %0d is %0d and %0d arriving, expected %0d",
                queue_bucket,
                u_bucket_map.queue_bound[h],
+               u_bucket_map.bound_inc[h],
                bound[queue_bucket]
                ));
         end
@@ -443,6 +466,7 @@ module tb_xbar;
     int held_accepts[NUM_BUCKETS];
     int pushed_bucket[HOLDS];
     bit legal;
+    int place;
     line_req_t expected_req;
 
     fill_now  = queue_fill;
@@ -484,30 +508,41 @@ module tb_xbar;
     end
 
     // crossbar inputs
-    // A port may stall only behind its last request, held in the input stage while the queue of
-    // that request's slice is full, or while its hold queue is full or taken by another port.
+    // A port may stall only while one of its last two requests, in the lookup and route stages,
+    // waits for its flipped bucket, or while the route stage waits for room: the queue of its
+    // slice is full, its hold queue is full or taken by another port, or the port's write
+    // storage is full.
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (port_valid[p] && !port_ready[p]) begin
         legal = 1'b0;
-        if (last_id[p] >= 0 && sent[last_id[p]].waiting) begin
+        foreach (wait_ids[p][k]) begin
           legal = 1'b1;
+        end
+        if (legal) begin
           wait_stalls++;
-        end else if (last_id[p] >= 0 && !sent[last_id[p]].held) begin
-          legal = req_open[p][sent[last_id[p]].slice] > DEPTH;
-          if (!legal && sent[last_id[p]].carries && writes_open[p] > WRITE_DEPTH) begin
-            legal = 1'b1;
-            write_stalls++;
+        end
+        for (int k = 0; k < 2 && !legal; k++) begin
+          id = (k == 0) ? prev_id[p] : last_id[p];
+          if (id < 0 || !sent.exists(id) || sent[id].slice < 0) begin
+            continue;
           end
-        end else if (last_id[p] >= 0 && !sent[last_id[p]].pushed) begin
-          bucket = sent[last_id[p]].bucket;
-          for (int h = 0; h < HOLDS; h++) begin
-            if (pushed_bucket[h] == bucket) begin
+          if (!sent[id].held) begin
+            legal = req_open[p][sent[id].slice] > DEPTH;
+            if (!legal && sent[id].carries && writes_open[p] > WRITE_DEPTH) begin
               legal = 1'b1;
+              write_stalls++;
             end
-          end
-          if (queue_of[bucket] >= 0 && fill_now[queue_of[bucket]] == HOLD_DEPTH) begin
-            legal = 1'b1;
-            full_stalls++;
+          end else if (!sent[id].pushed) begin
+            bucket = sent[id].bucket;
+            for (int h = 0; h < HOLDS; h++) begin
+              if (pushed_bucket[h] == bucket) begin
+                legal = 1'b1;
+              end
+            end
+            if (queue_of[bucket] >= 0 && fill_now[queue_of[bucket]] == HOLD_DEPTH) begin
+              legal = 1'b1;
+              full_stalls++;
+            end
           end
         end
         checks++;
@@ -517,56 +552,91 @@ module tb_xbar;
       end
       if (port_valid[p]) begin
         slice = int'(model_slice[port_data[p].bucket]);
-        if (model_state[port_data[p].bucket] != BKT_HELD && req_open[p][slice] > DEPTH + 1 &&
+        if (model_state[port_data[p].bucket] != BKT_HELD && req_open[p][slice] > DEPTH + 2 &&
             port_ready[p]) begin
           fail($sformatf(
                "port %0d accepted toward slice %0d with %0d queued", p, slice, req_open[p][slice]));
         end
       end
-      if (port_valid[p] && port_ready[p]) begin
-        id = int'(port_data[p].line[31:0]);
-        bucket = int'(port_data[p].bucket);
-        sent[id].accepted = cycle;
-        bucket_expect[p][bucket].push_back(id);
-        last_id[p] = id;
-        if (flip_seen && flip_seen_bucket == bucket) begin
-          flip_cycle_lookups++;
-        end
-        sent[id].waiting = 1'b1;
-      end
     end
 
-    // A request taken while its bucket is flipped and not yet NORMAL waits for its route, and is
-    // counted when it gets it. Every other request gets its route when it is taken.
+    // A request is looked up in the cycle it is taken and gets its answer, from the table as it
+    // was then, in the next cycle. It is counted then, unless its bucket had flipped and was not
+    // yet NORMAL. Such a request waits and is looked up again from the route stage, and the
+    // crossbar reports its route when an answer says NORMAL, which must be an answer to a lookup
+    // made after the bucket left the flipped state. The route of a waiting request is taken at the
+    // cycle the crossbar reports, because how long it sits in the lookup stage depends on the route
+    // stage ahead of it.
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (last_id[p] >= 0 && sent.exists(last_id[p]) && sent[last_id[p]].waiting) begin
-        id = last_id[p];
+      id = -1;
+      if (look_id[p] >= 0 && sent.exists(look_id[p])) begin
+        id = look_id[p];
         bucket = sent[id].bucket;
-        if (model_state[bucket] == BKT_HELD && model_flipped[bucket]) begin
-          if (sent[id].accepted != cycle) begin
-            waited_cycles++;
+        if (seen_state[bucket] == BKT_HELD && seen_flipped[bucket]) begin
+          wait_ids[p].push_back(id);
+          sent[id].waiting = 1'b1;
+          checks++;
+          if (inc_valid[p] || bound_valid[p]) begin
+            fail($sformatf("request %0d of port %0d routed to its flipped bucket", id, p));
           end
-          continue;
+          id = -1;
+        end else begin
+          checks++;
+          if (!(inc_valid[p] || bound_valid[p])) begin
+            fail($sformatf("request %0d of port %0d got no route in its answer cycle", id, p));
+          end
         end
-        sent[id].waiting = 1'b0;
-        if (sent[id].accepted != cycle) begin
+      end else if (inc_valid[p] || bound_valid[p]) begin
+        checks++;
+        if (wait_ids[p].size() == 0) begin
+          fail($sformatf("port %0d routed a request that it does not hold", p));
+        end else begin
+          id = wait_ids[p].pop_front();
+          bucket = sent[id].bucket;
+          sent[id].waiting = 1'b0;
           late_routes++;
+          if (seen_state[bucket] == BKT_HELD && seen_flipped[bucket]) begin
+            fail($sformatf("request %0d of port %0d routed while its bucket was flipped", id, p));
+          end
         end
-        if (model_state[bucket] == BKT_HELD) begin
+      end
+      waited_cycles += wait_ids[p].size();
+      if (id >= 0) begin
+        bucket = sent[id].bucket;
+        if (seen_state[bucket] == BKT_HELD) begin
           sent[id].held  = 1'b1;
-          sent[id].slice = int'(model_target[bucket]);
+          sent[id].slice = int'(seen_target[bucket]);
           bound[bucket]++;
           held_accepts[bucket]++;
         end else begin
-          slice = int'(model_slice[bucket]);
+          slice = int'(seen_slice[bucket]);
           sent[id].slice = slice;
-          req_expect[p][slice].push_back(id);
+          // a later request of the port can get its route while this one waited, but never
+          // passes it, so the slice expects the port's requests in the order they were taken
+          place = req_expect[p][slice].size();
+          while (place > 0 && req_expect[p][slice][place-1] > id) begin
+            place--;
+          end
+          req_expect[p][slice].insert(place, id);
           req_open[p][slice]++;
           if (sent[id].carries) begin
             writes_open[p]++;
           end
           pending[bucket][slice]++;
           model[bucket]++;
+        end
+      end
+      look_id[p] = -1;
+      if (port_valid[p] && port_ready[p]) begin
+        id = int'(port_data[p].line[31:0]);
+        bucket = int'(port_data[p].bucket);
+        sent[id].accepted = cycle;
+        bucket_expect[p][bucket].push_back(id);
+        prev_id[p] = last_id[p];
+        last_id[p] = id;
+        look_id[p] = id;
+        if (flip_seen && flip_seen_bucket == bucket) begin
+          flip_cycle_lookups++;
         end
       end
     end
@@ -723,6 +793,14 @@ module tb_xbar;
       end
     end
 
+    // the table that this cycle's lookups see
+    for (int b = 0; b < NUM_BUCKETS; b++) begin
+      seen_slice[b] = model_slice[b];
+      seen_state[b] = model_state[b];
+      seen_flipped[b] = model_flipped[b];
+      seen_target[b] = model_target[b];
+    end
+
     // table changes at the edge: the command on the state before it, returns, then the flip
     if (ctl.cmd_valid && ctl.cmd_ready) begin
       if (order_valid && ctl.cmd_op == order_op && ctl.cmd_bucket == order_bucket) begin
@@ -745,13 +823,15 @@ module tb_xbar;
           model_state[ctl.cmd_bucket] = BKT_HELD;
           model_target[ctl.cmd_bucket] = ctl.cmd_slice;
           model_flipped[ctl.cmd_bucket] = 1'b0;
+          model_flip_old[ctl.cmd_bucket] = 1'b0;
           hold_cycle[ctl.cmd_bucket] = cycle;
           held_count++;
         end
       endcase
     end
+    // a queue leaves no earlier than two cycles after its flip
     for (int b = 0; b < NUM_BUCKETS; b++) begin
-      if (model_state[b] == BKT_HELD && model_flipped[b] && bound_now[b] == 0 &&
+      if (model_state[b] == BKT_HELD && model_flip_old[b] && bound_now[b] == 0 &&
           held_accepts[b] == 0) begin
         model_state[b] = BKT_NORMAL;
         model_flipped[b] = 1'b0;
@@ -759,6 +839,7 @@ module tb_xbar;
         held_count--;
         returns++;
       end
+      model_flip_old[b] = model_flipped[b];
     end
     if (flip_seen) begin
       model_slice[flip_seen_bucket] = model_target[flip_seen_bucket];

@@ -606,7 +606,9 @@ module tb_reconfig;
   int sb_bucket;
   int sb_host;
   logic sb_walk_started;
+  logic sb_walk_cleaned;
   logic sb_walk_done;
+  logic hb_cleaned;
   int sb_owned;
   int sb_holds;
   logic sb_exit_seen;
@@ -670,6 +672,7 @@ module tb_reconfig;
 
   task automatic handoff_start(int bucket, int dest);
     hb_phase = 1;
+    hb_cleaned = 1'b0;
     hb_bucket = bucket;
     hb_host = m_slice[bucket];
     hb_dest = dest;
@@ -725,6 +728,7 @@ module tb_reconfig;
         sb_bucket = int'(rif.seq_bucket);
         sb_host = int'(m_slice[rif.seq_bucket]);
         sb_walk_started = 1'b0;
+        sb_walk_cleaned = 1'b0;
         sb_walk_done = 1'b0;
         sb_holds = 0;
         sb_exit_seen = 1'b0;
@@ -834,17 +838,21 @@ module tb_reconfig;
         if (m_walk_start[s]) begin
           checks++;
           if (sb_kind == SB_DOWN && s == sb_slice) begin
-            if (!sb_marked || sb_walk_started) fail("power-down: walk order");
+            // a cleaning walk, then a clean and invalidate
+            if (!sb_marked || (sb_walk_started && !sb_walk_cleaned) || sb_walk_done)
+              fail("power-down: walk order");
             if (cycle < sb_t_drain + WalkAfterDrain)
               fail("power-down: walk before the mask reached the slice");
-            if (m_walk_op[s] != WALK_CLEAN_INV || m_walk_filter[s] != WFILT_ALL)
+            if (m_walk_op[s] != (sb_walk_started ? WALK_CLEAN_INV : WALK_CLEAN) ||
+                m_walk_filter[s] != WFILT_ALL)
               fail("power-down: walk kind");
             if (m_walk_steal[s] != 4'd3) fail("power-down: walk steal rate");
             sb_walk_started = 1'b1;
           end else if ((sb_kind == SB_RETURN || sb_kind == SB_MOVE) && hb_phase == 1 && s == hb_host) begin
             if (cycle < sb_t_drain + WalkAfterDrain)
               fail("handoff: walk before the mask reached the slice");
-            if (m_walk_op[s] != WALK_CLEAN_INV || m_walk_filter[s] != WFILT_BUCKET ||
+            if (m_walk_op[s] != (hb_cleaned ? WALK_CLEAN_INV : WALK_CLEAN) ||
+                m_walk_filter[s] != WFILT_BUCKET ||
                 m_walk_buckets[s] != (NUM_BUCKETS'(1) << hb_bucket))
               fail("handoff: walk kind");
             hb_phase = 2;
@@ -865,9 +873,12 @@ module tb_reconfig;
           end
         end
         if (m_walk_done[s]) begin
-          if (sb_kind == SB_DOWN && s == sb_slice && sb_walk_started) sb_walk_done = 1'b1;
-          else if ((sb_kind == SB_RETURN || sb_kind == SB_MOVE) && hb_phase == 2 && s == hb_host)
-            hb_phase = 3;
+          if (sb_kind == SB_DOWN && s == sb_slice && sb_walk_cleaned) sb_walk_done = 1'b1;
+          else if (sb_kind == SB_DOWN && s == sb_slice && sb_walk_started) sb_walk_cleaned = 1'b1;
+          else if ((sb_kind == SB_RETURN || sb_kind == SB_MOVE) && hb_phase == 2 && s == hb_host) begin
+            hb_phase = hb_cleaned ? 3 : 1;
+            hb_cleaned = 1'b1;
+          end
           else if (fw_walk_running[s]) begin
             fw_walk_running[s]  = 1'b0;
             fw_walk_done_due[s] = 3;
@@ -1067,12 +1078,13 @@ module tb_reconfig;
     end
   endtask
 
+  // the limits were set for one walk per handoff, and a handoff now runs two
   task automatic wait_idle(int limit);
     automatic longint unsigned start = cycle;
     do begin
       @(posedge clk);
-      if (cycle - start > longint'(limit)) begin
-        fail("sequence did not finish");
+      if (cycle - start > 2 * longint'(limit)) begin
+        fail($sformatf("sequence did not finish in %0d cycles", 2 * limit));
         return;
       end
     end while (rif.seq_busy || exp_start || sb_kind != SB_IDLE);

@@ -439,11 +439,23 @@ module tb_regs;
     return 1'b0;
   endfunction
 
+  // The registers take the memory port's error reports one cycle late, so the model does too.
+  logic mem_write_error_d;
+  logic mem_read_error_d;
+  logic mem_error_valid_d;
+  logic mem_error_read_d;
+  line_addr_t mem_error_line_d;
+  slice_idx_t mem_error_slice_d;
+  mem_port_idx_t mem_error_port_d;
+
   // model of the sources: status set, first error logged, events counted
   always @(posedge clk) begin
     cycle++;
     if (!rst_n) begin
       model_reset();
+      mem_write_error_d = 1'b0;
+      mem_read_error_d  = 1'b0;
+      mem_error_valid_d = 1'b0;
     end else begin
       logic [7:0] set;
       logic [15:0] walk_refused_set;
@@ -452,8 +464,8 @@ module tb_regs;
       logic arrives;
       int ecc_errors;
       set = '0;
-      set[IrqMemWrite] = mem_write_error;
-      set[IrqMemRead] = mem_read_error;
+      set[IrqMemWrite] = mem_write_error_d;
+      set[IrqMemRead] = mem_read_error_d;
       set[IrqEccUncorr] = |(ev_ecc_valid & ev_ecc_uncorr);
       for (int s = 0; s < NumSlices; s++) begin
         set[IrqEccCorr] |= ev_pulse_all[s][EVT_ECC_CORR];
@@ -478,18 +490,18 @@ module tb_regs;
       // error log
       kept = model_err_valid && !err_clear;
       ecc_errors = $countones(ev_ecc_valid & ev_ecc_uncorr);
-      arrives = mem_error_valid || ecc_errors > 0;
+      arrives = mem_error_valid_d || ecc_errors > 0;
       if (kept) begin
         model_err_overflow = model_err_overflow || arrives;
       end else begin
-        model_err_overflow = (mem_write_error && mem_read_error) ||
-            (mem_error_valid && ecc_errors > 0) || ecc_errors > 1;
+        model_err_overflow = (mem_write_error_d && mem_read_error_d) ||
+            (mem_error_valid_d && ecc_errors > 0) || ecc_errors > 1;
         model_err_valid = arrives;
-        if (mem_error_valid) begin
-          model_err_type  = mem_error_read ? 3'd1 : 3'd0;
-          model_err_slice = int'(mem_error_slice);
-          model_err_port  = int'(mem_error_port);
-          model_err_line  = mem_error_line;
+        if (mem_error_valid_d) begin
+          model_err_type  = mem_error_read_d ? 3'd1 : 3'd0;
+          model_err_slice = int'(mem_error_slice_d);
+          model_err_port  = int'(mem_error_port_d);
+          model_err_line  = mem_error_line_d;
         end else begin
           for (int s = NumSlices - 1; s >= 0; s--) begin
             if (ev_ecc_valid[s] && ev_ecc_uncorr[s]) begin
@@ -509,12 +521,25 @@ module tb_regs;
           end
         end
       end
+      mem_write_error_d = mem_write_error;
+      mem_read_error_d  = mem_read_error;
+      mem_error_valid_d = mem_error_valid;
     end
+    mem_error_read_d  = mem_error_read;
+    mem_error_line_d  = mem_error_line;
+    mem_error_slice_d = mem_error_slice;
+    mem_error_port_d  = mem_error_port;
   end
+
+  // the capped remap period leaves from a register, one cycle after the register it follows
+  logic [31:0] period_seen;
 
   // outputs against the model, every cycle
   always @(posedge clk) begin
     #2;
+    if (!rst_n) begin
+      period_seen = 32'd100000;
+    end
     if (rst_n) begin
       logic [31:0] policy;
       logic [31:0] period;
@@ -531,9 +556,10 @@ module tb_regs;
       check(rif.policy_min_live == policy[12:8], "policy minimum live slices");
       check(rif.policy_low_pct == policy[23:16], "policy low percentage");
       check(rif.policy_high_pct == policy[31:24], "policy high percentage");
-      period = rw_value[RegRemapPeriod];
+      period = period_seen;
       check(rif.remap_period == (period < 1024 ? 32'd1024 : period > 32'h0FFF_FFFF ?
                                  32'h0FFF_FFFF : period), "remap period");
+      period_seen = rw_value[RegRemapPeriod];
       check(rif.seq_steal == rw_value[RegSeqCtrl][3:0], "sequencer steal rate");
       check(rif.walk_base == {rw_value[RegWalkBaseHi][15:0], rw_value[RegWalkBaseLo][31:6]},
             "walk base");
@@ -1017,10 +1043,15 @@ module tb_regs;
     read_check(RegErrInfo);
     read_check(RegErrAddrLo);
     check(model_err_slice == 4 && model_err_overflow, "lowest slice logged, overflow set");
+    // the memory port's report is registered at the border, so it goes one cycle ahead to meet the
+    // slice's report at the log
     write_check(RegErrInfo, 32'h1, 4'h1);
     fork
       pulse_mem_error(1'b1, 42'h001_0000_00C0, 1, 0);
-      pulse_ecc(6, 42'h002_0000_0006, 1'b1, 1'b1);
+      begin
+        @(negedge clk);
+        pulse_ecc(6, 42'h002_0000_0006, 1'b1, 1'b1);
+      end
     join
     read_check(RegErrInfo);
     read_check(RegErrAddrLo);

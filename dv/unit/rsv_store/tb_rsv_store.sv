@@ -218,6 +218,7 @@ module tb_rsv_store;
   int cov_off_leave;
   int cov_off_indirect;
   int cov_lock_replay;
+  int cov_lock_leave;
   int cov_stale_replay;
   int cov_walk_evict;
   int cov_miss;
@@ -435,11 +436,11 @@ module tb_rsv_store;
       end
       RSV_OP_INSTALL: begin
         set = set_of(op.line);
-        if (r.victim_valid && r.enable) begin
-          if (stale || r.unit_locked || r.place_locked) begin
+        // under the walk unit lock the victim leaves the cache, whatever the row holds
+        if (r.victim_valid && r.enable && !r.unit_locked) begin
+          if (stale || r.place_locked) begin
             expect_replay = 1'b1;
             cov_stale_fill += int'(stale);
-            cov_lock_replay += int'(r.unit_locked);
             cov_place_locked += int'(r.place_locked);
           end else begin
             int target;
@@ -461,6 +462,8 @@ module tb_rsv_store;
           end
         end else begin
           check(p.move == RSV_MOVE_NONE, "victim leaves the cache");
+          check(!p.evict_valid && !p.row_write, "a leaving victim changes no reserve entry");
+          cov_lock_leave += int'(r.victim_valid && r.enable && r.unit_locked);
         end
       end
       RSV_OP_DROP: begin
@@ -554,7 +557,7 @@ module tb_rsv_store;
           cov_place_evict_dirty += int'(reserve[g][target].dirty);
           reserve[g][target] = '{default: 0};
         end else begin
-          if (r.victim_valid) begin
+          if (r.victim_valid && !r.enable) begin
             cov_off_leave++;
           end
           normal[set][victim_way] = '{valid: 1'b1, dirty: op.write, tag: tag_of(op.line)};
@@ -740,8 +743,8 @@ module tb_rsv_store;
     $display("place free %0d place evict %0d (dirty %0d) leave while off %0d, indirect while off %0d",
              cov_place_free, cov_place_evict, cov_place_evict_dirty, cov_off_leave,
              cov_off_indirect);
-    $display("lock replay %0d stale replay %0d walker write-backs %0d",
-             cov_lock_replay, cov_stale_replay, cov_walk_evict);
+    $display("lock replay %0d lock leave %0d stale replay %0d walker write-backs %0d",
+             cov_lock_replay, cov_lock_leave, cov_stale_replay, cov_walk_evict);
     $display("swaps wanted %0d fill steps %0d drops %0d locked placements %0d stale fills %0d",
              cov_swap_wanted, cov_fill_steps, cov_drop, cov_place_locked, cov_stale_fill);
     check(cov_direct > 0 && cov_miss > 0, "direct hits and misses seen");
@@ -752,7 +755,8 @@ module tb_rsv_store;
     check(cov_place_evict > 0 && cov_place_evict_dirty > 0, "LRU eviction of a dirty entry seen");
     check(cov_off_leave > 0, "victim leaving while reserve storage is off seen");
     check(cov_off_indirect > 0, "indirect hit while reserve storage is off seen");
-    check(cov_lock_replay > 0, "moves replaying under the walk unit lock seen");
+    check(cov_lock_replay > 0, "swaps replaying under the walk unit lock seen");
+    check(cov_lock_leave > 0, "victims leaving under the walk unit lock seen");
     check(cov_stale_replay > 0, "replay behind a row write seen");
     check(cov_walk_evict > 0, "walker write-back seen");
     check(cov_swap_wanted > 0 && cov_fill_steps > 0 && cov_drop > 0 && cov_place_locked > 0 &&

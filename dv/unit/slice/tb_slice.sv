@@ -24,8 +24,9 @@ module tb_slice;
   logic tags_ready;
   logic usage_access;
 
-  // the bench applies backpressure through ready and leaves every port with room
-  assign line_rsp.room = '1;
+  // the bench applies backpressure through ready, and a directed phase takes the room of one port
+  logic [NUM_PORTS-1:0] rsp_room = '1;
+  assign line_rsp.room = rsp_room;
 
   idl_slice #(
       .SETS(SETS)
@@ -161,6 +162,8 @@ module tb_slice;
   int unsigned accesses = 0;
   int unsigned hit_events = 0;
   int unsigned miss_events = 0;
+  int unsigned indirect_events = 0;
+  int unsigned swap_events = 0;
 
   // walks, seen at the control port and at the walker's slot handshake
   int unsigned slot_fires = 0;
@@ -331,6 +334,8 @@ module tb_slice;
       accesses += int'(events.pulse[EVT_ACCESS]);
       hit_events += int'(events.pulse[EVT_DIRECT_HIT]);
       miss_events += int'(events.pulse[EVT_MISS]);
+      indirect_events += int'(events.pulse[EVT_INDIRECT_HIT]);
+      swap_events += int'(events.pulse[EVT_SWAP]);
 
       // walker slots, one in STEAL cycles at most
       if (dut.walk_slot.valid && dut.walk_slot.ready && dut.walk_slot.slot.op != WALK_INIT) begin
@@ -718,8 +723,9 @@ module tb_slice;
     quiesce("after the filtered walks");
   endtask
 
-  // A draining bucket never allocates: write hits go to memory and leave the line,
-  // write misses go to memory with their strobes, and read misses install nothing.
+  // A draining bucket never allocates: write hits go to memory, a partial write to a
+  // dirty line leaves the line and any other write hit keeps it valid and clean, write
+  // misses go to memory with their strobes, and read misses install nothing.
   task automatic drain_phase();
     logic [NUM_BUCKETS-1:0] mask;
     line_mask_t wmask[line_addr_t];
@@ -768,7 +774,9 @@ module tb_slice;
           expect_true(last_strobe.exists(line) && last_strobe[line] == ((t < 4) ? '1 : wmask[line]),
                       $sformatf("bytes written through for %s line %h", (t < 4) ? "dirty" : "clean",
                                 line));
-          probe(line, 1'b0, "a draining write hit leaves the line");
+          probe(line, (t >= 4) || (&wmask[line]),
+                (t < 4) ? "a draining partial write to a dirty line leaves it" :
+                          "a draining write to a clean line keeps it");
         end else begin
           probe(line, 1'b1, "a line outside the drain stays");
         end
@@ -955,6 +963,241 @@ module tb_slice;
     rsv_on = 1'b0;
   endtask
 
+  // Indirect hits back to back, each followed by a direct hit so that no pipeline slot is
+  // idle, fill the swap queue. Every indirect hit must still move its line into the normal
+  // set, so a second read of each line is a direct hit.
+  task automatic swap_queue_phase();
+    int unsigned indirect_before;
+    int unsigned swaps_before;
+    $display("phase swap queue");
+    run_walk(WALK_CLEAN_INV, WFILT_ALL, 1, "empty the slice for the swap queue");
+    rsv_on = 1'b1;
+    for (int set = 0; set < int'(SETS); set++) begin
+      for (int t = 0; t <= int'(NUM_WAYS); t++) begin
+        directed_q.push_back(directed_read(walk_line(1000 + t, set)));
+      end
+    end
+    quiesce("thirteen lines per set");
+    indirect_before = indirect_events;
+    swaps_before = swap_events;
+    for (int set = 0; set < int'(SETS); set++) begin
+      directed_q.push_back(directed_read(walk_line(1000, set)));
+      directed_q.push_back(directed_read(walk_line(1000 + int'(NUM_WAYS), set)));
+    end
+    quiesce("indirect hits back to back");
+    $display("swap queue: %0d indirect hits, %0d swaps", indirect_events - indirect_before,
+             swap_events - swaps_before);
+    expect_true(indirect_events - indirect_before >= SETS / 2, "indirect hits back to back");
+    expect_true(swap_events - swaps_before == indirect_events - indirect_before,
+                "every indirect hit swapped");
+    for (int set = 0; set < int'(SETS); set++) begin
+      probe(walk_line(1000, set), 1'b1, "a swapped line hits in its normal set");
+    end
+    quiesce("after the swap queue phase");
+    rsv_on = 1'b0;
+  endtask
+
+  // A miss entry of set 5 that has stopped gathering and will install stays open for the
+  // whole of a bucket-mask walk that does not cover its line. The walk must not wait for it,
+  // and ends within the bound of a walk whose slots do not replay: 1.25 x SETS slots, each
+  // presented no sooner than the steal interval N after the one before and no later than
+  // max(N, 8) cycles after it, plus 16 cycles.
+  task automatic walk_busy_entry_phase();
+    localparam int unsigned Steal = 2;
+    line_addr_t busy;
+    int unsigned start;
+    int unsigned bound;
+    int unsigned length;
+    logic released = 1'b0;
+    $display("phase walk beside a busy miss entry");
+    run_walk(WALK_CLEAN_INV, WFILT_ALL, 1, "empty the slice for the busy entry");
+    for (int set = 0; set < int'(SETS); set++) begin
+      for (int t = 0; t < 4; t++) begin
+        directed_q.push_back(directed_read(walk_line(1300 + t, set)));
+      end
+    end
+    quiesce("clean lines in every set");
+    busy = walk_line(1299, 5);
+    fetch_held[busy] = 1;
+    for (int k = 0; k < int'(MSHR_TARGETS); k++) begin
+      directed_q.push_back(directed_read(busy));
+    end
+    wait_fetch(busy);
+    repeat (20) @(posedge clk);
+    walk_buckets = '1;
+    walk_buckets[bucket_of(busy)] = 1'b0;
+    bound = (SETS * 5 / 4) * ((Steal > 8) ? Steal : 8) + 16;
+    start = cyc;
+    fork
+      run_walk(WALK_CLEAN_INV, WFILT_BUCKET, Steal, "bucket mask beside a busy miss entry");
+      begin
+        // the entry is let go well after the bound, so that a walk waiting for it still ends
+        wait (walk_running);
+        while (walk_running && cyc - start < 4 * bound) begin
+          @(posedge clk);
+        end
+        released = 1'b1;
+        fetch_held.delete();
+      end
+    join
+    length = cyc - start;
+    $display("walk beside a busy miss entry: %0d cycles, bound %0d", length, bound);
+    expect_true(length <= bound + 2, $sformatf(
+                "walk beside a busy miss entry ends within %0d cycles: %0d", bound, length));
+    fetch_held.delete();
+    quiesce("after the busy entry phase");
+    for (int set = 0; set < int'(SETS); set++) begin
+      for (int t = 0; t < 4; t++) begin
+        automatic line_addr_t line = walk_line(1300 + t, set);
+        probe(line, line == busy || bucket_of(line) == bucket_of(busy), "bucket walk beside a busy entry");
+      end
+    end
+  endtask
+
+  // A reserve row with every entry dirty meets a full write-back buffer and a stream of
+  // write-throughs. Its slot claims freed entries as a set slot does, so the walk ends
+  // while the stream goes on.
+  task automatic walk_row_claim_phase();
+    int unsigned stream = 0;
+    int unsigned row_claims = 0;
+    logic streaming;
+    $display("phase reserve-row slot claiming entries");
+    run_walk(WALK_CLEAN_INV, WFILT_ALL, 1, "empty the slice for the row claim");
+    rsv_on = 1'b1;
+    for (int member = 0; member < 4; member++) begin
+      for (int t = 0; t < int'(NUM_WAYS + NUM_RSV_WAYS); t++) begin
+        directed_q.push_back(directed_write(walk_line(1400 + t, member * int'(SETS) / 4), '1, '0));
+      end
+    end
+    quiesce("a dirty reserve row");
+    @(negedge clk);
+    draining = '1;
+    mem_block = '1;
+    for (int k = 0; k < int'(WBB_ENTRIES) - 4; k++) begin
+      directed_q.push_back(directed_write(walk_line(1500 + k, 9), line_mask_t'(64'hFF), '0));
+    end
+    wait_done("buffer filled");
+    streaming = 1'b1;
+    fork
+      run_walk(WALK_CLEAN_INV, WFILT_ALL, 1, "walk of a dirty reserve row against a full buffer");
+      begin
+        repeat (300) @(posedge clk);
+        mem_block = '0;
+        mem_slow  = 40;
+      end
+      begin
+        while (walk_running || streaming) begin
+          @(posedge clk);
+          streaming = walk_running;
+          row_claims += int'(dut.u_tag_pipe.walk_need > (WBB_IDX_W + 1)'(NUM_WAYS));
+          if (directed_q.size() < 2) begin
+            directed_q.push_back(directed_write(walk_line(1600 + int'(stream), 10), line_mask_t'(64'hFF00),
+                                                '0));
+            stream++;
+          end
+        end
+      end
+    join
+    $display("reserve-row claim: %0d cycles waiting for more than %0d entries, %0d write-throughs",
+             row_claims, NUM_WAYS, stream);
+    expect_true(row_claims > 0, "a reserve-row slot claimed write-back entries");
+    expect_true(stream > 20, "write-throughs streamed during the walk");
+    @(negedge clk);
+    draining = '0;
+    quiesce("after the row claim phase");
+    for (int member = 0; member < 4; member++) begin
+      for (int t = 0; t < int'(NUM_WAYS + NUM_RSV_WAYS); t++) begin
+        automatic line_addr_t line = walk_line(1400 + t, member * int'(SETS) / 4);
+        expect_true(mem_line(line) == golden[line], $sformatf("line %h written back", line));
+      end
+    end
+    rsv_on = 1'b0;
+  endtask
+
+  // One port's crossbar queue stays full while it has more reads in the slice than there are shared
+  // response slots. Reads of other lines from every other port must still be answered, one at a time
+  // and then all together, and the stalled port's reads only after its room returns.
+  task automatic port_isolation_phase();
+    localparam int unsigned Stalled = 3;
+    localparam int unsigned StalledReads = 14;
+    localparam int unsigned Bound = 60;
+    line_addr_t stalled_line;
+    line_addr_t other_line[NUM_PORTS];
+    int unsigned worst;
+    int unsigned stalled_left;
+
+    stalled_line = tags[1];
+    stalled_line[SET_W-1:0] = SET_W'(3);
+    directed_q.push_back(directed_write(stalled_line, '1, '0));
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      other_line[p] = tags[2+p];
+      other_line[p][SET_W-1:0] = SET_W'(4 + p);
+      directed_q.push_back(directed_write(other_line[p], '1, '0));
+    end
+    wait_idle("isolation install");
+
+    // the room changes between edges, as the crossbar's registered room would
+    @(negedge clk);
+    rsp_room[Stalled] = 1'b0;
+    for (int i = 0; i < int'(StalledReads); i++) begin
+      line_req_t req = directed_read(stalled_line);
+      req.port = port_idx_t'(Stalled);
+      directed_q.push_back(req);
+    end
+    repeat (200) @(posedge clk);
+
+    worst = 0;
+    for (int round = 0; round < 2; round++) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (p != Stalled) begin
+          for (int k = 0; k < ((round == 0) ? 1 : 3); k++) begin
+            line_req_t req = directed_read(other_line[p]);
+            int unsigned start = cyc;
+            req.port = port_idx_t'(p);
+            directed_q.push_back(req);
+            if (round == 0) begin
+              while ((directed_q.size() != 0 || line_req.valid || reads.exists({req.port, req.slot})) &&
+                     (cyc - start < 4 * Bound)) begin
+                @(posedge clk);
+              end
+              expect_true(!reads.exists({req.port, req.slot}) && cyc - start <= Bound, $sformatf(
+                          "isolation: read of port %0d answered in %0d cycles while port %0d is stalled",
+                          p, cyc - start, Stalled));
+              worst = (cyc - start > worst) ? cyc - start : worst;
+            end
+          end
+        end
+      end
+    end
+    begin
+      int unsigned start = cyc;
+      logic others_left = 1'b1;
+      while (others_left && cyc - start < 20 * Bound) begin
+        @(posedge clk);
+        others_left = (directed_q.size() != 0) || line_req.valid;
+        foreach (reads[key]) begin
+          if (key >> RDB_SLOT_W != Stalled) begin
+            others_left = 1'b1;
+          end
+        end
+      end
+      expect_true(!others_left, "isolation: reads of the other ports answered while one port is stalled");
+    end
+
+    stalled_left = 0;
+    foreach (reads[key]) begin
+      stalled_left += (key >> RDB_SLOT_W == Stalled);
+    end
+    expect_true(stalled_left == StalledReads, $sformatf(
+                "isolation: %0d of %0d reads of the stalled port still wait", stalled_left, StalledReads));
+    $display("port isolation: worst single read %0d cycles, %0d reads of port %0d held", worst,
+             stalled_left, Stalled);
+
+    @(negedge clk);
+    rsp_room[Stalled] = 1'b1;
+    wait_idle("isolation release");
+  endtask
+
   initial begin
     for (int p = 0; p < NUM_PARTITIONS; p++) begin
       part_mask[p] = '1;
@@ -994,6 +1237,7 @@ module tb_slice;
     expect_true(answer_cycle - accept_cycle <= 9, "slice part of the hit latency budget");
     repeat (50) @(posedge clk);
 
+    port_isolation_phase();
     retire_burst();
     write_through_phase();
     repeat (50) @(posedge clk);
@@ -1003,6 +1247,9 @@ module tb_slice;
     walk_admission_phase();
     mark_phase();
     swap_victim_phase();
+    swap_queue_phase();
+    walk_busy_entry_phase();
+    walk_row_claim_phase();
     repeat (50) @(posedge clk);
 
     for (int b = 0; b < NUM_BUCKETS; b++) begin

@@ -72,6 +72,11 @@ module tb_tag_pipe;
       .ack                (ack),
       .read_credit_return (read_credit_return),
       .ack_credit_return  (ack_credit_return),
+      .read_take          (),
+      .read_take_port     (),
+      .read_cancel        (),
+      .read_cancel_port   (),
+      .read_room          ('1),
       .merge_retire_valid (merge_retire_valid),
       .merge_retire_bucket(merge_retire_bucket),
       .event_pulse        (event_pulse),
@@ -399,6 +404,9 @@ module tb_tag_pipe;
 
   wbb_t wbb[WBB_ENTRIES];
   int wbb_cap = WBB_ENTRIES;
+  // the pipe sees a new cap a few cycles late
+  int wbb_cap_before = WBB_ENTRIES;
+  int unsigned wbb_cap_cycle = 0;
   int unsigned wbb_order = 0;
   int wbb_take_rate = 50;
 
@@ -459,6 +467,7 @@ module tb_tag_pipe;
   int unsigned fills_waited = 0;
   int unsigned full_merges = 0;
   int unsigned drain_hits = 0;
+  int unsigned drain_updates = 0;
   int unsigned wt_merges = 0;
 
 
@@ -488,10 +497,11 @@ module tb_tag_pipe;
     endcase
   endfunction
 
-  // a miss entry of the set that has stopped gathering and will install
+  // a miss entry of a covered line of the set that has stopped gathering and will install
   function automatic logic walk_mshr_busy(int set);
     for (int i = 0; i < MSHR_ENTRIES; i++) begin
       if (mshr[i].valid && int'(mshr[i].line[SET_W-1:0]) == set && mshr[i].install &&
+          walk_filter_covers(walk_cur, mshr[i].line) &&
           (mshr[i].presented || mshr[i].targets >= int'(MSHR_TARGETS))) begin
         return 1'b1;
       end
@@ -509,10 +519,10 @@ module tb_tag_pipe;
     return 1'b0;
   endfunction
 
-  // locks of the set made before the slot's stage 4 pass and not yet released
+  // locks of covered lines of the set made before the slot's stage 4 pass and not yet released
   function automatic logic walk_set_locked(int set, logic strict);
     foreach (locks[i]) begin
-      if (locks[i].set == set && (strict ? (!locks[i].released && locks[i].made_cycle + 1 < cyc) :
+      if (locks[i].set == set && walk_filter_covers(walk_cur, locks[i].line) && (strict ? (!locks[i].released && locks[i].made_cycle + 1 < cyc) :
                                            (!locks[i].released || locks[i].release_cycle + 4 > cyc))) begin
         return 1'b1;
       end
@@ -552,6 +562,7 @@ module tb_tag_pipe;
         // an install into the set right ahead of the slot changed a tag that it filtered
         walk_other_replays++;
       end else if (wbb_cap - wbb_used() < wanted + 2 ||
+                   (cyc - wbb_cap_cycle <= 4 && wbb_cap_before - wbb_used() < wanted + 2) ||
                    bank_queue[0].size() + bank_need[0] + 2 > BANK_DEPTH ||
                    bank_queue[1].size() + bank_need[1] + 2 > BANK_DEPTH) begin
         walk_room_replays++;
@@ -782,27 +793,30 @@ module tb_tag_pipe;
     end
   endtask
 
-  // A write hit to a draining bucket merges, goes to memory and invalidates the line: the
-  // whole line if it was dirty, only its own bytes if it was clean.
+  // A write hit to a draining bucket is written through. A full write, or a partial write to a clean
+  // line, updates the line, which stays valid and becomes clean, and memory takes the written bytes.
+  // A partial write to a dirty line sends the whole line and invalidates it.
   task automatic observe_drain_hit(int uid, inout logic [NUM_EVENTS-1:0] expect_events);
     request_t r = requests[uid];
     int set = int'(r.line[SET_W-1:0]);
     int way = ref_lookup(r.line);
+    logic full;
     logic whole;
     if (way < 0) begin
       fail("draining write hit on an absent line");
       return;
     end
-    whole = ref_dirty[set][way] && !(&r.mask);
+    full  = &r.mask;
+    whole = ref_dirty[set][way] && !full;
     expect_true(no_alloc_seen(r.part, r.bucket) && seen_draining[r.bucket],
                 "write hit written through outside a drain");
     expect_true(!line_locked(r.line) && mshr_find(r.line) < 0, "write-through of a busy line");
     expect_true(
         wbb_if.valid && wbb_if.alloc.line == r.line && wbb_if.alloc.strobe == r.mask &&
                     wbb_if.alloc.data == r.data && !wbb_if.alloc.writeback &&
-                    wbb_if.alloc.retire_count == RETIRE_COUNT_W'(1) &&
+                    wbb_if.alloc.retire_count == RETIRE_COUNT_W'(whole || full) &&
                     wbb_if.alloc.bucket == r.bucket && wbb_if.alloc.data_valid == !whole &&
-                    wbb_if.overlay == whole,
+                    wbb_if.overlay == whole && (full || !wbb_if.merge),
         $sformatf("write-through of draining write hit %h", r.line));
     if (whole) begin
       expect_true(
@@ -810,18 +824,39 @@ module tb_tag_pipe;
                       int'(da_if.cmd.set) == set && da_if.cmd.wbb == wbb_if.alloc_idx,
           "array read of the dirty line under a draining write");
     end else begin
-      expect_true(!da_if.valid, "array access by a clean draining write hit");
+      expect_true(
+          da_if.valid && da_if.cmd.op == (full ? DA_WRITE : DA_MERGE) &&
+                      int'(da_if.cmd.way) == way && int'(da_if.cmd.set) == set &&
+                      da_if.cmd.line_clean == !full && da_if.cmd.req.data == r.data &&
+                      da_if.cmd.req.mask == r.mask,
+          "array update of the line under a draining write");
     end
     expect_true(!mshr_if.valid && ack_valid && !ack.retire && int'(ack.rsp.txn) == uid % 64 &&
                 int'(ack.rsp.port) == (uid >> 12), "draining write hit ack");
     expect_events[EVT_DIRECT_HIT] = 1'b1;
     hits++;
     drain_hits++;
-    wbb_take_alloc(wbb_if.alloc);
-    if (whole) begin
-      push_bank(da_if.cmd);
+    if (wbb_if.merge) begin
+      int target = int'(wbb_if.merge_idx);
+      expect_true(wbb[target].valid && wbb[target].line == r.line && wbb_youngest(target) &&
+                  wbb[target].retire > 0 && wbb[target].retire < 7,
+                  $sformatf("merge of a draining write hit of line %h", r.line));
+      wbb[target].retire++;
+      wbb[target].data = merge_bytes(wbb[target].data, r.data, r.mask);
+      wbb[target].strobe |= r.mask;
+      wt_merges++;
+    end else begin
+      wbb_take_alloc(wbb_if.alloc);
     end
-    ref_valid[set][way] = 1'b0;
+    push_bank(da_if.cmd);
+    if (whole) begin
+      ref_valid[set][way] = 1'b0;
+    end else if (!full) begin
+      locks.push_back('{r.line, set, way, 1'b0, 0, 1'b0, 0, cyc});
+      drain_updates++;
+    end else begin
+      drain_updates++;
+    end
     ref_dirty[set][way] = 1'b0;
     ref_plru[set] = ref_touch(ref_plru[set], way);
     requests.delete(uid);
@@ -1372,7 +1407,6 @@ module tb_tag_pipe;
           locks.delete(i);
         end
       end
-
       // the unit lock follows the slots that passed
       if (walking) begin
         expect_true(dut.u_walk.unit_lock_valid == unit_model_valid &&
@@ -1523,7 +1557,7 @@ module tb_tag_pipe;
     } row_t;
     row_t row;
     for (int s = 0; s < int'(SETS); s++) begin
-      row = row_t'(dut.u_tag_ram.g_store.store[s]);
+      row = row_t'(dut.u_lookup.u_tag_ram.g_store.store[s]);
       expect_true(row.plru == ref_plru[s], $sformatf("PLRU bits of set %0d", s));
       for (int w = 0; w < NUM_WAYS; w++) begin
         expect_true(
@@ -1793,7 +1827,9 @@ module tb_tag_pipe;
           @(negedge clk);
           cfg_draining = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
                           $urandom} & {8{$urandom}};
+          wbb_cap_before = wbb_cap;
           wbb_cap = ($urandom_range(0, 2) == 0) ? 4 : WBB_ENTRIES;
+          wbb_cap_cycle = cyc;
         end
       end
     join
@@ -1838,6 +1874,8 @@ module tb_tag_pipe;
       automatic int shared = 0;
       automatic int short_taken = 0;
       automatic int waiting_cycles = 0;
+      automatic int turn_taken = 0;
+      automatic int turn_out_of_order = 0;
       for (int k = 0; k < 96; k++) begin
         automatic line_req_t req = '0;
         req.op = LREQ_WRITE;
@@ -1868,6 +1906,21 @@ module tb_tag_pipe;
               !dut.s4_dec.wbb_merge && dut.wbb_room <= dut.u_walk.need) begin
             short_taken++;
           end
+          // the one entry that the slot has not claimed goes to the oldest waiting write
+          if (dut.s4_valid && !dut.s4_walk && dut.s4_dec.pass && dut.s4_dec.wbb_valid &&
+              !dut.s4_dec.wbb_merge && dut.wbb_room <= dut.u_walk.claim + 1'b1) begin
+            automatic int uid = uid_of(dut.s4_op.req);
+            automatic int ahead = (dut.s5_valid && dut.s5_dec.pass) ? uid_of(dut.s5_op.req) : -1;
+            turn_taken++;
+            foreach (requests[key]) begin
+              if (key < uid && key != ahead && !requests[key].is_read) begin
+                turn_out_of_order++;
+                $display("cycle %0d: write %0d took the open entry ahead of write %0d", cyc, uid,
+                         key);
+                break;
+              end
+            end
+          end
         end
         if (cyc - last_progress > WATCHDOG) begin
           fail("watchdog in the phase of walker slots and draining writes");
@@ -1878,6 +1931,10 @@ module tb_tag_pipe;
       walk_directed_only = 1'b0;
       $display("walker slots waited %0d cycles, draining writes took %0d entries meanwhile, %0d of them short",
                waiting_cycles, shared, short_taken);
+      $display("entries taken on the writes' turn %0d, ahead of an older waiting write %0d", turn_taken,
+               turn_out_of_order);
+      expect_true(turn_taken >= 8 && turn_out_of_order == 0,
+                  "an entry freed on the writes' turn goes to the oldest waiting write");
       expect_true(walk_passes - passes_before == 4, $sformatf(
                   "every directed walker slot passed once: %0d passes", walk_passes - passes_before));
       expect_true(walk_room_replays > room_replays_before, "walker slots waited for room");
@@ -1889,6 +1946,64 @@ module tb_tag_pipe;
     wbb_take_rate = 50;
     wait_quiet();
     walking = 1'b0;
+
+    // A partial write locks a clean line of set 1 while the data array stands still. Slots
+    // that do not cover that line, the reserve rows of its group and of another group and a
+    // set slot of set 2, pass at once. The set slot of set 1 waits until the lock is gone.
+    $display("phase walker slots beside a lock");
+    begin
+      automatic line_addr_t locked = line_addr_t'({32'h00C8_0000, SET_W'(1)});
+      automatic line_req_t req = '0;
+      automatic int unsigned passes_before;
+      automatic int unsigned replays_before;
+      automatic int unsigned lock_replays_before;
+      req.op = LREQ_READ;
+      req.line = locked;
+      req.bucket = bucket_of(locked);
+      directed.push_back(req);
+      wait_quiet();
+      @(negedge clk);
+      bank_rate = 0;
+      req.op = LREQ_WRITE;
+      req.mask = line_mask_t'(64'hFF);
+      req.data = {LINE_W / 32{$urandom}};
+      directed.push_back(req);
+      while (directed.size() != 0 || requests.size() != 0) begin
+        @(posedge clk);
+      end
+      repeat (10) @(posedge clk);
+      expect_true(dut.u_lock.valid != '0, "a partial write holds its lock while the array stands still");
+      passes_before = walk_passes;
+      replays_before = walk_lock_replays + walk_room_replays + walk_other_replays;
+      lock_replays_before = walk_lock_replays;
+      walk_redo = 1'b0;
+      walk_directed.push_back('{op: WALK_CLEAN, set: set_idx_t'(1), rsv_row: 1'b1, filter: WFILT_ALL});
+      walk_directed.push_back('{op: WALK_CLEAN, set: set_idx_t'(2), rsv_row: 1'b1, filter: WFILT_ALL});
+      walk_directed.push_back('{op: WALK_CLEAN, set: set_idx_t'(2), rsv_row: 1'b0, filter: WFILT_ALL});
+      walk_directed.push_back('{op: WALK_CLEAN, set: set_idx_t'(1), rsv_row: 1'b0, filter: WFILT_ALL});
+      walk_directed_only = 1'b1;
+      walk_budget = 1000;
+      walking = 1'b1;
+      while (walk_passes - passes_before < 3 && cyc - last_progress < WATCHDOG) begin
+        @(posedge clk);
+      end
+      expect_true(walk_lock_replays + walk_room_replays + walk_other_replays == replays_before,
+                  "slots that do not cover the locked line pass at once");
+      repeat (200) @(posedge clk);
+      expect_true(walk_passes - passes_before == 3 && walk_lock_replays > lock_replays_before,
+                  "the set slot of the locked line waits for the lock");
+      @(negedge clk);
+      bank_rate = 60;
+      while ((walk_directed.size() != 0 || walk_redo || walk_if.valid || walk_pending ||
+              walk_writebacks.size() != 0) && cyc - last_progress < WATCHDOG) begin
+        @(posedge clk);
+      end
+      expect_true(walk_passes - passes_before == 4, "the set slot passes once the lock is gone");
+      walk_budget = 0;
+      walk_directed_only = 1'b0;
+      wait_quiet();
+      walking = 1'b0;
+    end
 
     // A stream of draining writes to one uncached line while the memory port is slow:
     // each one merges into the waiting write-through, so the line holds one entry.
@@ -1982,7 +2097,8 @@ module tb_tag_pipe;
 
     expect_true(
         hits > 100 && misses > 100 && evictions > 50 && reruns > 5 &&
-                    write_throughs > 5 && fills_kept_out > 5 && merges > 50 && drain_hits > 5,
+                    write_throughs > 5 && fills_kept_out > 5 && merges > 50 && drain_hits > 5 &&
+                    drain_updates > 5,
         "traffic mix");
     $display("issued %0d completed %0d hits %0d misses %0d evictions %0d", issued, completed, hits,
              misses, evictions);
@@ -1990,7 +2106,8 @@ module tb_tag_pipe;
              merges, reruns, write_throughs, fills_kept_out, fill_retries);
     $display("fills sent back on locks %0d, left out on re-run locks %0d", fills_waited,
              fills_given_up);
-    $display("draining write hits %0d, write-throughs merged %0d", drain_hits, wt_merges);
+    $display("draining write hits %0d, lines kept valid %0d, write-throughs merged %0d", drain_hits,
+             drain_updates, wt_merges);
     if (errors == 0) begin
       $display("PASS %0d checks", checks);
     end else begin

@@ -1,0 +1,112 @@
+#include <cstdio>
+#include <vector>
+
+#include "idl_regs.h"
+#include "regs.h"
+#include "tests.h"
+
+namespace idl {
+
+namespace {
+
+constexpr uint64_t kDrainLines = 0x700000000ull / kLineBytes;  // lines of the moved bucket
+constexpr uint64_t kSequenceLimit = 200000;                    // cycles for one move
+constexpr uint32_t kLongPeriod = 0xFFFFFFFFu;
+constexpr int kBucket = 16;  // home slice 0
+constexpr int kStateDraining = 1;
+
+void start(Sim& sim) {
+  sim.reset(8);
+  sim.wait_tags_ready();
+  sim.apb_write(IDL_REG_REMAP_PERIOD, kLongPeriod);
+  sim.apb_write(IDL_REG_IRQ_STATUS, 0xffffffff);
+}
+
+void move_and_wait(Sim& sim, int target, const char* what) {
+  sim.move_bucket(kBucket, target);
+  const uint32_t irq = sim.wait_irq(IDL_IRQ_RECONFIG_DONE, kSequenceLimit, what);
+  if (irq & (IDL_IRQ_CMD_REFUSED | IDL_IRQ_MOVE_REJECTED)) fail("%s: refused or rejected (IRQ_STATUS %#x)", what, irq);
+  const BucketEntry entry = sim.read_bucket(kBucket);
+  if (entry.slice != target) fail("%s: bucket in slice %d, expected %d", what, entry.slice, target);
+}
+
+uint32_t event_count(Sim& sim, int slice, int event) { return sim.apb_read(reg_event(slice, event)); }
+
+}  // namespace
+
+// The invalidating walk of a handoff. Lines of the bucket are cached in slice 0, the bucket moves to slice
+// 1, its lines are written there and it moves back. Had the move held the bucket after the cleaning walk
+// alone, slice 0 would still hold the old lines valid and clean, and the reads after the return would hit
+// them.
+IDL_TEST(drain_invalidating_walk, 603, false) {
+  start(sim);
+  const std::vector<uint64_t> lines = bucket_lines(kBucket, 12, kDrainLines);
+  for (size_t i = 0; i < lines.size(); i++) {
+    sim.submit(sim.write(static_cast<int>(i % kPorts), 1, lines[i] * kLineBytes, 1, 5, kIncr, 0, sim.rng, 100));
+  }
+  quiesce(sim);
+  for (size_t i = 0; i < lines.size(); i++) finish_txn(sim, sim.read(static_cast<int>(i % kPorts), 2, lines[i] * kLineBytes, 1, 5));
+
+  move_and_wait(sim, 1, "move of the bucket to slice 1");
+  for (size_t i = 0; i < lines.size(); i++) {
+    sim.submit(sim.write(static_cast<int>((i + 3) % kPorts), 3, lines[i] * kLineBytes, 1, 5, kIncr, 0, sim.rng, 60));
+  }
+  quiesce(sim);
+
+  move_and_wait(sim, 0, "return of the bucket to slice 0");
+  const uint32_t misses0 = event_count(sim, 0, IDL_EVENT_MISS);
+  const uint32_t hits0 = event_count(sim, 0, IDL_EVENT_DIRECT_HIT) + event_count(sim, 0, IDL_EVENT_INDIRECT_HIT);
+  for (size_t i = 0; i < lines.size(); i++) finish_txn(sim, sim.read(static_cast<int>(i % kPorts), 4, lines[i] * kLineBytes, 1, 5));
+  quiesce(sim);
+  const uint32_t misses = event_count(sim, 0, IDL_EVENT_MISS) - misses0;
+  const uint32_t hits = event_count(sim, 0, IDL_EVENT_DIRECT_HIT) + event_count(sim, 0, IDL_EVENT_INDIRECT_HIT) - hits0;
+  printf("reads after the return: %u misses, %u hits in slice 0\n", misses, hits);
+  if (misses != lines.size() || hits != 0) {
+    fail("slice 0 kept lines of the bucket through its move: %u of %zu reads missed", misses, lines.size());
+  }
+  sim.check_final_image(5);
+}
+
+// Writes to a draining bucket keep their lines. During a move, once the bucket is DRAINING, a full-line
+// write and a partial write hit lines of the bucket in slice 0, and a read of each line follows. Both reads
+// hit and return the writes, and memory holds them after the move.
+IDL_TEST(drain_write_update_hits, 604, false) {
+  start(sim);
+  const std::vector<uint64_t> lines = bucket_lines(kBucket, 4, kDrainLines + 0x1000);
+  // lines 0 and 1 dirty, lines 2 and 3 clean
+  for (size_t i = 0; i < 2; i++) sim.submit(sim.write(1, 1, lines[i] * kLineBytes, 1, 5, kIncr, 0, sim.rng, 100));
+  for (size_t i = 2; i < 4; i++) sim.submit(sim.read(2, 1, lines[i] * kLineBytes, 1, 5));
+  quiesce(sim);
+
+  // the slowest steal rate keeps the cleaning walk going for over a thousand cycles
+  sim.apb_write(IDL_REG_SEQ_CTRL, 15);
+  sim.move_bucket(kBucket, 1);
+  sim.wait_until([&] { return sim.read_bucket(kBucket).state == kStateDraining; }, 2000, "bucket DRAINING");
+  const uint32_t misses0 = event_count(sim, 0, IDL_EVENT_MISS);
+  const uint32_t hits0 = event_count(sim, 0, IDL_EVENT_DIRECT_HIT);
+  // a full-line write to a dirty line and a partial write to a clean one
+  finish_txn(sim, sim.write(3, 5, lines[0] * kLineBytes, 1, 5, kIncr, 0, sim.rng, 100));
+  finish_txn(sim, sim.write(3, 5, lines[2] * kLineBytes, 1, 5, kIncr, 0, sim.rng, 40));
+  const uint64_t start_time = sim.now;
+  finish_txn(sim, sim.read(4, 6, lines[0] * kLineBytes, 1, 5));
+  finish_txn(sim, sim.read(4, 6, lines[2] * kLineBytes, 1, 5));
+  const BucketEntry during = sim.read_bucket(kBucket);
+  const uint32_t misses = event_count(sim, 0, IDL_EVENT_MISS) - misses0;
+  const uint32_t hits = event_count(sim, 0, IDL_EVENT_DIRECT_HIT) - hits0;
+  printf("during the drain: %u hits and %u misses in slice 0, bucket state %d in slice %d\n", hits, misses,
+         during.state, during.slice);
+  if (during.slice != 0 || during.state != kStateDraining) {
+    fail("harness: the move got past its drain before the reads (state %d, slice %d)", during.state, during.slice);
+  }
+  if (hits != 4 || misses != 0) fail("writes and reads of the draining bucket: %u hits and %u misses, expected 4 and 0", hits, misses);
+
+  if (!(sim.wait_irq(IDL_IRQ_RECONFIG_DONE, kSequenceLimit, "move of the bucket") & IDL_IRQ_RECONFIG_DONE)) {
+    fail("move did not finish");
+  }
+  quiesce(sim);
+  const size_t checked = sim.check_memory_latest(lines, start_time, "memory after the move");
+  if (checked != lines.size()) fail("harness: %zu of %zu lines checked", checked, lines.size());
+  sim.check_final_image(6);
+}
+
+}  // namespace idl

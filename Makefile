@@ -25,7 +25,7 @@ VERILATOR_LINT := verilator --lint-only -Wall -O0 lint/verilator.vlt
 SLANG_LINT := slang --quiet --error-limit=0 -Werror -Wwidth-trunc -Wwidth-expand -Wimplicit-conv
 
 # units whose mutants run; a unit joins once its own tests pass
-MUTANT_UNITS := ingress bucket_map mem_port regs tag_pipe mshr wbb data_array walker reconfig atomic hold_queue rsv_store
+MUTANT_UNITS := ingress bucket_map mem_port regs tag_pipe mshr wbb data_array walker reconfig atomic hold_queue rsv_store slice
 MUTANT_JOBS ?= $(shell nproc)
 # wall-clock limit of one mutant's test run; the unit testbenches' own watchdogs end a hung run sooner
 MUTANT_LIMIT ?= 1500
@@ -34,7 +34,7 @@ MUTANT_LIMIT ?= 1500
 
 all: check
 
-check: lint test elab mutants
+check: lint test elab formal mutants
 
 # lint: both linters on every shipped build, with the bound checkers
 lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
@@ -81,6 +81,12 @@ mutants: $(MUTANT_TESTS)
 # top with the units as black boxes; synth-whole builds the whole design at once with the units kept.
 -include syn/synth.mk
 
+# pnr: the units placed and routed at reduced sizes, outside check
+-include pnr/pnr.mk
+
+# gate-level tests of the synthesized netlist, outside check
+-include dv/gl/gl.mk
+
 .PHONY: synth synth-whole synth-top synth-check-flow $(addprefix synth-,$(SYNTH_UNITS))
 synth: $(addprefix synth-,$(SYNTH_UNITS)) synth-top
 	cat $(foreach b,$(SYNTH_UNITS) top,$(SYNTH_DIR)/$(b)/summary.txt) >$(SYNTH_DIR)/summary.txt
@@ -106,18 +112,30 @@ synth-whole: synth-check-flow
 clean:
 	rm -rf $(BUILD)
 
-# formal: every proof job; a failed or undecided proof fails the target
-FORMAL_JOBS ?= hold_queue:prove bucket_map:prove_0 bucket_map:prove_1 bucket_map:prove_255 handoff:bmc_1
+# formal: every proof job as a target of its own, so that make -j runs them side by side. A job passes
+# only when the tool ends with PASS; a failed, undecided or timed-out proof or a tool error fails it.
+# FORMAL_LIMIT is the wall-clock limit of one job, in seconds, beside the time-out in its .sby file.
+FORMAL_JOBS ?= hold_queue.prove bucket_map.prove_0 bucket_map.prove_1 bucket_map.prove_255 handoff.bmc_1 \
+  handoff.cover_1 mem_chan.bmc mem_chan.cover mshr_index.prove
+FORMAL_LIMIT ?= 660
+FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_JOBS))
 
-.PHONY: formal
+.PHONY: formal formal-force
 
-formal:
+formal: $(FORMAL_TARGETS)
+	@cat $(foreach job,$(FORMAL_JOBS),$(BUILD)/formal/$(job).result)
+
+# a pattern rule is not searched for a phony target, so each job depends on a phony one instead
+formal-%: formal-force
 	@mkdir -p $(BUILD)/formal
-	@set -e; for job in $(FORMAL_JOBS); do \
-	  file=$${job%%:*}; task=$${job##*:}; \
-	  echo "formal $$file $$task"; \
-	  (cd formal && TMPDIR=/tmp sby -f $$file.sby $$task -d $(abspath $(BUILD))/formal/$${file}_$$task > $(abspath $(BUILD))/formal/$${file}_$$task.log 2>&1) || \
-	    { tail -n 20 $(BUILD)/formal/$${file}_$$task.log; exit 1; }; \
-	  grep -h "summary: Elapsed clock\|DONE" $(BUILD)/formal/$${file}_$$task.log; \
-	done
+	@file=$(word 1,$(subst ., ,$*)); task=$(word 2,$(subst ., ,$*)); dir=$(abspath $(BUILD))/formal/$*; \
+	  rm -rf $$dir $(BUILD)/formal/$*.result; start=$$(date +%s); \
+	  (cd formal && TMPDIR=/tmp timeout $(FORMAL_LIMIT) sby -f $$file.sby $$task -d $$dir) >$$dir.log 2>&1; \
+	  rc=$$?; status=$$(cat $$dir/status 2>/dev/null | cut -d' ' -f1); took=$$(($$(date +%s) - start)); \
+	  [ $$rc -eq 124 ] && status="TIMEOUT (wall clock)"; \
+	  echo "formal $$file $$task: $${status:-no status} in $${took}s" | tee $(BUILD)/formal/$*.result; \
+	  [ $$rc -eq 0 ] && [ "$$status" = PASS ] || { tail -n 20 $$dir.log; exit 1; }
+
+formal-force:
+
 include dv/coverage/coverage.mk

@@ -32,7 +32,8 @@ watchdog.
        blocking between slices, at 16 and 2 slices. Random drains, holds and flips under traffic with the
        hold queues in place: table, mask and hold-bound counts against the model, order per port and
        bucket, no request at a new slice while one of its bucket is left in another, a full hold queue
-       stalling only ports whose next request is for it, the room that each slice sees per port, a slice's
+       stalling only ports whose next request is for it, lookups answered one cycle late from the table of
+       the lookup cycle, the room that each slice sees per port with its response register, a slice's
        responses to other ports flowing while one port's ready stays low, requests after a flip waiting at
        their lookup and counted when they get their route, a flipped bucket under lookups from every port
        in every cycle while its queue stays full, and the cases ``dr6_hold_departure_count``,
@@ -58,7 +59,10 @@ watchdog.
        emptied, fills, ECC re-runs, draining write hits and misses, later write-throughs merged into a
        waiting entry, walker slots under traffic with their write-backs, filters, replays and unit lock,
        walker slots over fully dirty sets while draining writes wait for entries (the writes must be given
-       entries that the waiting slot still lacks)
+       entries that the waiting slot still lacks, and an entry freed on the writes' turn must go to the
+       oldest waiting write), walker slots beside a line locked while the data array stands still (the
+       reserve rows and the set slots that do not cover the line pass at once, the set slot of the line
+       waits for the lock)
    * - ``unit-mshr``
      - ``idl_mshr``
      - merges, full-line writes without fetch, fetch held behind a write-back entry, downstream errors, all
@@ -88,7 +92,14 @@ watchdog.
    * - ``unit-slice``
      - ``idl_slice``
      - the slice's units together: read data, write acknowledgements, retirements, events, clamped outputs
-       while not powered
+       while not powered, walks through the control port with their filters, steal rate and write-back
+       fence, draining writes and reads, a walker slot against a full write-back buffer and a stream of
+       write-throughs, retirement marks, idle. Indirect hits back to back that fill the swap queue (every
+       one counted as SWAP and a direct hit when read again), a bucket-mask walk beside a miss entry of
+       another bucket that stays open for the whole walk (the walk ends within the bound of the
+       specification), and a fully dirty reserve row against a full write-back buffer and a stream of
+       write-throughs (its slot claims entries and the walk ends), and one port's crossbar room held low with 14 of its read hits in the slice while the other
+       seven ports read other lines, each within 60 cycles
    * - ``unit-reconfig``
      - ``idl_reconfig``
      - against models of the bucket map (random flip delay, four hold queues), the slices (walks, miss entry
@@ -96,25 +107,29 @@ watchdog.
        counts per period, policy decisions at exact thresholds and ties, step order of every power-down,
        power-up, return and move, flip targets, accepted and refused commands and walks, Q-channel
        handshakes, interrupt causes, at 16 and 2 slices
-       while not powered, walks through the control port with their filters, steal rate and write-back
-       fence, draining writes and reads, a walker slot against a full write-back buffer and a stream of
-       write-throughs, retirement marks, idle
    * - ``unit-rsv_store``
      - ``idl_rsv_store``, ``idl_rsv_store_walk``
      - every reserve-row outcome against a model of the normal sets and reserve rows: direct and indirect
        hits, swap into an invalid way and with a dirty victim, a line left in reserve storage by an empty
        mask, victim moves to the lowest free entry, the LRU entry of a full row freed with its write-back,
-       reserve storage switched off and on under traffic with indirect hits while off, moves and fill steps
-       replaying under the walk unit
-       lock and behind a write of their group, walker slots with filters, drops; the reserve-row walk filter
+       reserve storage switched off and on under traffic with indirect hits while off, swaps replaying under
+       the walk unit lock and install victims leaving the cache under it, moves and fill steps replaying
+       behind a write of their group, walker slots with filters, drops; the reserve-row walk filter
        by range (both ends, empty ranges), bucket mask and reserve disable against its own bucket fold, and
        the slot's write-back counts per bank and its room in the write-back buffer and bank queues
 
 Top-level tests
 ---------------
 
-``make top-tests`` runs them on a reduced build (64 sets per slice) and, for the performance targets, on the
-full-size build. Every read's data and response, every write response and the final memory image are checked
+``make top-tests`` runs them on three builds. The performance targets run on the full-size build. Tests
+whose point needs 16 slices run on the 16-slice reduced build (64 sets per slice): the policy, the many power
+rounds, the response path of every slice under load, the downstream outstanding count of ``dr11`` and the
+known failures whose figures were measured there. The four-slice build (four slices of 64 sets, every unit
+present and the 256 buckets over the four slices, bucket b in slice b mod 4 after reset) simulates three to
+four times as many cycles per CPU second, and the tests that have passed on it run there. The other tests
+stay on the 16-slice build until they have been run on it. ``hitclass_normal`` failed there (a write
+predicted as a direct hit was counted as an indirect hit) and stays on 16 slices. A test registers the build it needs (``IDL_TEST`` with ``true``, ``false`` or ``any``), and a
+test that names slices takes the slice of the same order in the build it runs on (``scaled_slice``). Every read's data and response, every write response and the final memory image are checked
 against the reference model, and every transaction against the completion bound. Every test starts from a
 random state of every flop and RAM. A test listed in ``dv/known_failures.txt`` still runs and is reported.
 
@@ -127,6 +142,24 @@ written line back, running a clean walk of every slice in service and comparing 
 model. After a walk, memory must hold the latest data of every covered line that was not written since the
 walk started, and serialized reads, counted in ``EVENT[s][MISS]``, must hit after a clean and miss after a
 clean and invalidate.
+The reference model applies the ordering table of the specification. A read may return, per byte, the value of
+any write not yet ordered before it. Once a read's last R beat has arrived, a read of the same line whose
+address handshake comes later, and a later read of the same port and ID whenever it starts, must show every
+write that the earlier read was seen to return, whole or behind a write that may follow it. The completion bound is checked in the cycle each transaction completes, and a
+transaction still open is checked every 64 cycles. It counts from the address handshake (the last W beat of
+a write), or from the end of tag initialization after a reset, taken as the cycle after the last
+``SLICE_STATUS`` read that did not show it.
+
+Each downstream memory model answers after 150 to 300 cycles and asserts each ready at least one cycle in two.
+It answers the requests of one ID in issue order and applies writes in the order of their W beats, and it
+fails a test on a request that reuses an outstanding ID or addresses a line with a request outstanding. A write
+without every strobe is accepted only as a write-through that the specification names: of a bucket that a
+command drained (every bucket once the policy was enabled), of a line written by a partition whose allocation
+mask was empty at some time, or of a line whose fetch was answered with an error. It may strobe only bytes
+that an upstream write wrote. ``mem_model_same_id_order`` runs a memory model alone with same-ID writes and
+reads, and ``harness_checks_reject`` gives the model and harness a stale read, a completion one cycle past the
+bound and a write-back missing a strobe, each of which must be rejected.
+
 Data errors are injected as bit flips in the stored codewords. The testbench module ``idl_tb_ecc_inject``
 (``dv/tb/``) is bound into every data array and exports the DPI function ``idl_inject_error``, which flips bits
 of one line through the ``flip_bits`` function of the bank's RAM model. A flip stays until the line is written
@@ -230,6 +263,13 @@ again and travels with a move. The unit testbench of the data array uses the sam
        each port's own word now and then, into the first 1,200 cycles of a power-down walk with memory
        answering in 300 cycles: completion bound on every transaction, read data and atomic results against
        the reference model
+   * - ``drain_write_update_hits``
+     - during the cleaning walk of a move, a full-line write to a dirty line and a partial write to a clean
+       line of the draining bucket, each followed by a read: every access hits in the old slice, reads return
+       the writes, memory holds them after the move
+   * - ``drain_invalidating_walk``
+     - the handoff counterexample without the invalidating walk: lines cached in slice 0, the bucket moved to
+       slice 1, written there and moved back, after which every read misses in slice 0
    * - ``reset_mid_power_down``, ``reset_mid_power_up``
      - global reset at each step of a power sequence, with an access in the first cycle after it
    * - ``walk_clean_range``, ``walk_clean_inv_range``, ``walk_bucket_mask``, ``walk_whole_slice``
@@ -266,6 +306,22 @@ again and travels with a move. The unit testbench of the data array uses the sam
      - ``RSV_ENABLE`` set and cleared per slice under traffic on eight ports: no victim moves and no indirect
        hit while off from reset, both once on, indirect hits on the lines left in reserve rows until the
        reserve disable walk and none after it, then clean walks and the memory image
+   * - ``drain_full_miss_background``
+     - review row DP-1: a power-down of a fully dirty slice while the other 15 slices miss at the rate their
+       miss entries allow (eight ports keeping 64 four-line reads and writes of new lines outstanding each)
+       with memory answering at its 300-cycle maximum; the drain against the scaled target 3 budget and the
+       memory image
+   * - ``dp2_write_atomic_write``, ``dp2_write_read_write``
+     - review row DP-2: on a draining bucket with the memory write channel stalled, a write miss of line X,
+       then an AtomicStore ADD (or a read) of X whose fetch waits behind the write-through, then a write of
+       X on the first write's ID; read data, memory's copy of X and the model
+   * - ``rsp_port_stall_reads``
+     - one port holding ``rready`` low with 64 reads of one slice outstanding while the other seven ports read
+       hits, misses and the same lines in that slice; every read of the other ports within the completion
+       bound
+   * - ``walk_busy_set_bound``
+     - a clean walk of a slice while four ports keep misses to new lines of one set installing; the
+       specification states no bound for a walk, so the walk is held to the scaled target 3 drain budget
    * - ``power_down_full_reserve``
      - power-down under traffic of a slice whose normal and reserve storage hold only dirty lines, then the
        memory image; the drain time is printed and is compared with target 3 only on the full-size build
@@ -273,17 +329,32 @@ again and travels with a move. The unit testbench of the data array uses the sam
 Formal proofs
 -------------
 
-``make formal`` runs the SymbiYosys jobs in ``formal/``. Each job wraps units in a harness whose inputs are
-free apart from the stated assumptions, and the target fails if any proof fails or ends undecided. The proofs
-run at two slices and the full bucket count of 256. The bucket count is a package constant, so it is not
-reduced; instead every request carries only its bucket, port and a tag bit, and the data, mask and address
-fields are held at zero, so that the storage for them drops out of the model. A property of one bucket is
-checked for a watched bucket chosen by a parameter. The bucket map is proven for buckets 0 and 1 (one of
-each home slice) and 255, and the handoff job runs for bucket 1. The per-bucket logic is one generate
-loop, so the other buckets differ only in their index.
+``make formal`` runs the SymbiYosys jobs in ``formal/``, each as a make target of its own
+(``formal-FILE.TASK``), so that ``make -j`` runs them side by side. Each job wraps units in a harness whose
+inputs are free apart from the stated assumptions. A job passes only when the tool reports PASS: a failed
+assertion, an undecided induction, a cover point not reached, a tool error or a time-out fails it. Every job
+has a time-out of 600 s in its ``.sby`` file and a wall-clock limit of ``FORMAL_LIMIT`` (660 s) in the
+Makefile. CI runs ``make formal``.
 
-Tag-level single placement needs the slices and is not proven. It is covered in simulation by the slice's
-own bound checkers.
+The proofs run at two slices and the full bucket count of 256. The bucket count is a package constant, so it
+is not reduced. Instead every request carries only its bucket, port and a tag bit, and the data, mask and
+address fields are held at zero, so that the storage for them drops out of the model. Neither property of
+the handoff reads data. A property of one bucket is checked for a watched bucket chosen by a parameter. The
+per-bucket logic is one generate loop, so the other buckets differ only in their index.
+
+What is not proven
+~~~~~~~~~~~~~~~~~~
+
+Single placement of a line (no line valid in two slices, or in normal and reserve storage at once, and no
+line of a bucket valid in a slice it has flipped away from) is not proven, and neither is hold-before-flip on
+a build with the slices and the memory port in it. The two-slice, four-set build (``-GNUM_SLICES=2
+-GSETS=4``) keeps eight ingress ports with their read buffers, both crossbars, 48 MSHR entries and 32
+write-back buffer entries per slice and the memory port's 4 x 256 trackers, and a complete move from reset
+needs the tag initialization walk and a drain walk before the hold. A proof of that build has not been
+attempted. No bound checker compares the tag state of two slices either, so in simulation a second copy of
+a line is seen only through the reference model's data checks. What is proven instead
+is the handoff at the request level, with the slices replaced by an abstract slice that takes requests when
+its ready input allows and retires them in any order (``handoff.sby``), and that job is bounded.
 
 Environment of the proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -297,16 +368,35 @@ Environment of the proofs
 * In the bucket map job, which has no crossbar, a routed increment never names a HELD bucket and a hold
   queue sends only after its bucket has flipped. These are the crossbar's and hold queue's own properties,
   checked in the other two jobs.
+* In the memory port job, one channel (``idl_mem_port_chan``) runs with two slices. A slice holds a request
+  until it is taken, and its line is one of four, which keeps the solver within its time. The channel
+  compares lines only for equality, so the traces still mix requests to one line with requests to others.
+  Memory answers only an ID that is outstanding, a read with its one beat, and a write only once every
+  write address sent has its data. Ready signals are free.
+* In the MSHR job every input of the file is free, the pipe's reports included.
+
+RAMs are replaced in the MSHR job by ``formal/idl_ram_1r1w_cut.sv``, whose read data is free in every cycle,
+so the proof holds whatever the arrays contain. The hold queue store keeps its behavioural model.
 
 Properties
 ~~~~~~~~~~
 
-The checkers are ``rtl/check/idl_handoff_prop.sv`` and ``rtl/check/idl_hold_queue_prop.sv``. Yosys takes a
-clocked property of one expression, so each checker holds a formal form and a concurrent SVA form of every
-property. The concurrent form is bound into the crossbar testbench for every bucket and every hold queue
-(``dv/unit/bucket_map/handoff_props.sv``), so ``make unit-bucket_map`` runs them in the simulator. In
-simulation the checker learns a request's path at the slice input from the crossbar's own record of which
-source loaded its output register; in the proof it reads the tag bit that the harness set from the table.
+The checkers are ``rtl/check/idl_handoff_prop.sv``, ``rtl/check/idl_hold_queue_prop.sv`` and
+``rtl/check/idl_mem_order_prop.sv``. Yosys takes a clocked property of one expression, so each checker holds
+a formal form and a concurrent SVA form of every property, both over the same reference counters. The
+concurrent forms run in the simulator: ``idl_handoff_chk`` binds a handoff checker into ``idl_top`` for
+each of 20 buckets (the 16 whose home is slice 9, which the power tests move, and buckets 0, 1, 254 and 255;
+all 256 made the harness some 70% slower), ``idl_mem_order_chk`` binds one memory order checker per downstream port into
+``idl_mem_port``, so every top-level test and ``unit-mem_port`` run them, and
+``dv/unit/bucket_map/handoff_props.sv`` binds the handoff and hold queue checkers into the crossbar
+testbench of ``unit-bucket_map``. In simulation the handoff checker learns a request's path at the slice
+input from the crossbar's own record of which source loaded its output register. In the proof it reads the
+tag bit that the harness set from the table.
+
+Hold-before-flip is stated as the specification states the flip (Bucket handoff, Counting): a flip needs a
+zero in-flight counter, and the return to NORMAL, which frees the hold queue, needs an empty queue and a zero
+hold-bound count. A flip with requests still in the hold queue is the specified behaviour, because the queue
+drains to the new slice after the flip.
 
 .. list-table::
    :header-rows: 1
@@ -326,7 +416,7 @@ source loaded its output register; in the proof it reads the tag bit that the ha
    * - ``bound_count_exact``, ``bound_only_while_held``, ``held_owns_queue``
      - the hold-bound count of the bucket's queue equals the requests between a lookup that saw HELD and the
        new slice's input; the bucket owns a queue exactly while HELD, and has no such requests otherwise,
-       so a queue is freed only when they are zero
+       so the queue is freed only when it is empty and the hold-bound count is zero
    * - ``one_slice_at_a_time``
      - a slice takes a request of the bucket only while no other slice holds one unretired (order per
        bucket across the move)
@@ -335,20 +425,42 @@ source loaded its output register; in the proof it reads the tag bit that the ha
        the old slice takes none after the flip
    * - ``hold_leaves_after_flip``, ``direct_before_flip``
      - a hold queue sends only after the flip, and no routed request is left in the crossbar after it
+   * - ``flip_within_bound``
+     - a HELD bucket with nothing in flight flips within 8 cycles, whatever the other held buckets do: the
+       counter pipeline and the settle time take up to four cycles, and three other queues can flip ahead
+       of it, none twice in that time
    * - ``traced_leaves_in_order``, ``pop_only_when_stored``, ``stored_within_depth``,
        ``empty_when_nothing_stored``, ``traced_within_stored``
      - a traced request, any one chosen at its push, leaves its hold queue unchanged exactly when every
        request pushed before it has left, so nothing is lost, duplicated or reordered
    * - ``leaves_only_after_flip``, ``offers_head_after_flip``
      - a hold queue offers its head only after the flip, and within one cycle of it
+   * - ``read_waits_for_line``, ``write_waits_for_line``
+     - a read or write address is sent downstream only while no request to the same line is outstanding
+       (between its address and its response), so memory sees the requests to a line one at a time
+   * - ``read_id_free``, ``write_id_free``, ``one_request_per_line_and_id``
+     - every outstanding request has an ID of its own, and a read and a write sent in one cycle differ in
+       line and ID
+   * - ``final_index_in_range``, ``answer_index_in_range``, ``present_index_in_range``
+     - a read of the MSHR file's storage names one of its 48 entries
+
+The memory port properties check the rules of Downstream AXI behaviour in the specification, under which a
+request to a line waits until the older request to that line has been answered, and are proven against the
+present memory port. The revised plan lets a write follow an older write of its line at once on the same
+AWID, which ``write_waits_for_line`` would refuse; that change is not in the RTL, and the property will
+need the same change when it is. The order in which requests of one line are taken from the slices is not
+checked against the order in which they are sent.
 
 The bucket map job states ``counter_exact``, ``flip_with_nothing_in_flight`` and ``held_owns_queue`` of
 the bound checker ``idl_bucket_map_chk`` in the formal form, and that checker runs in every simulation. The
 hold queue job's lemmas read the queue's internals and have no simulation form beyond the checker's
-``queue_count``.
+``queue_count``. The MSHR job's properties exist only in the proof. They show that the fill buffer flags
+are never loaded for an index past the last entry, which makes mutant ``mshr-6`` equivalent.
 
 Jobs
 ~~~~
+
+Run times were measured one or two jobs at a time on the shared eight-core machine, under a load of about 20.
 
 .. list-table::
    :header-rows: 1
@@ -363,26 +475,53 @@ Jobs
      - every property of ``idl_hold_queue_prop``, with the queue's count, pointers and the traced request's
        place in the head register or store as lemmas
      - k-induction, smtbmc with yices, depth 8
-     - unbounded proof, 4 s
+     - unbounded proof, 7 s
    * - ``bucket_map.sby``, tasks ``prove_0``, ``prove_1``, ``prove_255``
      - ``idl_bucket_map``
      - ``counter_exact`` against the raw events, a flip only with every event of the bucket counted and the
        count zero, a flip only while HELD, a HELD bucket owning exactly one queue
      - k-induction, smtbmc with boolector, depth 6
-     - unbounded proof for buckets 0, 1 and 255, about 70 s each
+     - unbounded proof for buckets 0, 1 and 255, 70 to 150 s each
    * - ``handoff.sby``, task ``bmc_1``
      - ``idl_bucket_map``, ``idl_xbar_req``, four ``idl_hold_queue``
      - every property of ``idl_handoff_prop`` and ``idl_hold_queue_prop``
      - bounded, abc bmc3, 10 cycles from reset
-     - no failure in 10 cycles, 4 to 5 minutes
+     - no failure in 10 cycles, 344 s
+   * - ``handoff.sby``, task ``cover_1``
+     - as ``bmc_1``
+     - ``move_complete``: bucket 1 drains, is held, flips and its first request reaches the other slice
+     - cover, smtbmc with yices, up to 16 cycles
+     - reached at cycle 9, 162 to 203 s
+   * - ``mem_chan.sby``, task ``bmc``
+     - ``idl_mem_port_chan`` with two slices
+     - every property of ``idl_mem_order_prop``
+     - bounded, abc bmc3, 13 cycles from reset
+     - no failure in 13 cycles, 281 s
+   * - ``mem_chan.sby``, task ``cover``
+     - as ``bmc``
+     - ``line_reissued``: a write to a line is sent after an earlier request to that line was answered
+     - cover, smtbmc with yices, up to 16 cycles
+     - reached at cycle 12, 82 s
+   * - ``mshr_index.sby``, task ``prove``
+     - ``idl_mshr`` at 48 entries, with ``idl_atomic``
+     - the three index properties
+     - k-induction, smtbmc with yices, depth 2
+     - unbounded proof, 40 to 83 s
 
-``make formal`` takes about 8 minutes. The tasks ``bmc_0`` and ``bmc_255`` of the handoff job watch
-buckets 0 and 255 and also pass, in 4 to 6 minutes each, but are left out of the target to keep it within 15
-minutes. The handoff job is bounded. By the pipeline depths, ten cycles from reset reach a flip at cycle 6 followed
-by departures from the hold queue, or a flip at cycle 9 after a request routed to the old slice has retired,
-but not both in one trace, and not the return to NORMAL. Deeper runs took longer than the five minutes
-allowed for one job. Beyond ten cycles the handoff properties are shown only by simulation, and in part by
-the unbounded bucket map and hold queue proofs.
+The handoff job is bounded. Ten cycles from reset reach a complete move of bucket 1 without a walk (drain,
+hold, flip and the first request at the new slice, at cycle 9 in the cover trace), a flip at cycle 6
+followed by departures from the hold queue, or a flip at cycle 9 after a request routed to the old slice
+has retired, but not the return to NORMAL, and not a move after traffic has filled the queues. Earlier runs
+deeper than ten cycles took longer than five minutes. Ten cycles leave too little time for a held bucket to
+wait behind three others, so ``flip_within_bound`` is shown mainly by simulation (``unit-bucket_map`` and
+the top-level tests), and so are the other handoff properties beyond ten cycles, in part backed by the
+unbounded bucket map and hold queue proofs. An unbounded proof of ``flip_within_bound`` on the bucket map
+alone did not finish: with a bound of seven cycles, k-induction at depth 6 found an induction
+counterexample that flips on the eighth, which set the bound at eight, and with eight, PDR had not finished
+at a 400 s time-out. The tasks ``bmc_0`` and ``bmc_255`` watch buckets 0 and 255
+and are left out of the target. The memory port job is bounded as well. Its depth of 13 cycles covers two
+requests to one line one after the other, the second sent after the first was answered, as the cover trace
+shows.
 
 Cover points
 ------------
@@ -395,20 +534,32 @@ Line and branch coverage
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make coverage`` measures line and branch coverage of the RTL with Verilator, because the simulator of the
-other targets counts neither. The reduced top-level harness (16 slices of 64 sets) and the unit testbenches
-named in ``COV_UNITS`` are built with line coverage and user cover points in ``build/cov``, with assertions
-on. The reduced top-level tests named in ``COV_TOP_TESTS`` and every recipe of the listed units are run,
-and their counts are merged into one file. The unit testbenches keep their own cover point checks, so a
-unit scenario that is not reached fails the target as it fails ``make test``.
+other targets counts neither. The measured top-level build is the four-slice build (``NUM_SLICES=4``,
+``SETS=64``), which holds every unit of the full design with the 256 buckets over four slices. Verilator
+counts each module once, summed over its instances, so this build counts the same lines as the full size,
+where the counters of 16 slices made too much C++ to compile. It and the unit testbenches named in
+``COV_UNITS`` are built with line coverage and user cover points in ``build/cov``, with assertions on. The
+top-level tests named in ``COV_TOP_TESTS`` and every recipe of the listed units are run, and their counts are
+merged into one file. The bucket map's unit testbench is not built for coverage, because Verilator took over
+27 minutes to compile it. Its RTL is counted through the top-level tests.
+
+The cover points are the ``cover property`` statements of the bound checkers and the named scenarios of the
+unit testbenches. The summary lists every checker cover point with its count, hit or not reached. A unit
+testbench fails unless each of its own scenarios was reached, so a unit run that passes has hit all of them,
+and the summary names every unit run that did not pass.
 
 Only files under ``rtl/`` are counted. A line is covered when the merged count of its statement is not
 zero. A branch is one arm of an ``if``, ``else``, case item or conditional operator, and is covered when
 that arm was taken, in any instance of its module. The target fails when either total is below 90%, when a
-tool is missing, when a unit recipe does not build or fails, when a listed top-level test leaves no
-counts (a test stopped at its CPU limit writes none), or when a file of the design's file list that holds
-procedural code or assignments has no counts at all. A top-level test that fails its checks still counts.
-The summary in ``build/cov/summary.txt`` gives lines and branches per file and in total, the lines that
-each exclusion removed, and the checkers' cover points that no test reached.
+tool is missing, when a unit recipe does not build or fails, when a listed top-level test leaves no counts
+(a test stopped at its CPU limit writes none) or does not pass, when a line of the coverage data does not
+parse, or when a file of the design's file list that holds procedural code has no counts at all. Verilator
+counts procedural code only, so a file of continuous assignments and instances (``rtl/idl_top.sv``,
+``rtl/reconfig/idl_reconfig.sv``) holds no points, and the summary lists it as such. A unit recipe or
+top-level test that fails does not stop the other runs. Its counts up to the failure are merged, and the
+summary names it and fails the target. The summary in ``build/cov/summary.txt`` names the measured build
+and gives lines and branches per file and in total, the lines that each exclusion removed, the unit runs
+and the cover points.
 
 Exclusions are listed in ``dv/coverage/exclude.txt``, one rule per line, as a file pattern with an optional
 line range followed by its reason. The rules are these:
@@ -422,3 +573,50 @@ line range followed by its reason. The rules are these:
 
 Every other line of a design module counts. A new exclusion needs a reason that an engineer can check.
 Because the line ranges follow the files, a change to a wrapper's functions must move its rule too.
+
+Layout and gate-level checks
+----------------------------
+
+``make pnr`` places and routes units of the fabric alone on ASAP7, each synthesized from the RTL with the
+RAM wrappers on the platform's macros (``IDL_RAM_MACROS``). All blocks share ``pnr/config.mk``, which takes
+the unit as ``BLOCK``, and ``pnr/idl.sdc``. A unit whose size follows the slice count is built at a
+reduced count. ``make pnr-BLOCK`` runs one block, and ``make pnr`` runs them in turn and prints the table
+of ``pnr/summary.py``.
+
+============== ====================== ================================================
+Block          Top and parameters     Macros
+============== ====================== ================================================
+``hold_queue`` ``idl_hold_queue``     ``fakeregfile_32x46``
+``reconfig``   ``idl_reconfig``,      none
+               ``NUM_SLICES`` 4
+``regs``       ``idl_regs``           none
+``bucket_map`` ``idl_bucket_map``,    none
+               ``NUM_SLICES`` 4
+``ingress``    ``idl_ingress``        ``fakeregfile_64x64``
+``xbar_rsp``   ``idl_xbar_rsp``,      none
+               ``NUM_SLICES`` 2
+``xbar_req``   ``idl_xbar_req``,      none
+               ``NUM_SLICES`` 2
+============== ====================== ================================================
+
+The clock is 1,875 ps at both corners (``WC`` and ``BC``). Every port but the clock has a latest delay of
+20% of the period for setup and an earliest delay of 5% for hold, on inputs as arrival and on outputs as
+the time that the outside holds the value. The reset is a false path until the clock tree step, because
+its buffer tree is built at placement, and is timed from then on. A hook of the final report writes the
+worst setup and hold slack of each corner and counts the signal nets of two pins or more and those of them
+that have wires.
+
+A block passes when every such net is routed, the router reports no DRC violation, the setup and hold
+slack of both corners is not negative, and the equivalence check proves the routed netlist
+(``6_final.v``) equal to the RTL of the block. The summary fails on a missing report or section, a line
+of the slack and net report that it cannot read, and any figure out of these limits.
+
+Gate-level tests run the synthesized netlist of the whole design at two slices of four sets, with all
+RAMs on macros, synthesized from the same config and SDC (block ``top``). The cells are simulated by
+models without delays written from their Liberty files, and the macros by the project's models in
+``rtl/common``. ``make gl-test`` builds the C++ harness on the netlist and runs one top-level test
+(``smoke`` unless ``GL_TEST`` names another), checked against the reference model as at RTL. Tests that
+inject data errors cannot run on the netlist, since it has no data array to reach. ``make x-reset`` starts
+every register of the netlist unknown, holds reset for 16 cycles with the inputs idle, and fails if any
+ready or valid, ``qreqn``, ``qactive``, ``irq`` or APB output is unknown from the first clock edge in reset
+until 256 cycles after it, or if a port offers a transfer while reset is held.

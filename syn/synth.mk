@@ -5,6 +5,12 @@ SYNTH_SDC := syn/idl.sdc
 SYNTH_FILES := rtl/idl_top.f
 SYNTH_THREADS ?= 2
 
+# Endpoints to leave untimed in one run, as pin or port names of the netlist. Where one path is out of
+# reach, synthesis relaxes the whole clock and the paths behind it show late too; a second run with that
+# path's endpoint cut shows which of them fail on their own. The product constraints never hold a cut.
+SYNTH_CUT ?=
+SYNTH_CUT_SUFFIX := $(if $(strip $(SYNTH_CUT)),_cut)
+
 # full-size units; the top with these as black boxes holds the Q-channel controllers and the glue
 SYNTH_UNITS := idl_ingress idl_bucket_map idl_xbar_req idl_xbar_rsp idl_slice idl_mem_port idl_regs
 
@@ -29,14 +35,14 @@ SYNTH_JOINED_UNITS := $(filter-out idl_slice,$(SYNTH_UNITS))
 
 .PHONY: synth-joined
 synth-joined: synth-check-flow
-	@mkdir -p $(SYNTH_DIR)/joined
-	$(call SYNTH_RUN,$(SYNTH_DIR)/joined,$(TOP),$(SYNTH_JOINED_UNITS),idl_slice)
-	$(call SYNTH_REPORT,$(SYNTH_DIR)/joined,$(TOP),$(SYNTH_JOINED_UNITS))
+	@mkdir -p $(SYNTH_DIR)/joined$(SYNTH_CUT_SUFFIX)
+	$(call SYNTH_RUN,$(SYNTH_DIR)/joined$(SYNTH_CUT_SUFFIX),$(TOP),$(SYNTH_JOINED_UNITS),idl_slice)
+	$(call SYNTH_REPORT,$(SYNTH_DIR)/joined$(SYNTH_CUT_SUFFIX),$(TOP),$(SYNTH_JOINED_UNITS))
 
 # the whole design with two full-size slices and every unit kept, so that the paths between the
 # slices and their neighbours are timed whole, with crossbars and memory port sized for two slices
 .PHONY: synth-two-slices
 synth-two-slices: synth-check-flow
-	@mkdir -p $(SYNTH_DIR)/two_slices
-	$(call SYNTH_RUN,$(SYNTH_DIR)/two_slices,$(TOP),$(SYNTH_UNITS),,NUM_SLICES=2)
-	$(call SYNTH_REPORT,$(SYNTH_DIR)/two_slices,$(TOP),$(SYNTH_UNITS),two slices of full size)
+	@mkdir -p $(SYNTH_DIR)/two_slices$(SYNTH_CUT_SUFFIX)
+	$(call SYNTH_RUN,$(SYNTH_DIR)/two_slices$(SYNTH_CUT_SUFFIX),$(TOP),$(SYNTH_UNITS),,NUM_SLICES=2)
+	$(call SYNTH_REPORT,$(SYNTH_DIR)/two_slices$(SYNTH_CUT_SUFFIX),$(TOP),$(SYNTH_UNITS),two slices of full size)

@@ -1,0 +1,496 @@
+Implementation results
+======================
+
+RAM macros
+----------
+
+Every RAM wrapper instance of more than 4,096 bits is built from the platform's SRAM macros
+(``fakeram7``, one port without a write mask) or register file macros (``fakeregfile``, one read and one
+write port) when ``IDL_RAM_MACROS`` is defined, as synthesis does. The wrapper picks, among the macros of
+its kind, the one whose tiles take the least placement area with a 2 um halo, and tiles the array in rows
+of macros selected by the upper address bits. Smaller arrays stay in flip-flops. Simulation uses the
+behavioural model of each wrapper, which loses its contents over a slice power cycle. Every model has the
+simulation-only function ``flip_bits(addr, mask)``, which XORs ``mask`` into the stored word.
+``make unit-ram`` runs the wrappers of the design's sizes against a reference, as behavioural models and
+as macro tiles with the macro models of ``rtl/common``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - array
+     - words x bits
+     - macro
+     - macros per slice
+   * - data array, two banks
+     - 8,192 x 576 each
+     - ``fakeram7_2048x39``, 4 x 15 per bank
+     - 120
+   * - tag rows
+     - 1,024 x 419
+     - ``fakeregfile_128x64``, 8 x 7
+     - 56
+   * - reserve tag rows, one per fellow group
+     - 256 x 591
+     - ``fakeregfile_128x64``, 2 x 10
+     - 20
+   * - MSHR write overlay and memory line
+     - 48 x 576, 48 x 512
+     - ``fakeregfile_64x64``, 9 and 8
+     - 17
+   * - MSHR atomic operands and results
+     - 48 x 271, 48 x 288
+     - ``fakeregfile_64x64``, 5 and 5
+     - 10
+   * - write-back buffer allocation and eviction lines
+     - 32 x 576, 32 x 512
+     - ``fakeregfile_32x46``, 13 and 12
+     - 25
+
+A slice holds 248 macros. Outside the slices each ingress port's read data buffer (64 x 512) takes 8
+``fakeregfile_64x64``, 64 in all, and each of the four hold queues (16 x 662) takes 15
+``fakeregfile_32x46``, 60 in all. The design holds 4,092 macros. These counts are those of the
+synthesized netlists of ``make synth``.
+
+
+
+Synthesis
+---------
+
+Synthesis runs for the ASAP7 platform at its slow corner with the 533 MHz clock of ``syn/idl.sdc``. Every
+block port has a fifth of the period outside it. Slack is the synthesis estimate, which adds wires, the
+clock tree and port buffers to the netlist. Synthesis gives spare time back as area, so a met clock shows as a
+slack of a few picoseconds.
+
+Paths between units
+~~~~~~~~~~~~~~~~~~~
+
+``make synth-joined`` synthesizes the full-size top with every unit but the slices kept, each slice as a
+black box whose pins are timed by a default guess (outputs valid at 40% of the period, inputs due at 60%).
+``make synth-two-slices`` synthesizes the whole design with two full-size slices and every unit kept. Both
+ran on the RTL of this round's unit borders (the bucket lookup over two cycles, the slice response
+registered at the response crossbar, the hold-queue pop and the register block's outputs from flops), before
+the per-port read response slots and the two drain walks were merged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - cells
+     - flip-flops
+     - macros
+     - whole design
+     - make target
+   * - full size, slices as boxes
+     - 2,327,293
+     - 563,850
+     - 124
+     - missed by 374 ps
+     - ``make synth-joined``
+   * - full size, slices as boxes, usage counters cut
+     -
+     -
+     -
+     - missed by 268 ps
+     - ``make synth-joined SYNTH_CUT='u_reconfig.u_usage.*'``
+   * - two slices, all kept
+     - 1,974,441
+     - 456,715
+     - 620
+     - missed by 707 ps
+     - ``make synth-two-slices``
+
+In both runs the latest path of the whole is a counter of the policy's usage block
+(``u_reconfig.u_usage.usage_current`` to ``usage_last``), which meets the clock by some 830 ps when that
+block is synthesized alone. Once one path is out of reach, synthesis relaxes the whole clock, so the list of
+failing paths is built in three steps: the whole-design figure names the latest path, the estimate's worst
+paths of each module are counted per module, and the run is repeated with the latest path's endpoints cut
+(``SYNTH_CUT``), which gives the next path of the whole. With the usage counters cut, the next path is the
+write gather of ingress port 6 (``u_wr_gather.u_aw_queue.head[2]`` to ``cur_addr[42]``), and every module's
+estimate is within 23 ps of the clock. The ideal-clock endpoint list of the timer repairs no nets and
+overstates unbuffered wide nets by up to 1,450 ps, so it is not used.
+
+The estimate per unit within these runs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - cell area (um2)
+     - flip-flops
+     - macros
+     - worst slack (ps), ``make synth-joined``
+     - worst slack (ps), ``make synth-two-slices``
+   * - ``idl_bucket_map``
+     - 101,770
+     - 10,943
+     - 7,912
+     - 0
+     - +7.2
+     - -9.2
+   * - ``idl_ingress`` (each of 8)
+     - about 77,000
+     - about 9,870
+     - 17,472
+     - 8
+     - -13.3 to -17.0
+     - -12.4 to -14.7
+   * - ``idl_xbar_req``
+     - 343,446
+     - 46,204
+     - 82,004
+     - 0
+     - +1.4
+     - -1.5
+   * - ``idl_xbar_rsp``
+     - 470,203
+     - 71,732
+     - 149,176
+     - 0
+     - -11.1
+     - -12.9
+   * - ``idl_mem_port``
+     - 721,442
+     - 94,687
+     - 169,938
+     - 0
+     - -14.6
+     - -22.8
+   * - ``idl_regs``
+     - 30,294
+     - 3,605
+     - 6,007
+     - 0
+     - -5.1
+     - -3.6
+   * - top's own logic
+     - 42,829
+     - 5,242
+     - 9,037
+     - 60
+     - -9.4
+     -
+   * - ``idl_slice`` (two slices)
+     - 334,080 and 335,994
+     - 43,360 and 43,531
+     - 74,255 each
+     - 248 each
+     - boxed
+     - +18.3 and +35.5
+
+The 20 worst estimate paths of ``make synth-joined`` lie between -17.0 and -14.2 ps. Eighteen run from an
+ingress port's registered request (``out_req_q``) to its output ``line_req.req``, which the request
+crossbar's ready reaches at about 1,295 ps and the ingress takes deep into its logic. The other two are the
+memory port's ``mem_write_error`` (-14.6 ps) and ``mem_error_valid`` (-14.3 ps). In ``make
+synth-two-slices`` the list is headed by the memory port's response to a slice (``u_rsp.rsp`` to
+``rsp_out``, -22.8 ps), then the same ingress paths at -14.7 to -13.5 ps.
+
+The borders changed the flip-flops of the request crossbar from 76,616 to 82,004, of the response crossbar
+from 140,568 to 149,176, of the bucket map from 7,812 to 7,912 and of the registers from 5,927 to 6,007 (``make
+synth-joined`` before and after). No array was moved behind the RAM wrappers in this round. The data array
+bank queues, the slice's read response slots, the replay table's requests and the memory port's request
+queues and tracker lines are still flip-flops.
+
+Units alone
+~~~~~~~~~~~
+
+``make synth`` synthesizes each unit alone and the top with the units as boxes. The figures below were
+measured on the previous round's RTL and were not run again on this round's.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - places
+     - cells
+     - cell area (um2)
+     - flip-flops
+     - macros
+     - worst slack (ps)
+     - make target
+   * - ``idl_ingress``
+     - 8
+     - 77,206
+     - 9,858
+     - 17,472
+     - 8
+     - +10
+     - ``make synth-idl_ingress``
+   * - ``idl_bucket_map``
+     - 1
+     - 79,029
+     - 9,261
+     - 7,812
+     - 0
+     - +25
+     - ``make synth-idl_bucket_map``
+   * - ``idl_xbar_req``
+     - 1
+     - 320,263
+     - 43,036
+     - 76,632
+     - 0
+     - +2
+     - ``make synth-idl_xbar_req``
+   * - ``idl_xbar_rsp``
+     - 1
+     - 405,124
+     - 63,628
+     - 140,568
+     - 0
+     - +59
+     - ``make synth-idl_xbar_rsp``
+   * - ``idl_slice``
+     - 16
+     - 331,668
+     - 43,213
+     - 74,236
+     - 248
+     - +27
+     - ``make synth-idl_slice``
+   * - ``idl_mem_port``
+     - 1
+     - 733,659
+     - 95,090
+     - 169,949
+     - 0
+     - +7
+     - ``make synth-idl_mem_port``
+   * - ``idl_regs``
+     - 1
+     - 29,280
+     - 3,467
+     - 5,927
+     - 0
+     - +7
+     - ``make synth-idl_regs``
+   * - top with the units as boxes
+     - 1
+     - 41,497
+     - 5,159
+     - 9,033
+     - 60
+     - +3
+     - ``make synth-top``
+   * - whole design
+     -
+     - 7,533,188
+     - 989,910
+     - 1,737,473
+     - 4,092
+     -
+     - ``make synth`` (sum)
+
+The whole design row adds up each unit times its places. The slice's one latch is that of its clock gate.
+The macros of a slice take 431,629 um2, those of all 16 slices 6.91 mm2, and the design's 6.93 mm2.
+
+Every block meets the clock alone. The top's closest path, +3 ps, is the policy scan of the
+reconfiguration controller: from the registered usage read (``u_reconfig.u_usage.read_count``) through the
+scaling by 100, written as three shifted copies added up, into ``stage_a_scaled``. Synthesis builds the sum
+as a ripple chain of 27 full adders and two majority cells, 33 cells in all. The same path missed by 17 ps
+in a run before the Q-channel controller's stopped flag got its own flop, a change that does not touch it,
+so it is within the spread of synthesis. The closest paths of the units are these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - start
+     - end
+     - cells
+     - slack (ps)
+   * - ``idl_xbar_req``
+     - a port queue head (``g_port[4].g_queue[4].u_queue.head``)
+     - output ``hold_depart[0]``
+     - 26
+     - +2
+   * - ``idl_mem_port``
+     - ``g_port[1].u_chan.b_id_q[6]``
+     - ``g_port[1].u_chan.u_track.alloc_idx[0]``
+     - 29
+     - +7
+   * - ``idl_regs``
+     - input ``events[13].pulse[7]``
+     - ``u_status.event_count[735]``
+     - 42
+     - +7
+   * - ``idl_ingress``
+     - input ``line_rsp.rsp[520]``
+     - ``u_rdb.next_valid[50]``
+     - 23
+     - +10
+   * - ``idl_bucket_map``
+     - input ``lookup_bucket[11]``
+     - output ``lookup_slice[6]``
+     - 12
+     - +25
+   * - ``idl_slice``
+     - a data array bank's macro row of the last read (``u_data_array.gen_bank[0].u_bank.u_ram.g_store.read_row[0]``)
+     - write data of a data array macro (``...g_row[0].g_col[3].g_kind.u_macro/wd_in[28]``)
+     - 34
+     - +27
+   * - ``idl_xbar_rsp``
+     - a slice queue count (``g_slice[4].g_queue[4].u_queue.count[0]``)
+     - ``out_rsp[4][211]``
+     - 17
+     - +59
+
+The slice's closest output is ``line_rsp.rsp``, which leaves the slice 1,037 ps after the clock edge (from
+``reset_chain[1]`` through 21 cells, +38 ps against its budget).
+
+
+Layout
+------
+
+``make pnr`` places and routes each block alone for ASAP7 from one configuration (``pnr/config.mk``, chosen by
+``BLOCK``) and one SDC (``pnr/idl.sdc``), at 1,875 ps at the slow (WC) and fast (BC) corners, with the RAM
+wrappers on the platform's macros. Every port but the clock has a maximum delay of 20% and a minimum of 5% of the
+period outside the block. The reset is a false path until the clock tree step, and timed from then on. Each
+block is then proved equal to its RTL by the equivalence checker, and ``pnr/summary.py`` reads the reports and
+fails on a missing report or section, an unparsed line, a net left unrouted, a router DRC violation or a
+negative slack. Each ``make pnr-BLOCK`` was run alone, and the summary over all seven blocks was run after them.
+Cells are standard cells after layout, with buffers and taps and without fill.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - size
+     - cells
+     - area (um2)
+     - macros (um2)
+     - utilization
+     - WC setup / hold (ps)
+     - BC setup / hold (ps)
+     - routed nets
+     - DRC
+     - equivalence
+   * - ``idl_hold_queue``
+     - one queue
+     - 4,880
+     - 316
+     - 15 (1,532)
+     - 48.2%
+     - +1,014.8 / +17.4
+     - +1,071.7 / +28.3
+     - 4,957 of 4,957
+     - 0
+     - equal
+   * - ``idl_reconfig``
+     - 4 slices
+     - 25,696
+     - 3,041
+     - 0
+     - 48.4%
+     - +178.2 / +21.2
+     - +881.6 / +27.5
+     - 26,971 of 26,971
+     - 0
+     - equal
+   * - ``idl_regs``
+     - 16 slices
+     - 37,763
+     - 4,585
+     - 0
+     - 45.9%
+     - +507.1 / +43.2
+     - +950.8 / +36.1
+     - 39,955 of 39,955
+     - 0
+     - equal
+   * - ``idl_bucket_map``
+     - 4 slices
+     - 60,629
+     - 7,541
+     - 0
+     - 45.0%
+     - +385.8 / +75.4
+     - +769.7 / +34.7
+     - 65,906 of 65,906
+     - 0
+     - equal
+   * - ``idl_ingress``
+     - one port
+     - 110,564
+     - 13,615
+     - 8 (1,873)
+     - 47.7%
+     - +178.7 / +48.3
+     - +689.6 / +33.7
+     - 108,710 of 108,710
+     - 0
+     - equal
+   * - ``idl_xbar_rsp``
+     - 2 slices
+     - 88,397
+     - 11,997
+     - 0
+     - 45.7%
+     - +781.3 / +45.2
+     - +952.0 / +29.4
+     - 86,479 of 86,479
+     - 0
+     - equal
+   * - ``idl_xbar_req``
+     - 2 slices
+     - 278,471
+     - 35,095
+     - 0
+     - 52.7%
+     - +36.6 / +37.7
+     - +670.9 / +31.5
+     - 279,836 of 279,836
+     - 0
+     - equal
+
+These layouts ran on the RTL before this round's unit borders, the per-port read response slots and the two
+drain walks were merged. The memory port (390,091 cells at two slices by the synthesis estimate) and the slice
+(343,760 cells at four sets, whose estimate misses the clock by 29 ps in the MSHR's atomic unit) have not been
+laid out.
+
+Gate-level checks
+~~~~~~~~~~~~~~~~~
+
+``make x-reset`` and ``make gl-test`` were run on the RTL before this round's merges. They use the
+synthesized netlist of ``idl_top`` with two slices of four sets and every RAM on macros (2,030,528 cells, 459,621 registers, 60 ps to spare by the synthesis estimate). In
+``make x-reset`` every register starts unknown and reset is held for 16 cycles with idle inputs. Every ready
+and valid, ``qreqn``, ``qactive``, ``irq`` and every APB output is known from the first edge in reset to 256
+cycles after it, and no port offers a transfer during reset. In ``make gl-test`` the top-level test ``smoke``
+passes on the netlist against the reference model in 2,620 cycles (``GL_TEST=random`` also passed, in 28,605
+cycles). The error-injection tests cannot run on the netlist, which has no data array to reach. One run of
+both targets takes about 22 minutes, most of it synthesis.
+
+Target 3
+--------
+
+``reconfig_under_traffic`` and its reduced twin ``perf_drain_under_traffic`` empty slice 9, write 16 lines to
+each of its sets so that its 12 normal ways and its reserve rows hold only dirty lines, check this by reading
+every line back without a miss or a write-back, and power the slice down under eight ports of 50% whole-line
+writes, 16 IDs and 32 transactions outstanding per port. The reduced twin scales the drain budget to 3,875
+cycles.
+
+In the previous round the full-size drain took 42,055 cycles at 24.4% of the steady rate, with a longest wait
+of 987 cycles. Counters in the slice and the memory port on the reduced build then showed where the time went.
+Requests to the draining slice took 433 cycles (reads) and 314 cycles (writes) on average against about 30 in
+steady traffic, because every read of the draining slice missed once its line was written through or walked,
+and per-ID response order made every port wait for them. The slice admitted about 0.1 of the 0.48 requests
+per cycle offered, because walker slots held stage 5 for each dirty line and requests replayed for want of a
+write-back entry. The memory port took 0.14 to 0.43 lines per cycle from the slice, because a same-line wait
+held the head of its single queue per downstream port.
+
+This round keeps draining lines valid and clean through a cleaning walk, before the invalidating walk, and
+lets draining full-line writes and partial writes to clean lines update the line in place. With this round's
+other changes (the registered unit borders, the per-port read response slots and the tag pipeline fixes) the
+reduced drain took 4,893 cycles at 31.8% of steady (longest wait 898 cycles), against 5,106 cycles at 28.7%
+before, and the full-size drain 48,556 cycles at 25.1% (longest wait 1,040 cycles), against 42,055 cycles at
+24.4% (``make top-tests-small`` and ``make top-tests-full``). The second walk adds its 1,280 slots and its
+fence, and the reads that now hit during the cleaning walk have not raised the throughput, because the walk,
+the write-throughs and the fetches still share one memory port queue per downstream port. A memory port with
+separate read and write queues per slice and a programmable drain reservation of 96 trackers, built and
+tested on its own but not merged in this round, took the reduced drain to 3,772 cycles at 30.1% before the two
+walks were added.
+
+The reduced pool of 64 lines per slice is written through or fetched a memory round trip apart per line, at
+most about 0.28 operations per cycle for the whole slice against the 0.48 requests per cycle offered, so the
+reduced twin is bound by same-line order at memory more than the full-size test, whose slice has 512 such
+lines.

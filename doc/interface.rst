@@ -40,8 +40,9 @@ The borders that this rule changed, and the cycles they add, are these.
      - the bucket map registers them before it counts them
      - none, because a hold queue is freed no earlier than two cycles after its flip
    * - request crossbar to hold queues
-     - a granted hold-queue head is popped in the cycle after its grant, so the pop comes from a register
-     - a hold queue sends at most one request every two cycles
+     - a granted hold-queue head is popped in the cycle after its grant, so the pop comes from a register,
+       and the queue offers the entry behind its head from a register of its own in that cycle
+     - none, because a hold queue can send one request per cycle
    * - slice to response crossbar
      - each slice's response is registered on arrival, and the register is the tail of its port queue
      - none, because a response in the register is granted from there when its queue is empty
@@ -950,6 +951,16 @@ flipped is sent to the bucket's hold queue, which is a crossbar destination of i
 queue sends its requests in order to the new slice, and new requests to the bucket wait at their lookup. A
 slice serves a request according to the mask bit that it reads when the request reaches the ordering point,
 not the state seen at routing.
+
+Each slice input takes one request per cycle from the eight ports and the four hold queues. The ports are
+granted round-robin among themselves, and so are the hold queues. While both a port and a hold queue request,
+the two groups take turns: a grant to a hold queue is followed by a grant to a port, and a grant to a port by a
+grant to a hold queue. A group that alone requests is granted in every cycle. A hold queue sends up to one
+request per cycle, so a flipped hold queue drains into a slice that the ports saturate at one request every
+two cycles at least. A requesting port therefore waits for at most 15 grants of its slice to other sources
+(seven to ports and eight to hold queues), and a requesting hold queue for at most seven (three to hold queues
+and four to ports). Because a hold queue holds only requests that saw HELD before the flip, its turns delay
+the ports of its slice by at most its 16 entries per flip.
 
 Draining mask
 ~~~~~~~~~~~~~

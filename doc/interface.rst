@@ -956,8 +956,8 @@ Each slice input takes one request per cycle from the eight ports and the four h
 granted round-robin among themselves, and so are the hold queues. While both a port and a hold queue request,
 the two groups take turns: a grant to a hold queue is followed by a grant to a port, and a grant to a port by a
 grant to a hold queue. A group that alone requests is granted in every cycle. A hold queue sends up to one
-request per cycle, so a flipped hold queue drains into a slice that the ports saturate at one request every
-two cycles at least. A requesting port therefore waits for at most 15 grants of its slice to other sources
+request per cycle, so a flipped hold queue drains into a slice that the ports saturate at no less than one
+request every two cycles. A requesting port therefore waits for at most 15 grants of its slice to other sources
 (seven to ports and eight to hold queues), and a requesting hold queue for at most seven (three to hold queues
 and four to ports). Because a hold queue holds only requests that saw HELD before the flip, its turns delay
 the ports of its slice by at most its 16 entries per flip.

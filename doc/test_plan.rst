@@ -36,7 +36,8 @@ watchdog.
        the lookup cycle, the room that each slice sees per port with its response register, a slice's
        responses to other ports flowing while one port's ready stays low, requests after a flip waiting at
        their lookup and counted when they get their route, a flipped bucket under lookups from every port
-       in every cycle while its queue stays full, and the cases ``dr6_hold_departure_count``,
+       in every cycle while its queue stays full, a full flipped hold queue draining in turns with seven
+       ports that keep its new slice busy, and the cases ``dr6_hold_departure_count``,
        ``sr2_mask_until_flip`` and ``sr3_hold_bound_in_crossbar`` at unit level
    * - ``unit-mem_port``
      - ``idl_mem_port``

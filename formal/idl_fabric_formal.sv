@@ -65,6 +65,8 @@ module idl_fabric_formal
   logic [MAX_HOLD_QUEUES-1:0] hold_depart;
   logic [MAX_HOLD_QUEUES-1:0] hold_arrive;
   logic [MAX_HOLD_QUEUES-1:0] hold_empty;
+  logic [MAX_HOLD_QUEUES-1:0] hold_next_valid;
+  line_req_t hold_next_req[MAX_HOLD_QUEUES];
   logic [MAX_HOLD_QUEUES-1:0] hold_flipped;
   slice_idx_t [MAX_HOLD_QUEUES-1:0] hold_slice;
   logic [NUM_BUCKETS-1:0] inflight_zero;
@@ -99,12 +101,14 @@ module idl_fabric_formal
 
   for (genvar h = 0; h < MAX_HOLD_QUEUES; h++) begin : g_hold
     idl_hold_queue u_hold_queue (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .push   (hold_in[h]),
-        .pop    (hold_req[h]),
-        .flipped(hold_flipped[h]),
-        .empty  (hold_empty[h])
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push      (hold_in[h]),
+        .pop       (hold_req[h]),
+        .next_valid(hold_next_valid[h]),
+        .next_req  (hold_next_req[h]),
+        .flipped   (hold_flipped[h]),
+        .empty     (hold_empty[h])
     );
 
     assign push_take[h] = hold_in[h].valid && hold_in[h].ready;
@@ -178,24 +182,26 @@ module idl_fabric_formal
   idl_xbar_req #(
       .NUM_SLICES(NUM_SLICES)
   ) u_xbar_req (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .port_req     (port_req),
-      .lookup_bucket(lookup_bucket),
-      .lookup_slice (lookup_slice),
-      .lookup_held  (lookup_held),
-      .lookup_queue (lookup_queue),
-      .lookup_wait  (lookup_wait),
-      .inc_valid    (inc_valid),
-      .inc_bucket   (inc_bucket),
-      .bound_valid  (bound_valid),
-      .bound_queue  (bound_queue),
-      .hold_in      (hold_in),
-      .hold_req     (hold_req),
-      .hold_slice   (hold_slice),
-      .hold_depart  (hold_depart),
-      .hold_arrive  (hold_arrive),
-      .slice_req    (slice_req)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .port_req       (port_req),
+      .lookup_bucket  (lookup_bucket),
+      .lookup_slice   (lookup_slice),
+      .lookup_held    (lookup_held),
+      .lookup_queue   (lookup_queue),
+      .lookup_wait    (lookup_wait),
+      .inc_valid      (inc_valid),
+      .inc_bucket     (inc_bucket),
+      .bound_valid    (bound_valid),
+      .bound_queue    (bound_queue),
+      .hold_in        (hold_in),
+      .hold_req       (hold_req),
+      .hold_next_valid(hold_next_valid),
+      .hold_next_req  (hold_next_req),
+      .hold_slice     (hold_slice),
+      .hold_depart    (hold_depart),
+      .hold_arrive    (hold_arrive),
+      .slice_req      (slice_req)
   );
 
   idl_handoff_prop #(

@@ -152,6 +152,8 @@ module idl_top
   logic [MAX_HOLD_QUEUES-1:0] hold_depart;
   logic [MAX_HOLD_QUEUES-1:0] hold_arrive;
   logic [MAX_HOLD_QUEUES-1:0] hold_empty;
+  logic [MAX_HOLD_QUEUES-1:0] hold_next_valid;
+  line_req_t hold_next_req[MAX_HOLD_QUEUES];
   logic [MAX_HOLD_QUEUES-1:0] hold_flipped;
   slice_idx_t [MAX_HOLD_QUEUES-1:0] hold_slice;
   logic [NUM_SLICES-1:0] slice_powered;
@@ -249,36 +251,40 @@ module idl_top
 
   for (genvar hold = 0; hold < MAX_HOLD_QUEUES; hold++) begin : gen_hold
     idl_hold_queue u_hold_queue (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .push   (hold_in[hold]),
-        .pop    (hold_req[hold]),
-        .flipped(hold_flipped[hold]),
-        .empty  (hold_empty[hold])
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push      (hold_in[hold]),
+        .pop       (hold_req[hold]),
+        .next_valid(hold_next_valid[hold]),
+        .next_req  (hold_next_req[hold]),
+        .flipped   (hold_flipped[hold]),
+        .empty     (hold_empty[hold])
     );
   end
 
   idl_xbar_req #(
       .NUM_SLICES(NUM_SLICES)
   ) u_xbar_req (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .port_req     (port_req),
-      .lookup_bucket(lookup_bucket),
-      .lookup_slice (lookup_slice),
-      .lookup_held  (lookup_held),
-      .lookup_queue (lookup_queue),
-      .lookup_wait  (lookup_wait),
-      .inc_valid    (inc_valid),
-      .inc_bucket   (inc_bucket),
-      .bound_valid  (bound_valid),
-      .bound_queue  (bound_queue),
-      .hold_in      (hold_in),
-      .hold_req     (hold_req),
-      .hold_slice   (hold_slice),
-      .hold_depart  (hold_depart),
-      .hold_arrive  (hold_arrive),
-      .slice_req    (slice_req)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .port_req       (port_req),
+      .lookup_bucket  (lookup_bucket),
+      .lookup_slice   (lookup_slice),
+      .lookup_held    (lookup_held),
+      .lookup_queue   (lookup_queue),
+      .lookup_wait    (lookup_wait),
+      .inc_valid      (inc_valid),
+      .inc_bucket     (inc_bucket),
+      .bound_valid    (bound_valid),
+      .bound_queue    (bound_queue),
+      .hold_in        (hold_in),
+      .hold_req       (hold_req),
+      .hold_next_valid(hold_next_valid),
+      .hold_next_req  (hold_next_req),
+      .hold_slice     (hold_slice),
+      .hold_depart    (hold_depart),
+      .hold_arrive    (hold_arrive),
+      .slice_req      (slice_req)
   );
 
   idl_xbar_rsp #(

@@ -11,6 +11,8 @@ module idl_hold_queue_chk
     input logic                    pop_valid,
     input logic                    pop_ready,
     input line_req_t               pop_req,
+    input logic                    next_valid,
+    input line_req_t               next_req,
     input logic                    flipped,
     input logic                    empty,
     input logic                    full,
@@ -28,13 +30,16 @@ module idl_hold_queue_chk
   // requests in push order
   line_req_t expected[$];
   logic order_bad;
+  logic next_bad;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       expected.delete();
       order_bad <= 1'b0;
+      next_bad  <= 1'b0;
     end else begin
       order_bad <= 1'b0;
+      next_bad  <= next_valid && (expected.size() < 2 || expected[1] != next_req);
       if (pop_valid && pop_ready) begin
         if (expected.size() == 0 || expected[0] != pop_req) begin
           order_bad <= 1'b1;
@@ -54,6 +59,14 @@ module idl_hold_queue_chk
   else begin
     failures++;
     $error("queue order");
+  end
+
+  // the entry behind the head, which the crossbar takes in the cycle it pops the head
+  next_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !next_bad && (!next_valid || pop_valid))
+  else begin
+    failures++;
+    $error("next order");
   end
 
   queue_count :
@@ -95,15 +108,17 @@ bind idl_hold_queue idl_hold_queue_chk #(
     .DEPTH  (DEPTH),
     .COUNT_W(CountW)
 ) u_hold_queue_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .push_take(push_take),
-    .push_req (push.req),
-    .pop_valid(pop.valid),
-    .pop_ready(pop.ready),
-    .pop_req  (pop.req),
-    .flipped  (flipped),
-    .empty    (empty),
-    .full     (full),
-    .count    (count)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .push_take (push_take),
+    .push_req  (push.req),
+    .pop_valid (pop.valid),
+    .pop_ready (pop.ready),
+    .pop_req   (pop.req),
+    .next_valid(next_valid),
+    .next_req  (next_req),
+    .flipped   (flipped),
+    .empty     (empty),
+    .full      (full),
+    .count     (count)
 );

@@ -40,6 +40,8 @@ module idl_xbar_req_chk
     input logic       [  NUM_HOLD-1:0]                  hold_valid,
     input logic       [  NUM_HOLD-1:0]                  hold_ready,
     input line_req_t                                    hold_data    [  NUM_HOLD],
+    input logic       [  NUM_HOLD-1:0]                  hold_next_valid,
+    input line_req_t                                    hold_next_req[  NUM_HOLD],
     input slice_idx_t [  NUM_HOLD-1:0]                  hold_slice,
     input logic       [NUM_SLICES-1:0]                  out_valid,
     input logic       [NUM_SLICES-1:0]                  out_ready,
@@ -65,8 +67,11 @@ module idl_xbar_req_chk
 
   localparam int unsigned SliceW = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1;
 
-  localparam int unsigned WaitW = $clog2(NUM_SOURCES + 1);
-  localparam int unsigned HeadWaitW = $clog2(NUM_SOURCES * NUM_SLICES + 1);
+  // Ports and hold queues alternate while both request, so a source waits for at most one grant
+  // of the other group before each grant of its own group.
+  localparam int unsigned Window = 2 * NUM_PORTS;
+  localparam int unsigned WaitW = $clog2(Window + 1);
+  localparam int unsigned HeadWaitW = $clog2(Window * NUM_SLICES + 1);
 
   // failed assertions, read by the unit testbenches
   int unsigned failures = 0;
@@ -344,8 +349,12 @@ module idl_xbar_req_chk
       $error("hold route in range");
     end
 
-    // a head is popped exactly in the cycle after its grant, and never granted twice
+    // A head is popped exactly in the cycle after its grant. In the cycle of its pop the queue
+    // offers the entry behind it, and that entry is the head that the next pop takes.
     logic granted;
+    logic hold_offered;
+    line_req_t offer_req;
+    line_req_t granted_req;
 
     always_comb begin
       granted = 1'b0;
@@ -356,12 +365,35 @@ module idl_xbar_req_chk
       end
     end
 
+    assign hold_offered = hold_pop[h] ? hold_next_valid[h] : hold_valid[h];
+    assign offer_req = hold_pop[h] ? hold_next_req[h] : hold_data[h];
+
+    always_ff @(posedge clk) begin
+      if (granted) begin
+        granted_req <= offer_req;
+      end
+    end
+
     hold_pop_after_grant :
     assert property (@(posedge clk) disable iff (!rst_n)
-        hold_pop[h] == $past(granted) && (!hold_pop[h] || (hold_valid[h] && !granted)))
+        hold_pop[h] == $past(granted) && (!hold_pop[h] || hold_valid[h]) && (!granted || hold_offered))
     else begin
       failures++;
       $error("hold pop after grant");
+    end
+
+    hold_pop_granted_entry :
+    assert property (@(posedge clk) disable iff (!rst_n) hold_pop[h] |-> hold_data[h] == granted_req)
+    else begin
+      failures++;
+      $error("hold pop granted entry");
+    end
+
+    next_behind_head :
+    assert property (@(posedge clk) disable iff (!rst_n) hold_next_valid[h] |-> hold_valid[h])
+    else begin
+      failures++;
+      $error("next behind head");
     end
   end
 
@@ -396,7 +428,8 @@ module idl_xbar_req_chk
     end
 
     for (genvar h = 0; h < NUM_HOLD; h++) begin : g_hold_request
-      assign request[NUM_PORTS+h] = hold_valid[h] && (hold_slice[h] == slice_idx_t'(s));
+      assign request[NUM_PORTS+h] = (hold_pop[h] ? hold_next_valid[h] : hold_valid[h]) &&
+          (hold_slice[h] == slice_idx_t'(s));
     end
 
     slice_req_stable :
@@ -438,7 +471,7 @@ module idl_xbar_req_chk
       end
 
       grant_fair :
-      assert property (@(posedge clk) disable iff (!rst_n) int'(passed) < int'(NUM_SOURCES))
+      assert property (@(posedge clk) disable iff (!rst_n) int'(passed) < int'(Window))
       else begin
         failures++;
         $error("grant fair");
@@ -463,7 +496,7 @@ module idl_xbar_req_chk
 
       head_served :
       assert property (@(posedge clk) disable iff (!rst_n)
-          int'(passed) < int'(NUM_SOURCES * NUM_SLICES))
+          int'(passed) < int'(Window * NUM_SLICES))
       else begin
         failures++;
         $error("head served");
@@ -480,57 +513,59 @@ bind idl_xbar_req idl_xbar_req_chk #(
     .WRITE_DEPTH(WRITE_DEPTH),
     .WRITE_IDX_W(WriteIdxW)
 ) u_xbar_req_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .in_valid     (in_valid),
-    .in_ready     (in_ready),
-    .in_req       (in_req),
-    .lookup_slice (lookup_slice),
-    .inc_valid    (inc_valid),
-    .lookup_held  (lookup_held),
-    .lookup_queue (lookup_queue),
-    .lookup_wait  (lookup_wait),
-    .stage_wait   (stage_wait),
-    .look_valid   (look_valid),
-    .look_fresh   (look_fresh),
-    .look_move    (look_move),
-    .look_req     (look_req),
-    .look_slice   (look_slice),
-    .look_held    (look_held),
-    .look_queue   (look_queue),
-    .look_wait    (look_wait),
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .in_valid        (in_valid),
+    .in_ready        (in_ready),
+    .in_req          (in_req),
+    .lookup_slice    (lookup_slice),
+    .inc_valid       (inc_valid),
+    .lookup_held     (lookup_held),
+    .lookup_queue    (lookup_queue),
+    .lookup_wait     (lookup_wait),
+    .stage_wait      (stage_wait),
+    .look_valid      (look_valid),
+    .look_fresh      (look_fresh),
+    .look_move       (look_move),
+    .look_req        (look_req),
+    .look_slice      (look_slice),
+    .look_held       (look_held),
+    .look_queue      (look_queue),
+    .look_wait       (look_wait),
     .answer_for_stage(answer_for_stage),
-    .hold_pop     (hold_pop),
-    .bound_valid  (bound_valid),
-    .bound_queue  (bound_queue),
-    .hold_in_valid(hold_in_valid),
-    .hold_in_ready(hold_in_ready),
-    .hold_grant   (hold_grant),
-    .stage_held   (stage_held),
-    .stage_queue  (stage_queue),
-    .stage_to_hold(stage_to_hold),
-    .hold_valid   (hold_valid),
-    .hold_ready   (hold_ready),
-    .hold_data    (hold_data),
-    .hold_slice   (hold_slice),
-    .out_valid    (out_valid),
-    .out_ready    (out_ready),
-    .out_req      (out_req),
-    .queue_empty  (queue_empty),
-    .queue_full   (queue_full),
-    .stage_valid  (stage_valid),
-    .stage_req    (stage_req),
-    .stage_slice  (stage_slice),
-    .stage_move   (stage_move),
-    .load         (load),
-    .grant        (grant),
-    .queue_push   (queue_push),
-    .queue_pop    (queue_pop),
-    .head_carries (head_carries),
-    .write_free   (write_free),
-    .write_take   (write_take),
-    .write_alloc  (write_alloc),
-    .offer        (offer),
-    .offer_valid  (offer_valid),
-    .offer_idx    (offer_idx)
+    .hold_pop        (hold_pop),
+    .bound_valid     (bound_valid),
+    .bound_queue     (bound_queue),
+    .hold_in_valid   (hold_in_valid),
+    .hold_in_ready   (hold_in_ready),
+    .hold_grant      (hold_grant),
+    .stage_held      (stage_held),
+    .stage_queue     (stage_queue),
+    .stage_to_hold   (stage_to_hold),
+    .hold_valid      (hold_valid),
+    .hold_ready      (hold_ready),
+    .hold_data       (hold_data),
+    .hold_next_valid (hold_next_valid),
+    .hold_next_req   (hold_next_req),
+    .hold_slice      (hold_slice),
+    .out_valid       (out_valid),
+    .out_ready       (out_ready),
+    .out_req         (out_req),
+    .queue_empty     (queue_empty),
+    .queue_full      (queue_full),
+    .stage_valid     (stage_valid),
+    .stage_req       (stage_req),
+    .stage_slice     (stage_slice),
+    .stage_move      (stage_move),
+    .load            (load),
+    .grant           (grant),
+    .queue_push      (queue_push),
+    .queue_pop       (queue_pop),
+    .head_carries    (head_carries),
+    .write_free      (write_free),
+    .write_take      (write_take),
+    .write_alloc     (write_alloc),
+    .offer           (offer),
+    .offer_valid     (offer_valid),
+    .offer_idx       (offer_idx)
 );

@@ -12,6 +12,10 @@ module idl_hold_queue
     // toward the bucket's new slice, once it has flipped
     idl_line_req_if.src pop,
 
+    // the entry behind the head, offered while the crossbar pops the head
+    output logic      next_valid,
+    output line_req_t next_req,
+
     input  logic flipped,
     output logic empty
 );
@@ -25,24 +29,32 @@ module idl_hold_queue
   logic pop_take;
   logic read;
   logic head_valid;
+  logic head_load;
   logic [ReqW-1:0] head;
+  logic read_valid;
+  logic [ReqW-1:0] read_data;
   logic [PtrW-1:0] write_ptr;
   logic [PtrW-1:0] read_ptr;
   logic [CountW-1:0] stored;
   logic [CountW-1:0] count;
 
-  // The read port's own output register holds the head, so the next entry is read in the cycle
-  // the head leaves and a queue drains at one request per cycle.
-  assign count = stored + CountW'(head_valid);
+  // The oldest two entries sit in the head register and in the read port's output register, so
+  // the crossbar can take the second while it pops the first. The read port refills as soon as
+  // its entry moves to the head or leaves, and the head is the output register itself while the
+  // head register is empty, so a lone entry is offered one cycle after its read.
+  assign count = stored + CountW'(head_valid) + CountW'(read_valid);
   assign full = (count == CountW'(DEPTH));
   assign empty = (count == '0);
-  assign read = (stored != '0) && (!head_valid || pop_take);
+  assign read = (stored != '0) && (!read_valid || !head_valid || pop_take);
+  assign head_load = read_valid && (head_valid ? pop_take : !pop_take);
 
   assign push.ready = rst_n && !full;
   assign push_take = push.valid && push.ready;
-  assign pop.valid = rst_n && flipped && head_valid;
-  assign pop.req = line_req_t'(head);
+  assign pop.valid = rst_n && flipped && (head_valid || read_valid);
+  assign pop.req = line_req_t'(head_valid ? head : read_data);
   assign pop_take = pop.valid && pop.ready;
+  assign next_valid = rst_n && flipped && head_valid && read_valid;
+  assign next_req = line_req_t'(read_data);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -50,6 +62,7 @@ module idl_hold_queue
       read_ptr   <= '0;
       stored     <= '0;
       head_valid <= 1'b0;
+      read_valid <= 1'b0;
     end else begin
       if (push_take) begin
         write_ptr <= write_ptr + 1'b1;
@@ -58,11 +71,14 @@ module idl_hold_queue
         read_ptr <= read_ptr + 1'b1;
       end
       stored <= stored + CountW'(push_take) - CountW'(read);
-      if (read) begin
-        head_valid <= 1'b1;
-      end else if (pop_take) begin
-        head_valid <= 1'b0;
-      end
+      head_valid <= head_load || (head_valid && !pop_take);
+      read_valid <= read || (read_valid && head_valid && !pop_take);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_load) begin
+      head <= read_data;
     end
   end
 
@@ -74,7 +90,7 @@ module idl_hold_queue
       .powered(1'b1),
       .ren    (read),
       .raddr  (read_ptr),
-      .rdata  (head),
+      .rdata  (read_data),
       .wen    (push_take),
       .waddr  (write_ptr),
       .wdata  (push.req)

@@ -34,7 +34,9 @@ module idl_xbar_req
 
     // Hold queues leave toward one slice each, so they need no queue here and join the slice
     // arbiters directly after the ports.
-           idl_line_req_if.dst                hold_req   [NUM_HOLD],
+           idl_line_req_if.dst                hold_req       [NUM_HOLD],
+    input  logic               [NUM_HOLD-1:0] hold_next_valid,
+    input  line_req_t                         hold_next_req  [NUM_HOLD],
     input  slice_idx_t         [NUM_HOLD-1:0] hold_slice,
     output logic               [NUM_HOLD-1:0] hold_depart,
     output logic               [NUM_HOLD-1:0] hold_arrive,
@@ -45,7 +47,6 @@ module idl_xbar_req
 
   localparam int unsigned ReqW = $bits(line_req_t);
   localparam int unsigned CountW = $clog2(QUEUE_DEPTH + 1);
-  localparam int unsigned GrantIdxW = (NumSources > 1) ? $clog2(NumSources) : 1;
   localparam int unsigned PortIdxW = $clog2(NUM_PORTS);
   localparam int unsigned SliceIdxW = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1;
   localparam int unsigned WriteIdxW = (WRITE_DEPTH > 1) ? $clog2(WRITE_DEPTH) : 1;
@@ -444,15 +445,38 @@ module idl_xbar_req
     end
   end
 
-  // round-robin grant per slice into an output register
-  logic [NUM_SLICES-1:0][NumSources-1:0] grant;
-  logic [NUM_SLICES-1:0][NUM_HOLD-1:0] out_hold;
+  // hold-queue offers
+  // A granted head is popped in the next cycle, and in that cycle the queue offers the entry
+  // behind it, so a queue can be granted in every cycle.
   logic [NUM_HOLD-1:0] hold_taken;
   logic [NUM_HOLD-1:0] hold_pop;
+  logic [NUM_HOLD-1:0] hold_offer_valid;
+  line_req_t hold_offer[NUM_HOLD];
+
+  for (genvar h = 0; h < NUM_HOLD; h++) begin : g_hold_offer
+    assign hold_offer_valid[h] = hold_pop[h] ? hold_next_valid[h] : hold_valid[h];
+    assign hold_offer[h] = hold_pop[h] ? hold_next_req[h] : hold_data[h];
+  end
+
+  // grant per slice into an output register
+  // The ports are served round-robin among themselves and so are the hold queues, and the two
+  // groups alternate while both request. A flipped bucket's new requests wait at their lookup
+  // until its hold queue is empty, so the queue must not wait for its turn among eight busy
+  // ports. A queue holds only requests that saw HELD before the flip, so its turns cost the ports
+  // a bounded wait.
+  logic [NUM_SLICES-1:0][NumSources-1:0] grant;
+  logic [NUM_SLICES-1:0][NUM_HOLD-1:0] out_hold;
+  logic [NUM_SLICES-1:0] hold_turn;
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
     logic [NumSources-1:0] request;
-    logic [GrantIdxW-1:0] grant_idx;
+    logic [NUM_PORTS-1:0] port_grant;
+    logic [PortIdxW-1:0] port_grant_idx;
+    logic port_any;
+    logic [NUM_HOLD-1:0] queue_grant;
+    logic [HoldIdxW-1:0] queue_grant_idx;
+    logic queue_any;
+    logic pick_queue;
     logic grant_valid;
     logic [HeadW-1:0] selected_head;
     logic [PayloadW-1:0] selected_payload;
@@ -464,23 +488,47 @@ module idl_xbar_req
     end
 
     for (genvar h = 0; h < NUM_HOLD; h++) begin : g_hold_request
-      assign request[NUM_PORTS+h] = rst_n && hold_valid[h] && !hold_pop[h] &&
+      assign request[NUM_PORTS+h] = rst_n && hold_offer_valid[h] &&
           (hold_slice[h] == slice_idx_t'(s));
     end
 
     assign load[s] = !out_valid[s] || out_ready[s];
 
     idl_rr_arb #(
-        .N(NumSources)
-    ) u_arb (
+        .N(NUM_PORTS)
+    ) u_port_arb (
         .clk        (clk),
         .rst_n      (rst_n),
-        .request    (request),
-        .advance    (load[s]),
-        .grant      (grant[s]),
-        .grant_idx  (grant_idx),
-        .grant_valid(grant_valid)
+        .request    (request[NUM_PORTS-1:0]),
+        .advance    (load[s] && !pick_queue),
+        .grant      (port_grant),
+        .grant_idx  (port_grant_idx),
+        .grant_valid(port_any)
     );
+
+    idl_rr_arb #(
+        .N(NUM_HOLD)
+    ) u_queue_arb (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .request    (request[NUM_PORTS+:NUM_HOLD]),
+        .advance    (load[s] && pick_queue),
+        .grant      (queue_grant),
+        .grant_idx  (queue_grant_idx),
+        .grant_valid(queue_any)
+    );
+
+    assign pick_queue = queue_any && (hold_turn[s] || !port_any);
+    assign grant[s] = pick_queue ? {queue_grant, NUM_PORTS'(0)} : {NUM_HOLD'(0), port_grant};
+    assign grant_valid = port_any || queue_any;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        hold_turn[s] <= 1'b0;
+      end else if (load[s] && grant_valid) begin
+        hold_turn[s] <= !pick_queue;
+      end
+    end
 
     // reads leave with zero data and strobes
     always_comb begin
@@ -491,9 +539,9 @@ module idl_xbar_req
         selected_payload |= {PayloadW{grant[s][p] && head_carries[p][s]}} & offer_payload[p];
       end
       for (int h = 0; h < NUM_HOLD; h++) begin
-        selected_head |= {HeadW{grant[s][NUM_PORTS+h]}} & head_of(hold_data[h]);
-        selected_payload |= {PayloadW{grant[s][NUM_PORTS+h] && hold_data[h].op != LREQ_READ}} &
-            PayloadW'({hold_data[h].mask, hold_data[h].data});
+        selected_head |= {HeadW{grant[s][NUM_PORTS+h]}} & head_of(hold_offer[h]);
+        selected_payload |= {PayloadW{grant[s][NUM_PORTS+h] && hold_offer[h].op != LREQ_READ}} &
+            PayloadW'({hold_offer[h].mask, hold_offer[h].data});
       end
     end
 
@@ -515,17 +563,16 @@ module idl_xbar_req
       end
     end
 
-    // the one-hot grant drives the mux
+    // the one-hot grants drive the mux
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_grant_idx;
-    assign unused_grant_idx = ^grant_idx;
+    assign unused_grant_idx = ^{port_grant_idx, queue_grant_idx};
     /* verilator lint_on UNUSEDSIGNAL */
   end
 
   // hold-queue handshake, and arrival at the new slice
   // A hold queue's head is copied into the output register when it is granted and popped in the
-  // next cycle, so the ready into the queue's storage comes from a register. The head is not
-  // offered again in the cycle of its pop, and the next one follows a cycle later.
+  // next cycle, so the ready into the queue's storage comes from a register.
   for (genvar h = 0; h < NUM_HOLD; h++) begin : g_hold
     always_comb begin
       hold_taken[h]  = 1'b0;

@@ -45,6 +45,8 @@ module tb_xbar;
   logic [HOLDS-1:0] hold_depart;
   logic [HOLDS-1:0] hold_arrive;
   logic [HOLDS-1:0] hold_empty;
+  logic [HOLDS-1:0] hold_next_valid;
+  line_req_t hold_next_req[HOLDS];
   logic [HOLDS-1:0] hold_flipped;
   slice_idx_t [HOLDS-1:0] hold_slice;
   logic [NUM_BUCKETS-1:0] inflight_zero;
@@ -91,12 +93,14 @@ module tb_xbar;
     assign pop_data[h]   = hold_req[h].req;
 
     idl_hold_queue u_hold_queue (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .push   (hold_in[h]),
-        .pop    (hold_req[h]),
-        .flipped(hold_flipped[h]),
-        .empty  (hold_empty[h])
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push      (hold_in[h]),
+        .pop       (hold_req[h]),
+        .next_valid(hold_next_valid[h]),
+        .next_req  (hold_next_req[h]),
+        .flipped   (hold_flipped[h]),
+        .empty     (hold_empty[h])
     );
   end
 
@@ -146,24 +150,26 @@ module tb_xbar;
       .NUM_HOLD   (HOLDS),
       .WRITE_DEPTH(WRITE_DEPTH)
   ) u_xbar_req (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .port_req     (port_req),
-      .lookup_bucket(lookup_bucket),
-      .lookup_slice (lookup_slice),
-      .lookup_held  (lookup_held),
-      .lookup_queue (lookup_queue),
-      .lookup_wait  (lookup_wait),
-      .inc_valid    (inc_valid),
-      .inc_bucket   (inc_bucket),
-      .bound_valid  (bound_valid),
-      .bound_queue  (bound_queue),
-      .hold_in      (hold_in),
-      .hold_req     (hold_req),
-      .hold_slice   (hold_slice),
-      .hold_depart  (hold_depart),
-      .hold_arrive  (hold_arrive),
-      .slice_req    (slice_req)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .port_req       (port_req),
+      .lookup_bucket  (lookup_bucket),
+      .lookup_slice   (lookup_slice),
+      .lookup_held    (lookup_held),
+      .lookup_queue   (lookup_queue),
+      .lookup_wait    (lookup_wait),
+      .inc_valid      (inc_valid),
+      .inc_bucket     (inc_bucket),
+      .bound_valid    (bound_valid),
+      .bound_queue    (bound_queue),
+      .hold_in        (hold_in),
+      .hold_req       (hold_req),
+      .hold_next_valid(hold_next_valid),
+      .hold_next_req  (hold_next_req),
+      .hold_slice     (hold_slice),
+      .hold_depart    (hold_depart),
+      .hold_arrive    (hold_arrive),
+      .slice_req      (slice_req)
   );
 
   idl_xbar_rsp #(
@@ -1354,6 +1360,80 @@ module tb_xbar;
     drain(200);
   endtask
 
+  // DR-35: a flipped hold queue takes turns with seven ports that keep its new slice busy, and
+  // sends one request per cycle, so its 16 requests leave within about 32 cycles
+  task automatic hold_drain_turns();
+    int bucket;
+    int busy_bucket;
+    int new_slice;
+    int queue;
+    int start;
+    int took;
+    int others;
+    bucket = 8'h6e;
+    new_slice = next_slice(bucket);
+    busy_bucket = -1;
+    for (int b = 0; b < NUM_BUCKETS; b++) begin
+      if (busy_bucket < 0 && b != bucket && model_state[b] == BKT_NORMAL &&
+          int'(model_slice[b]) == new_slice) begin
+        busy_bucket = b;
+      end
+    end
+    retire_percent = 100;
+    source_percent = 100;
+    rsp_ready_percent = 100;
+    sink_percent = 100;
+
+    // one request in flight in the old slice keeps the bucket from flipping while its queue fills
+    retire_blocked = '1;
+    force_bucket = bucket;
+    port_enable = 8'b0000_0001;
+    command(BCMD_DRAIN, bucket, 0);
+    port_percent = 100;
+    run(1);
+    port_percent = 0;
+    run(10);
+    command(BCMD_HOLD, bucket, new_slice);
+    port_percent = 100;
+    run(HOLD_QUEUE_DEPTH + 8);
+    queue = queue_of[bucket];
+    checks++;
+    if (queue < 0 || !hold_full(queue) || busy_bucket < 0) begin
+      fail($sformatf("dr35: hold queue %0d not full, or no bucket in slice %0d", queue, new_slice));
+    end
+
+    // the other seven ports saturate the new slice
+    force_bucket = busy_bucket;
+    port_enable = 8'b1111_1110;
+    run(40);
+    retire_blocked = '0;
+    while (!model_flipped[bucket]) begin
+      run(1);
+    end
+    start = cycle;
+    others = req_delivered - held_delivered;
+    while (!hold_empty[queue] && cycle - start < 400) begin
+      run(1);
+    end
+    took = cycle - start;
+    others = req_delivered - held_delivered - others;
+    checks++;
+    if (took > 2 * HOLD_QUEUE_DEPTH + 8) begin
+      fail($sformatf("dr35: flipped hold queue took %0d cycles to drain into a busy slice", took));
+    end
+    // the ports keep at least every other grant meanwhile
+    checks++;
+    if (others < took / 2 - 2) begin
+      fail($sformatf("dr35: the ports got %0d requests through in %0d cycles", others, took));
+    end
+    $display("dr35: a flipped hold queue drained in %0d cycles into a slice that seven ports keep busy, which took %0d of their requests meanwhile",
+             took, others);
+    force_bucket = -1;
+    port_enable  = '1;
+    port_percent = 0;
+    drain(2000);
+  endtask
+
   // a full hold queue holds back only the ports whose next request is for its bucket
   // A slice that takes one request in eight and that the reads of seven ports keep busy still
   // takes the writes of the eighth port. A write needs its port's offer, which must come in a
@@ -1546,6 +1626,7 @@ module tb_xbar;
     sr2_mask_until_flip();
     sr3_hold_bound_in_crossbar();
     full_hold_queue();
+    hold_drain_turns();
     slow_slice_writes();
 
     // one held port, then another, with the other ports' responses flowing
@@ -1609,6 +1690,15 @@ module tb_xbar;
     end
     $finish;
   end
+
+  function automatic bit hold_full(input int h);
+    case (h)
+      0: return g_hold[0].u_hold_queue.full;
+      1: return g_hold[1].u_hold_queue.full;
+      2: return g_hold[2].u_hold_queue.full;
+      default: return g_hold[3].u_hold_queue.full;
+    endcase
+  endfunction
 
   function automatic int hold_failures(input int h);
     case (h)

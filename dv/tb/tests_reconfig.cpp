@@ -555,7 +555,8 @@ IDL_TEST(dr8_move_races_power_down, 406, false) {
 }
 
 // Writes from every port to a moving bucket in every cycle, so some arrive in the cycle of the flip; the
-// flips are located by polling the table, and the writes around them are counted.
+// flips are located by polling the table, and the writes accepted around them are counted once every write has
+// completed, because a write accepted at a flip waits behind its ID's writes held for the flip.
 IDL_TEST(write_in_flip_cycle, 407, false) {
   begin(sim);
   constexpr int kBucket = 37;
@@ -564,14 +565,14 @@ IDL_TEST(write_in_flip_cycle, 407, false) {
   traffic.write_percent = 85;
   traffic.max_outstanding = 24;
   sim.per_cycle = [&] { traffic.tick(sim); };
-  sim.keep_finished = true;
   sim.run(1000);
-  int near_flip = 0;
+  sim.keep_finished = true;
+  sim.finished.clear();
+  std::vector<uint64_t> flips;
   const int targets[] = {9, 5, 12, 5};
   int from = kBucket % sim.opt.num_slices;
   for (int target : targets) {
     if (target == from) continue;
-    sim.finished.clear();
     sim.move_bucket(kBucket, target);
     uint64_t flip = kNever;
     const uint64_t start = sim.now;
@@ -580,17 +581,26 @@ IDL_TEST(write_in_flip_cycle, 407, false) {
       if (entry.slice == target) flip = sim.now;
       if (sim.now - start > kSequenceLimit) fail("bucket %d never flipped to slice %d", kBucket, target);
     }
+    flips.push_back(flip);
     wait_sequence(sim, kSequenceLimit, "move");
     sim.run(500);
-    for (const TxnP& x : sim.finished) {
-      if (x->write && x->t_accept + 8 >= flip && x->t_accept <= flip + 8) near_flip++;
-    }
     from = target;
+  }
+  quiet_traffic(sim, traffic);
+  int near_flip = 0;
+  for (const TxnP& x : sim.finished) {
+    if (!x->write) continue;
+    for (uint64_t flip : flips) {
+      if (x->t_accept + 8 >= flip && x->t_accept <= flip + 8) {
+        near_flip++;
+        break;
+      }
+    }
   }
   printf("writes accepted within 8 cycles of an observed flip: %d\n", near_flip);
   if (near_flip == 0) fail("no write was accepted near a flip");
   sim.keep_finished = false;
-  quiet_traffic(sim, traffic);
+  sim.finished.clear();
   sim.per_cycle = nullptr;
   sim.check_final_image(6);
 }

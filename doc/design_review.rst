@@ -445,10 +445,20 @@ issues of the README.
        at the slice input and drained its 16 requests over about 480 cycles, while the bucket's new requests
        held their ports at the lookup (DR-14).
      - medium
-     - None yet. Letting the hold queues and the ports take turns at each slice input cut that drain to
-       about 190 cycles, but together with the fix of DR-34 it made ``write_in_flip_cycle`` miss the
-       completion bound by 6 cycles, so it was taken out again.
-     - ``sr3_hold_bound_in_crossbar`` (known failure)
+     - Specification changed. At each slice input the ports are served round-robin among themselves and
+       so are the hold queues, and the two groups take turns while both request. A hold queue offers the
+       entry behind its head in the cycle in which its granted head is popped, so it sends one request per
+       cycle while its pop still comes from a register. A flipped queue now drains its 16 requests into a
+       slice that seven ports keep busy in 37 cycles. An earlier version of the turns was taken out because
+       ``write_in_flip_cycle`` then failed. With the turns in place that test meets the bound, but its count
+       of writes accepted near a flip found none, because it counted only writes completed 500 cycles after
+       the move ended, and a write accepted at the flip waits behind its ID's held writes and completes 560 to
+       970 cycles after the flip. The test now counts them once every write has completed. The completion
+       bound is still missed in ``dr6_hold_departure_count``, where the time goes to the hold before the flip
+       and to the misses of the new slice, not to the drain.
+     - ``unit-bucket_map`` (a full flipped hold queue draining into a slice that seven ports keep busy,
+       within 40 cycles and with at least every other grant left to the ports), ``write_in_flip_cycle``,
+       ``sr3_hold_bound_in_crossbar``
    * - DR-36
      - A bucket-mask walk holds the walk unit lock of a fellow group. A miss of another bucket to set 48 of
        that group has its fill back, and its victim must move into the group's reserve row, so the fill

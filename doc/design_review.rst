@@ -453,9 +453,10 @@ issues of the README.
        ``write_in_flip_cycle`` then failed. With the turns in place that test meets the bound, but its count
        of writes accepted near a flip found none, because it counted only writes completed 500 cycles after
        the move ended, and a write accepted at the flip waits behind its ID's held writes and completes 560 to
-       970 cycles after the flip. The test now counts them once every write has completed. The completion
-       bound is still missed in ``dr6_hold_departure_count``, where the time goes to the hold before the flip
-       and to the misses of the new slice, not to the drain.
+       970 cycles after the flip. The test now counts them once every write has completed.
+       ``sr3_hold_bound_in_crossbar`` now passes. The completion bound is still missed in
+       ``dr6_hold_departure_count``, where the time goes to the hold before the flip and to the misses of the
+       new slice, not to the drain.
      - ``unit-bucket_map`` (a full flipped hold queue draining into a slice that seven ports keep busy,
        within 40 cycles and with at least every other grant left to the ports), ``write_in_flip_cycle``,
        ``sr3_hold_bound_in_crossbar``

@@ -6,12 +6,14 @@ module idl_reconfig_usage_chk
     input logic clk,
     input logic rst_n,
 
-    input logic [PERIOD_W-1:0] remap_period,
-    input logic [PERIOD_W-1:0] period_limit,
-    input logic [PERIOD_W-1:0] period_count,
-    input logic                period_first,
-    input logic [ USAGE_W-1:0] total_current,
-    input logic [ USAGE_W-1:0] total_next,
+    input logic [  PERIOD_W-1:0] remap_period,
+    input logic [  PERIOD_W-1:0] period_early,
+    input logic [  PERIOD_W-1:0] period_count,
+    input logic                  period_first,
+    input logic                  period_last_cycle,
+    input logic [NUM_SLICES-1:0] slice_last_cycle,
+    input logic [   USAGE_W-1:0] total_current,
+    input logic [   USAGE_W-1:0] total_next,
 
     input logic seq_busy,
     input logic policy_hold,
@@ -28,17 +30,26 @@ module idl_reconfig_usage_chk
   assert property (@(posedge clk) disable iff (!rst_n) remap_period <= PeriodCap);
 
   limit_within_cap :
-  assert property (@(posedge clk) disable iff (!rst_n) period_limit < PeriodCap);
+  assert property (@(posedge clk) disable iff (!rst_n) period_early < PeriodCap);
 
   total_never_wraps :
   assert property (@(posedge clk) disable iff (!rst_n) total_next >= total_current);
 
   // the length changes only between periods
   limit_stable_in_period :
-  assert property (@(posedge clk) disable iff (!rst_n) !period_first |=> $stable(period_limit));
+  assert property (@(posedge clk) disable iff (!rst_n) !period_first |=> $stable(period_early));
 
   count_within_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) period_count <= period_limit);
+  assert property (@(posedge clk) disable iff (!rst_n) period_count <= period_early + 1'b1);
+
+  // the registered last cycle and its per-slice copies
+  last_cycle_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      period_last_cycle == (period_count == period_early + 1'b1));
+
+  last_cycle_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slice_last_cycle == {NUM_SLICES{period_last_cycle}});
 
   // sequencer hold
   hold_only_while_free :
@@ -58,15 +69,17 @@ endmodule
 bind idl_reconfig_usage idl_reconfig_usage_chk #(
     .NUM_SLICES(NUM_SLICES)
 ) u_reconfig_usage_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .remap_period (remap_period),
-    .period_limit (period_limit),
-    .period_count (period_count),
-    .period_first (period_first),
-    .total_current(total_current),
-    .total_next   (total_next),
-    .seq_busy     (seq_busy),
-    .policy_hold  (policy_hold),
-    .policy_valid (policy_valid)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .remap_period     (remap_period),
+    .period_early     (period_early),
+    .period_count     (period_count),
+    .period_first     (period_first),
+    .period_last_cycle(period_last_cycle),
+    .slice_last_cycle (slice_last_cycle),
+    .total_current    (total_current),
+    .total_next       (total_next),
+    .seq_busy         (seq_busy),
+    .policy_hold      (policy_hold),
+    .policy_valid     (policy_valid)
 );

@@ -65,34 +65,42 @@ module idl_reconfig_usage
   // period timer
   // The length is loaded in the first cycle of each period, so a write takes effect from the
   // next period. A period's first cycle never ends it, because the length is at least 1,024.
-  logic [PERIOD_W-1:0] period_limit;
+  // The last cycle is known a cycle ahead and registered once per slice counter, because its
+  // enable reaches every bit of the counters and their snapshots.
+  logic [PERIOD_W-1:0] period_early;
   logic [PERIOD_W-1:0] period_count;
   logic period_first;
   logic period_last_cycle;
+  logic period_next_last;
+  logic [NUM_SLICES-1:0] slice_last_cycle;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      period_limit <= MinPeriodLimit;
+      period_early <= MinPeriodLimit - PERIOD_W'(1);
     end else if (period_first) begin
       if (remap_period <= MinPeriodLimit) begin
-        period_limit <= MinPeriodLimit;
+        period_early <= MinPeriodLimit - PERIOD_W'(1);
       end else begin
-        period_limit <= remap_period - PERIOD_W'(1);
+        period_early <= remap_period - PERIOD_W'(2);
       end
     end
   end
 
-  assign period_last_cycle = (period_count >= period_limit);
+  assign period_next_last = !period_last_cycle && (period_count >= period_early);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       period_count <= '0;
-      period_end   <= 1'b0;
+      period_end <= 1'b0;
       period_first <= 1'b1;
+      period_last_cycle <= 1'b0;
+      slice_last_cycle <= '0;
     end else begin
       period_count <= period_last_cycle ? '0 : period_count + PERIOD_W'(1);
-      period_end   <= period_last_cycle;
+      period_end <= period_last_cycle;
       period_first <= period_last_cycle;
+      period_last_cycle <= period_next_last;
+      slice_last_cycle <= {NUM_SLICES{period_next_last}};
     end
   end
 
@@ -109,7 +117,7 @@ module idl_reconfig_usage
       if (!rst_n) begin
         usage_current[s] <= '0;
         usage_last[s] <= '0;
-      end else if (period_last_cycle) begin
+      end else if (slice_last_cycle[s]) begin
         usage_current[s] <= '0;
         usage_last[s] <= count_next;
       end else begin

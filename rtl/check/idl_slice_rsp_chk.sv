@@ -19,7 +19,10 @@ module idl_slice_rsp_chk
     input logic      [    SLOTS-1:0] occupied,
     input logic      [    SLOTS-1:0] eligible,
     input logic      [    SLOTS-1:0] grant,
-    input logic                      held,
+    input logic                      stage_valid,
+    input logic                      stage_open,
+    input logic                      select,
+    input logic                      bypass,
     input logic                      fire,
     input logic                      read_take,
     input port_idx_t                 read_take_port,
@@ -46,7 +49,17 @@ module idl_slice_rsp_chk
 
   // the output never idles while a slot can leave
   out_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) (eligible != '0) |-> out_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) (eligible != '0) |=> out_valid);
+
+  // the stage takes one line at a time, and an arrival only when no stored slot can leave
+  stage_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(select && bypass));
+
+  stage_loads_when_open :
+  assert property (@(posedge clk) disable iff (!rst_n) (select || bypass) |-> stage_open);
+
+  bypass_when_nothing_stored :
+  assert property (@(posedge clk) disable iff (!rst_n) bypass |-> (eligible == '0));
 
   read_reserved :
   assert property (@(posedge clk) disable iff (!rst_n) da_valid |-> read_free_any);
@@ -86,17 +99,17 @@ module idl_slice_rsp_chk
   grant_occupied :
   assert property (@(posedge clk) disable iff (!rst_n) (grant & ~occupied) == '0);
 
-  grant_held :
-  assert property (@(posedge clk) disable iff (!rst_n) held |-> out_valid);
+  stage_is_output :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid == stage_valid);
 
   // a slot whose port keeps room leaves before any other slot leaves twice
   for (genvar i = 0; i < SLOTS; i++) begin : g_slot
     logic [WaitW-1:0] passed;
 
     always_ff @(posedge clk) begin
-      if (!rst_n || !eligible[i] || (fire && grant[i])) begin
+      if (!rst_n || !eligible[i] || (select && grant[i])) begin
         passed <= '0;
-      end else if (fire) begin
+      end else if (select) begin
         passed <= passed + 1'b1;
       end
     end
@@ -124,7 +137,10 @@ bind idl_slice_rsp idl_slice_rsp_chk #(
     .occupied       (occupied),
     .eligible       (eligible),
     .grant          (grant),
-    .held           (held),
+    .stage_valid    (stage_valid),
+    .stage_open     (stage_open),
+    .select         (select),
+    .bypass         (bypass),
     .fire           (fire),
     .read_take      (read_take),
     .read_take_port (read_take_port),

@@ -53,12 +53,49 @@ module idl_slice_rsp
   // Each port owns one read slot, and the other READ_DEPTH are shared. A port's first line in flight takes
   // its own slot and every further one a shared slot, so a port whose crossbar queue stays full can take
   // all the shared slots but never another port's own one.
-  logic [Slots-1:0] occupied;
-  slice_rsp_t slot_rsp[Slots];
+  //
+  // The lines of the read and MSHR slots are kept in RAMs, the acks and the routing fields in flops. A
+  // slot is chosen a cycle ahead into an output stage, whose line comes from the RAM read, or from the
+  // arrival itself when no stored slot can leave, so a line that meets an idle output still leaves in
+  // the cycle after it arrives.
+  typedef struct packed {
+    port_idx_t port;
+    bucket_t bucket;
+    logic retire;
+  } slot_tag_t;
 
-  assign empty = (occupied == '0);
+  typedef enum logic [1:0] {
+    FROM_FLOPS = 2'd0,
+    FROM_READ_RAM = 2'd1,
+    FROM_MSHR_RAM = 2'd2
+  } stage_from_e;
+
+  typedef enum logic [1:0] {
+    CLASS_READ = 2'd0,
+    CLASS_ACK  = 2'd1,
+    CLASS_MSHR = 2'd2
+  } slot_class_e;
+
+  localparam int unsigned RspW = $bits(slice_rsp_t);
+  localparam int unsigned MshrIdxW = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
+
+  logic [Slots-1:0] occupied;
+  slot_tag_t slot_tag[Slots];
+  slice_rsp_t ack_rsp[ACK_DEPTH];
+
   logic [Slots-1:0] slot_set;
   logic [Slots-1:0] slot_clear;
+
+  // output stage
+  logic stage_valid;
+  stage_from_e stage_from;
+  slot_class_e stage_class;
+  slot_tag_t stage_tag;
+  slice_rsp_t stage_rsp;
+  logic stage_open;
+  logic fire;
+
+  assign empty = (occupied == '0) && !stage_valid;
 
   // free read and ack slots
   logic [ReadIdxW-1:0] read_free_idx;
@@ -153,10 +190,10 @@ module idl_slice_rsp
     end
   end
 
-  // slot writes
-  logic read_push;
-  logic ack_push;
-  logic mshr_push;
+  // arrivals
+  logic read_arrive;
+  logic ack_arrive;
+  logic mshr_arrive;
   logic [SlotW-1:0] read_slot;
   logic [SlotW-1:0] ack_slot;
   logic [SlotW-1:0] mshr_slot;
@@ -165,10 +202,80 @@ module idl_slice_rsp
   assign read_slot = SlotW'(read_free_idx);
   assign ack_slot = SlotW'(AckBase) + SlotW'(ack_free_idx);
   assign mshr_slot = SlotW'(MshrBase) + SlotW'(mshr_rsp.rsp.rsp.port);
-  assign read_push = da_rsp.valid && read_free_any;
-  assign ack_push = ack_valid && ack_free_any;
   assign mshr_rsp.ready = (32'(mshr_slot) < Slots) ? !occupied[mshr_slot] : 1'b0;
-  assign mshr_push = mshr_rsp.valid && mshr_rsp.ready;
+  assign read_arrive = da_rsp.valid && read_free_any;
+  assign ack_arrive = ack_valid && ack_free_any;
+  assign mshr_arrive = mshr_rsp.valid && mshr_rsp.ready;
+
+  // A port may take the stage next cycle only if it has room now and the line leaving now is not
+  // its own, because that line may take the last place of its crossbar queue.
+  logic [NUM_PORTS-1:0] port_open;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_open[p] = out.room[p] && !(fire && (stage_tag.port == port_idx_t'(p)));
+    end
+  end
+
+  // round-robin over the stored slots whose port is open
+  logic [Slots-1:0] eligible;
+  logic [Slots-1:0] grant;
+  logic [SlotW-1:0] grant_idx;
+  logic grant_valid;
+  logic select;
+  slot_class_e grant_class;
+
+  always_comb begin
+    for (int i = 0; i < Slots; i++) begin
+      eligible[i] = occupied[i] && port_open[slot_tag[i].port];
+    end
+  end
+
+  idl_rr_arb #(
+      .N(Slots)
+  ) u_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (eligible),
+      .advance    (select),
+      .grant      (grant),
+      .grant_idx  (grant_idx),
+      .grant_valid(grant_valid)
+  );
+
+  assign select = stage_open && grant_valid;
+
+  always_comb begin
+    if (grant_idx < SlotW'(AckBase)) begin
+      grant_class = CLASS_READ;
+    end else if (grant_idx < SlotW'(MshrBase)) begin
+      grant_class = CLASS_ACK;
+    end else begin
+      grant_class = CLASS_MSHR;
+    end
+  end
+
+  // bypass of an arrival straight into the stage, reads first
+  logic read_bypass;
+  logic mshr_bypass;
+  logic ack_bypass;
+  logic bypass;
+
+  assign read_bypass = stage_open && !grant_valid && da_rsp.valid && port_open[da_rsp.rsp.rsp.port];
+  assign mshr_bypass = stage_open && !grant_valid && !read_bypass && mshr_arrive &&
+      port_open[mshr_rsp.rsp.rsp.port];
+  assign ack_bypass = stage_open && !grant_valid && !read_bypass && !mshr_bypass && ack_arrive &&
+      port_open[ack.rsp.port];
+  assign bypass = read_bypass || mshr_bypass || ack_bypass;
+
+  // slot writes
+  logic read_push;
+  logic ack_push;
+  logic mshr_push;
+
+  assign read_push = read_arrive && !read_bypass;
+  assign ack_push  = ack_arrive && !ack_bypass;
+  assign mshr_push = mshr_arrive && !mshr_bypass;
 
   always_comb begin
     slot_set = '0;
@@ -186,58 +293,75 @@ module idl_slice_rsp
   always_ff @(posedge clk) begin
     for (int i = 0; i < Slots; i++) begin
       if (read_push && (read_slot == SlotW'(i))) begin
-        slot_rsp[i] <= da_rsp.rsp;
+        slot_tag[i] <= '{
+            port: da_rsp.rsp.rsp.port,
+            bucket: da_rsp.rsp.bucket,
+            retire: da_rsp.rsp.retire
+        };
       end
       if (ack_push && (ack_slot == SlotW'(i))) begin
-        slot_rsp[i] <= ack;
+        slot_tag[i] <= '{port: ack.rsp.port, bucket: ack.bucket, retire: ack.retire};
       end
       if (mshr_push && (mshr_slot == SlotW'(i))) begin
-        slot_rsp[i] <= mshr_rsp.rsp;
+        slot_tag[i] <= '{
+            port: mshr_rsp.rsp.rsp.port,
+            bucket: mshr_rsp.rsp.bucket,
+            retire: mshr_rsp.rsp.retire
+        };
       end
     end
   end
 
-  // round-robin over the slots whose port has room, held while the output stalls
-  logic [Slots-1:0] eligible;
-  logic [Slots-1:0] arb_request;
-  logic [Slots-1:0] grant;
-  logic [SlotW-1:0] grant_idx;
-  logic grant_valid;
-  logic held;
-  logic [SlotW-1:0] held_idx;
-  logic fire;
-  slice_rsp_t chosen;
-
-  always_comb begin
-    for (int i = 0; i < Slots; i++) begin
-      eligible[i] = occupied[i] && out.room[slot_rsp[i].rsp.port];
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < ACK_DEPTH; i++) begin
+      if (ack_push && (ack_free_idx == AckIdxW'(i))) begin
+        ack_rsp[i] <= ack;
+      end
     end
-    arb_request = held ? (Slots'(1) << held_idx) : eligible;
   end
 
-  idl_rr_arb #(
-      .N(Slots)
-  ) u_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (arb_request),
-      .advance    (fire),
-      .grant      (grant),
-      .grant_idx  (grant_idx),
-      .grant_valid(grant_valid)
+  // line RAMs of the read and MSHR slots
+  // The slot logic is held in reset while the slice is down, so its reset stands for the RAMs' power.
+  logic read_ram_read;
+  logic mshr_ram_read;
+  logic [RspW-1:0] read_ram_data;
+  logic [RspW-1:0] mshr_ram_data;
+
+  assign read_ram_read = select && (grant_class == CLASS_READ);
+  assign mshr_ram_read = select && (grant_class == CLASS_MSHR);
+
+  idl_ram_1r1w #(
+      .WIDTH(RspW),
+      .DEPTH(ReadSlots)
+  ) u_read_ram (
+      .clk    (clk),
+      .powered(rst_n),
+      .ren    (read_ram_read),
+      .raddr  (ReadIdxW'(grant_idx)),
+      .rdata  (read_ram_data),
+      .wen    (read_push),
+      .waddr  (read_free_idx),
+      .wdata  (da_rsp.rsp)
   );
 
-  always_comb begin
-    chosen = '0;
-    for (int i = 0; i < Slots; i++) begin
-      chosen |= {$bits(slice_rsp_t) {grant[i]}} & slot_rsp[i];
-    end
-  end
+  idl_ram_1r1w #(
+      .WIDTH(RspW),
+      .DEPTH(NUM_PORTS)
+  ) u_mshr_ram (
+      .clk    (clk),
+      .powered(rst_n),
+      .ren    (mshr_ram_read),
+      .raddr  (MshrIdxW'(grant_idx - SlotW'(MshrBase))),
+      .rdata  (mshr_ram_data),
+      .wen    (mshr_push),
+      .waddr  (MshrIdxW'(mshr_rsp.rsp.rsp.port)),
+      .wdata  (mshr_rsp.rsp)
+  );
 
-  assign out.valid = grant_valid;
-  assign out.rsp = chosen.rsp;
-  assign fire = out.valid && out.ready;
-  assign slot_clear = fire ? grant : '0;
+  // output stage
+  assign fire = stage_valid && out.ready;
+  assign stage_open = !stage_valid || fire;
+  assign slot_clear = select ? grant : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -247,21 +371,74 @@ module idl_slice_rsp
     end
   end
 
-  assign read_credit_return = fire && (grant_idx < SlotW'(AckBase));
-  assign read_leave = read_credit_return;
-  assign read_leave_port = chosen.rsp.port;
-  assign ack_credit_return = fire && (grant_idx >= SlotW'(AckBase)) && (grant_idx < SlotW'(MshrBase));
-  assign retire_valid = fire && chosen.retire;
-  assign retire_bucket = chosen.bucket;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      held <= 1'b0;
-      held_idx <= '0;
-    end else begin
-      held <= out.valid && !out.ready;
-      held_idx <= grant_idx;
+      stage_valid <= 1'b0;
+      stage_from  <= FROM_FLOPS;
+      stage_class <= CLASS_READ;
+    end else if (stage_open) begin
+      stage_valid <= select || bypass;
+      if (select) begin
+        stage_class <= grant_class;
+        stage_from <= (grant_class == CLASS_READ) ? FROM_READ_RAM :
+            (grant_class == CLASS_MSHR) ? FROM_MSHR_RAM : FROM_FLOPS;
+      end else if (read_bypass) begin
+        stage_class <= CLASS_READ;
+        stage_from  <= FROM_FLOPS;
+      end else if (mshr_bypass) begin
+        stage_class <= CLASS_MSHR;
+        stage_from  <= FROM_FLOPS;
+      end else begin
+        stage_class <= CLASS_ACK;
+        stage_from  <= FROM_FLOPS;
+      end
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (stage_open) begin
+      if (select) begin
+        stage_tag <= slot_tag[grant_idx];
+        stage_rsp <= ack_rsp[AckIdxW'(grant_idx-SlotW'(AckBase))];
+      end else if (read_bypass) begin
+        stage_tag <= '{
+            port: da_rsp.rsp.rsp.port,
+            bucket: da_rsp.rsp.bucket,
+            retire: da_rsp.rsp.retire
+        };
+        stage_rsp <= da_rsp.rsp;
+      end else if (mshr_bypass) begin
+        stage_tag <= '{
+            port: mshr_rsp.rsp.rsp.port,
+            bucket: mshr_rsp.rsp.bucket,
+            retire: mshr_rsp.rsp.retire
+        };
+        stage_rsp <= mshr_rsp.rsp;
+      end else if (ack_bypass) begin
+        stage_tag <= '{port: ack.rsp.port, bucket: ack.bucket, retire: ack.retire};
+        stage_rsp <= ack;
+      end
+    end
+  end
+
+  slice_rsp_t chosen;
+
+  always_comb begin
+    case (stage_from)
+      FROM_READ_RAM: chosen = slice_rsp_t'(read_ram_data);
+      FROM_MSHR_RAM: chosen = slice_rsp_t'(mshr_ram_data);
+      default: chosen = stage_rsp;
+    endcase
+  end
+
+  assign out.valid = stage_valid;
+  assign out.rsp = chosen.rsp;
+
+  assign read_credit_return = fire && (stage_class == CLASS_READ);
+  assign read_leave = read_credit_return;
+  assign read_leave_port = stage_tag.port;
+  assign ack_credit_return = fire && (stage_class == CLASS_ACK);
+  assign retire_valid = fire && stage_tag.retire;
+  assign retire_bucket = stage_tag.bucket;
 
 endmodule

@@ -28,7 +28,10 @@ module idl_ingress_chk
 
     input logic req_valid,
     input logic req_ready,
-    input line_req_t req
+    input line_req_t req,
+
+    input logic skid_valid,
+    input logic out_granted
 );
 
   // nothing is accepted while in reset
@@ -107,6 +110,16 @@ module idl_ingress_chk
       req.mask == container_mask(req.atomic.size, req.atomic.offset) && (req.atomic.atop == ATOP_COMPARE ?
       (req.atomic.size >= 3'd1 && req.atomic.size <= 3'd5) : req.atomic.size <= 3'd3));
 
+  // the skid register fills only behind a stalled request and empties into the output first
+  skid_behind_stall :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid |-> req_valid);
+
+  skid_blocks_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid |-> !out_granted);
+
+  skid_moves_up :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid && req_ready |=> req_valid && !skid_valid);
+
 endmodule
 
 bind idl_ingress idl_ingress_chk #(
@@ -133,5 +146,7 @@ bind idl_ingress idl_ingress_chk #(
     .bresp    (s_axi_bresp),
     .req_valid(line_req.valid),
     .req_ready(line_req.ready),
-    .req      (line_req.req)
+    .req      (line_req.req),
+    .skid_valid(skid_valid_q),
+    .out_granted(out_granted)
 );

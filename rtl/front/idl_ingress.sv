@@ -141,8 +141,12 @@ module idl_ingress
   // request output stage
   logic out_valid_q;
   line_req_t out_req_q;
+  logic skid_valid_q;
+  line_req_t skid_req_q;
   line_req_t next_req;
   logic out_load;
+  logic out_take;
+  logic out_granted;
   logic prefer_write_q;
   logic pick_write;
 
@@ -340,10 +344,15 @@ module idl_ingress
   );
 
   // read and write lines take turns when both wait
-  assign out_load = !out_valid_q || line_req.ready;
+  // The crossbar's ready depends on the request it is offered and arrives late, so it only steers the
+  // output register and its skid register. The grants see whether the skid register is free, which is
+  // known at the start of the cycle.
+  assign out_load = !skid_valid_q;
+  assign out_take = !out_valid_q || line_req.ready;
   assign pick_write = wr_req_valid && (!rd_req_valid || prefer_write_q);
   assign rd_req_grant = out_load && rd_req_valid && !pick_write;
   assign wr_req_grant = out_load && pick_write;
+  assign out_granted = rd_req_grant || wr_req_grant;
 
   always_comb begin
     next_req = '0;
@@ -368,18 +377,30 @@ module idl_ingress
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       out_valid_q <= 1'b0;
+      skid_valid_q <= 1'b0;
       prefer_write_q <= 1'b0;
-    end else if (out_load) begin
-      out_valid_q <= rd_req_grant || wr_req_grant;
-      if (rd_req_grant || wr_req_grant) begin
+    end else begin
+      if (out_take) begin
+        out_valid_q  <= skid_valid_q || out_granted;
+        skid_valid_q <= 1'b0;
+      end else if (out_granted) begin
+        skid_valid_q <= 1'b1;
+      end
+      if (out_granted) begin
         prefer_write_q <= !pick_write;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (out_load) begin
-      out_req_q <= next_req;
+    if (out_take) begin
+      out_req_q <= skid_valid_q ? skid_req_q : next_req;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!out_take && out_granted) begin
+      skid_req_q <= next_req;
     end
   end
 

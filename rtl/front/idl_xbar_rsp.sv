@@ -16,7 +16,6 @@ module idl_xbar_rsp
 
   localparam int unsigned RspW = $bits(line_rsp_t);
   localparam int unsigned CountW = $clog2(QUEUE_DEPTH + 1);
-  localparam int unsigned GrantIdxW = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1;
 
   // flat copies of the interface arrays
   logic [NUM_SLICES-1:0] in_valid;
@@ -113,30 +112,44 @@ module idl_xbar_rsp
 
   // The port output is a register, so the slice arbitration ends here and the ingress sees a
   // response one cycle later.
+  // The grant is built one-hot from the requests, with no index in between, because the grant of each
+  // slice selects every bit of the port's output register and lies on the crossbar's latest path.
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     logic [NUM_SLICES-1:0] request;
-    logic [GrantIdxW-1:0] grant_idx;
+    logic [NUM_SLICES-1:0] priority_mask;
+    logic [NUM_SLICES-1:0] masked;
+    logic [NUM_SLICES-1:0] pick;
+    logic [NUM_SLICES-1:0] passed;
     logic grant_valid;
     logic [RspW-1:0] selected;
 
     assign load[p] = !out_valid[p] || out_ready[p];
     assign request = head_valid_by_port[p];
+    assign masked = request & priority_mask;
+    assign pick = (masked != '0) ? masked : request;
+    assign grant_valid = (request != '0);
+
+    // first requester at or after the pointer, and the slices above the winner
+    always_comb begin
+      passed[0] = 1'b0;
+      for (int s = 1; s < NUM_SLICES; s++) begin
+        passed[s] = passed[s-1] || pick[s-1];
+      end
+      grant[p] = pick & ~passed;
+    end
+
+    // the pointer moves past the winner only when the grant is used
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        priority_mask <= '1;
+      end else if (load[p] && grant_valid) begin
+        priority_mask <= passed;
+      end
+    end
 
     for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice_pop
       assign queue_pop[s][p] = load[p] && grant[p][s];
     end
-
-    idl_rr_arb #(
-        .N(NUM_SLICES)
-    ) u_arb (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .request    (request),
-        .advance    (load[p]),
-        .grant      (grant[p]),
-        .grant_idx  (grant_idx),
-        .grant_valid(grant_valid)
-    );
 
     always_comb begin
       selected = '0;
@@ -158,12 +171,6 @@ module idl_xbar_rsp
         out_rsp[p] <= line_rsp_t'(selected);
       end
     end
-
-    // the one-hot grant drives the mux
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic unused_grant_idx;
-    assign unused_grant_idx = ^grant_idx;
-    /* verilator lint_on UNUSEDSIGNAL */
   end
 
 endmodule

@@ -13,10 +13,7 @@ module idl_tag_pipe_replay_chk
     input logic [ENTRIES-1:0] pending,
     input logic [ENTRIES-1:0] older[ENTRIES],
     input logic [ENTRIES-1:0] same[ENTRIES],
-    // only the line of each entry is compared
-    /* verilator lint_off UNUSEDSIGNAL */
-    input line_req_t entry_req[ENTRIES],
-    /* verilator lint_on UNUSEDSIGNAL */
+    input line_addr_t entry_line[ENTRIES],
     input logic [CountW-1:0] count,
 
     input logic insert,
@@ -45,13 +42,13 @@ module idl_tag_pipe_replay_chk
           if (older[i][j] == older[j][i]) begin
             order_broken = 1'b1;
           end
-          if (older[i][j] && (same[i][j] != (entry_req[i].line == entry_req[j].line))) begin
+          if (older[i][j] && (same[i][j] != (entry_line[i] == entry_line[j]))) begin
             same_broken = 1'b1;
           end
         end
       end
       if (valid[i] && pending[i] && older[i][issue_idx] &&
-          (entry_req[i].line == entry_req[issue_idx].line)) begin
+          (entry_line[i] == entry_line[issue_idx])) begin
         issue_jumps = 1'b1;
       end
     end
@@ -96,7 +93,7 @@ bind idl_tag_pipe_replay idl_tag_pipe_replay_chk #(
     .pending      (pending),
     .older        (older),
     .same         (same),
-    .entry_req    (entry_req),
+    .entry_line   (entry_line),
     .count        (count),
     .insert       (insert),
     .free_any     (free_any),

@@ -69,7 +69,7 @@ module idl_tag_pipe_replay
   logic [ENTRIES-1:0] wbb_wait;
   logic [ENTRIES-1:0] wbb_first;
   logic [DelayW-1:0] cooldown[ENTRIES];
-  line_req_t entry_req[ENTRIES];
+  line_addr_t entry_line[ENTRIES];
 
   // older[i][j]: entry i was inserted before entry j
   // same[i][j]: entries i and j hold the same line
@@ -79,15 +79,14 @@ module idl_tag_pipe_replay
   logic [ENTRIES-1:0] search_match;
   logic [ENTRIES-1:0] insert_match;
   logic [ENTRIES-1:0] eligible;
-  logic [ENTRIES-1:0] oldest;
   logic [IdxW-1:0] free_idx;
   logic free_any;
 
   // line compares
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      search_match[i] = valid[i] && (entry_req[i].line == search_line);
-      insert_match[i] = valid[i] && (entry_req[i].line == insert_req.line);
+      search_match[i] = valid[i] && (entry_line[i] == search_line);
+      insert_match[i] = valid[i] && (entry_line[i] == insert_req.line);
     end
   end
 
@@ -145,25 +144,115 @@ module idl_tag_pipe_replay
         end
       end
     end
+  end
+
+  // issue choice, one cycle ahead
+  // The requests wait in a RAM, so the entry to issue is chosen a cycle early and its request read
+  // then. The choice is made twice from the present state, once as if the entry issuing now stays
+  // and once as if it leaves, and the pipe's take picks between the two at the end. An entry whose
+  // cooldown ends next cycle counts as ready. The chosen entry issues only if it is still eligible
+  // when its request is out of the RAM, so events of the cycle in between cost a cycle at most.
+  logic [ENTRIES-1:0] ready_soon;
+  logic [ENTRIES-1:0] blocked_stay;
+  logic [ENTRIES-1:0] blocked_leave;
+  logic [ENTRIES-1:0] choice_stay;
+  logic [ENTRIES-1:0] choice_leave;
+  logic [ENTRIES-1:0] leaving;
+  logic [IdxW-1:0] stay_idx;
+  logic [IdxW-1:0] leave_idx;
+  logic next_valid;
+  logic [IdxW-1:0] next_idx;
+  logic issue_valid_q;
+  logic [IdxW-1:0] issue_idx_q;
+
+  assign leaving = issue_valid ? (ENTRIES'(1) << issue_idx) : '0;
+
+  always_comb begin
     for (int j = 0; j < ENTRIES; j++) begin
-      oldest[j] = eligible[j];
+      ready_soon[j] = valid[j] && pending[j] && (cooldown[j] <= DelayW'(1)) && !batch_held[j];
+      blocked_stay[j] = 1'b0;
+      blocked_leave[j] = 1'b0;
       for (int i = 0; i < ENTRIES; i++) begin
-        if (eligible[i] && older[i][j]) begin
-          oldest[j] = 1'b0;
+        if (valid[i] && pending[i] && older[i][j] && same[i][j]) begin
+          blocked_stay[j] = 1'b1;
+          if (!leaving[i]) begin
+            blocked_leave[j] = 1'b1;
+          end
         end
+      end
+    end
+    for (int j = 0; j < ENTRIES; j++) begin
+      choice_stay[j]  = ready_soon[j] && !blocked_stay[j];
+      choice_leave[j] = ready_soon[j] && !blocked_leave[j] && !leaving[j];
+    end
+  end
+
+  // the oldest of each choice
+  logic [ENTRIES-1:0] first_stay;
+  logic [ENTRIES-1:0] first_leave;
+
+  always_comb begin
+    for (int j = 0; j < ENTRIES; j++) begin
+      first_stay[j]  = choice_stay[j];
+      first_leave[j] = choice_leave[j];
+      for (int i = 0; i < ENTRIES; i++) begin
+        if (choice_stay[i] && older[i][j]) begin
+          first_stay[j] = 1'b0;
+        end
+        if (choice_leave[i] && older[i][j]) begin
+          first_leave[j] = 1'b0;
+        end
+      end
+    end
+    stay_idx  = '0;
+    leave_idx = '0;
+    for (int j = ENTRIES - 1; j >= 0; j--) begin
+      if (first_stay[j]) begin
+        stay_idx = IdxW'(j);
+      end
+      if (first_leave[j]) begin
+        leave_idx = IdxW'(j);
       end
     end
   end
 
-  always_comb begin
-    issue_idx = '0;
-    for (int j = ENTRIES - 1; j >= 0; j--) begin
-      if (oldest[j]) begin
-        issue_idx = IdxW'(j);
-      end
+  assign next_valid = (issue_take && issue_valid) ? (choice_leave != '0) : (choice_stay != '0);
+  assign next_idx = (issue_take && issue_valid) ? leave_idx : stay_idx;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issue_valid_q <= 1'b0;
+      issue_idx_q   <= '0;
+    end else begin
+      issue_valid_q <= next_valid;
+      issue_idx_q   <= next_idx;
     end
-    issue_valid = |oldest;
-    issue_req   = entry_req[issue_idx];
+  end
+
+  // request RAM; the line stays in flops for the searches
+  // The table is held in reset while the slice is down, so its reset stands for the RAM's power.
+  line_req_t ram_req;
+
+  idl_ram_1r1w #(
+      .WIDTH($bits(line_req_t)),
+      .DEPTH(ENTRIES)
+  ) u_req_ram (
+      .clk    (clk),
+      .powered(rst_n),
+      .ren    (next_valid),
+      .raddr  (next_idx),
+      .rdata  (ram_req),
+      .wen    (insert && free_any),
+      .waddr  (free_idx),
+      .wdata  (insert_req)
+  );
+
+  assign issue_valid = issue_valid_q && eligible[issue_idx_q];
+  assign issue_idx = issue_idx_q;
+
+  always_comb begin
+    issue_req = ram_req;
+    issue_req.line = entry_line[issue_idx_q];
   end
 
   always_comb begin
@@ -239,7 +328,7 @@ module idl_tag_pipe_replay
 
   always_ff @(posedge clk) begin
     if (insert && free_any) begin
-      entry_req[free_idx] <= insert_req;
+      entry_line[free_idx] <= insert_req.line;
     end
   end
 

@@ -1525,7 +1525,7 @@ module tb_tag_pipe;
     end
     for (int i = 0; i < 8; i++) begin
       $display("replay %0d valid %0d pending %0d line %h", i, dut.u_replay.valid[i],
-               dut.u_replay.pending[i], dut.u_replay.entry_req[i].line);
+               dut.u_replay.pending[i], dut.u_replay.entry_line[i]);
     end
   endtask
 

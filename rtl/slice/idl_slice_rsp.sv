@@ -76,12 +76,12 @@ module idl_slice_rsp
     CLASS_MSHR = 2'd2
   } slot_class_e;
 
-  localparam int unsigned RspW = $bits(slice_rsp_t);
+  localparam int unsigned RspW = $bits(line_rsp_t);
   localparam int unsigned MshrIdxW = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
 
   logic [Slots-1:0] occupied;
   slot_tag_t slot_tag[Slots];
-  slice_rsp_t ack_rsp[ACK_DEPTH];
+  line_rsp_t ack_rsp[ACK_DEPTH];
 
   logic [Slots-1:0] slot_set;
   logic [Slots-1:0] slot_clear;
@@ -91,7 +91,7 @@ module idl_slice_rsp
   stage_from_e stage_from;
   slot_class_e stage_class;
   slot_tag_t stage_tag;
-  slice_rsp_t stage_rsp;
+  line_rsp_t stage_rsp;
   logic stage_open;
   logic fire;
 
@@ -315,7 +315,7 @@ module idl_slice_rsp
   always_ff @(posedge clk) begin
     for (int i = 0; i < ACK_DEPTH; i++) begin
       if (ack_push && (ack_free_idx == AckIdxW'(i))) begin
-        ack_rsp[i] <= ack;
+        ack_rsp[i] <= ack.rsp;
       end
     end
   end
@@ -341,7 +341,7 @@ module idl_slice_rsp
       .rdata  (read_ram_data),
       .wen    (read_push),
       .waddr  (read_free_idx),
-      .wdata  (da_rsp.rsp)
+      .wdata  (da_rsp.rsp.rsp)
   );
 
   idl_ram_1r1w #(
@@ -355,7 +355,7 @@ module idl_slice_rsp
       .rdata  (mshr_ram_data),
       .wen    (mshr_push),
       .waddr  (MshrIdxW'(mshr_rsp.rsp.rsp.port)),
-      .wdata  (mshr_rsp.rsp)
+      .wdata  (mshr_rsp.rsp.rsp)
   );
 
   // output stage
@@ -406,33 +406,33 @@ module idl_slice_rsp
             bucket: da_rsp.rsp.bucket,
             retire: da_rsp.rsp.retire
         };
-        stage_rsp <= da_rsp.rsp;
+        stage_rsp <= da_rsp.rsp.rsp;
       end else if (mshr_bypass) begin
         stage_tag <= '{
             port: mshr_rsp.rsp.rsp.port,
             bucket: mshr_rsp.rsp.bucket,
             retire: mshr_rsp.rsp.retire
         };
-        stage_rsp <= mshr_rsp.rsp;
+        stage_rsp <= mshr_rsp.rsp.rsp;
       end else if (ack_bypass) begin
         stage_tag <= '{port: ack.rsp.port, bucket: ack.bucket, retire: ack.retire};
-        stage_rsp <= ack;
+        stage_rsp <= ack.rsp;
       end
     end
   end
 
-  slice_rsp_t chosen;
+  line_rsp_t chosen;
 
   always_comb begin
     case (stage_from)
-      FROM_READ_RAM: chosen = slice_rsp_t'(read_ram_data);
-      FROM_MSHR_RAM: chosen = slice_rsp_t'(mshr_ram_data);
+      FROM_READ_RAM: chosen = line_rsp_t'(read_ram_data);
+      FROM_MSHR_RAM: chosen = line_rsp_t'(mshr_ram_data);
       default: chosen = stage_rsp;
     endcase
   end
 
   assign out.valid = stage_valid;
-  assign out.rsp = chosen.rsp;
+  assign out.rsp = chosen;
 
   assign read_credit_return = fire && (stage_class == CLASS_READ);
   assign read_leave = read_credit_return;

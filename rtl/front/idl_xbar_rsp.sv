@@ -131,12 +131,15 @@ module idl_xbar_rsp
 
     // first requester at or after the pointer, and the slices above the winner
     always_comb begin
-      passed[0] = 1'b0;
-      for (int s = 1; s < NUM_SLICES; s++) begin
-        passed[s] = passed[s-1] || pick[s-1];
+      logic seen;
+      seen = 1'b0;
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        passed[s] = seen;
+        seen = seen || pick[s];
       end
-      grant[p] = pick & ~passed;
     end
+
+    assign grant[p] = pick & ~passed;
 
     // the pointer moves past the winner only when the grant is used
     always_ff @(posedge clk) begin

@@ -395,10 +395,20 @@ module idl_slice_rsp
     end
   end
 
+  // the granted slot's fields, by the one-hot grant
+  slot_tag_t grant_tag;
+
+  always_comb begin
+    grant_tag = '0;
+    for (int i = 0; i < Slots; i++) begin
+      grant_tag |= {$bits(slot_tag_t) {grant[i]}} & slot_tag[i];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (stage_open) begin
       if (select) begin
-        stage_tag <= slot_tag[grant_idx];
+        stage_tag <= grant_tag;
         stage_rsp <= ack_rsp[AckIdxW'(grant_idx-SlotW'(AckBase))];
       end else if (read_bypass) begin
         stage_tag <= '{

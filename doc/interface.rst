@@ -49,8 +49,8 @@ The borders that this rule changed, and the cycles they add, are these.
      - the registers take the reports from a register
      - error log and interrupt one cycle later
    * - registers to the reconfiguration controller, remap period
-     - the capped ``REMAP_PERIOD`` leaves the registers from a register
-     - a write takes effect from the first period that starts two cycles or more after the write
+     - the capped ``REMAP_PERIOD`` and the restart leave the registers from registers
+     - the restarted period begins in the third cycle after the access phase of the write
 
 With the lookup stage the unloaded read hit takes 19 cycles from AR accept to last R beat, against the target
 of 20, and the indirect hit, served on the same path, 19 against 24.
@@ -724,8 +724,8 @@ and registers of the slices it leaves out read zero.
      - RW
      - 0x000186A0
      - [31:0] cycles per remap period; values below 1,024 act as 1,024 and values above 0x0FFFFFFF act as
-       0x0FFFFFFF, so that ``USAGE_TOTAL`` fits in 32 bits; a write takes effect from the first period
-       that starts two cycles or more after it
+       0x0FFFFFFF, so that ``USAGE_TOTAL`` fits in 32 bits; a write restarts the current period with the
+       new length (see `Usage policy`_)
    * - 0x038
      - SEQ_CTRL
      - RW
@@ -839,6 +839,13 @@ sequence per period. Clearing ENABLE stops new decisions and leaves running sequ
 A slice out of service in the cycle whose state the decision uses (below) has both streaks cleared, and a
 power-down that ends in a Q-channel deny clears the slice's cold streak. When a power-up and a power-down are
 both due, the power-up is started.
+
+A write to ``REMAP_PERIOD`` restarts the current period, so that firmware which sets a new length sees the
+first decision one new period after the write. A write with no strobe set changes nothing. The restarted
+period begins in the third cycle after the access phase of the write and lasts the new length. The cut
+period ends without a decision, ``USAGE_CUR`` restarts from zero, and ``USAGE_LAST``, ``USAGE_TOTAL`` and the
+streaks keep the values of the last complete period. When the cycle before the restarted period is the last
+cycle of a period, that period is cut as well. A decision already under way from the previous period end is completed as usual.
 
 The slices are scanned one per cycle, so the decision is made in the decision cycle, the (n + 4)th cycle after
 the period's last cycle in a build of n slices (the 20th in the full build). ``USAGE_LAST`` shows the new

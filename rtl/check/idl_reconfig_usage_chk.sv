@@ -7,6 +7,7 @@ module idl_reconfig_usage_chk
     input logic rst_n,
 
     input logic [PERIOD_W-1:0] remap_period,
+    input logic                remap_restart,
     input logic [PERIOD_W-1:0] period_limit,
     input logic [PERIOD_W-1:0] period_count,
     input logic                period_first,
@@ -37,6 +38,11 @@ module idl_reconfig_usage_chk
   limit_stable_in_period :
   assert property (@(posedge clk) disable iff (!rst_n) !period_first |=> $stable(period_limit));
 
+  // a restart begins a period in the next cycle
+  restart_begins_period :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      remap_restart |=> period_first && (period_count == '0) && (total_current == '0));
+
   count_within_limit :
   assert property (@(posedge clk) disable iff (!rst_n) period_count <= period_limit);
 
@@ -61,6 +67,7 @@ bind idl_reconfig_usage idl_reconfig_usage_chk #(
     .clk          (clk),
     .rst_n        (rst_n),
     .remap_period (remap_period),
+    .remap_restart(remap_restart),
     .period_limit (period_limit),
     .period_count (period_count),
     .period_first (period_first),

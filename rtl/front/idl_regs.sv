@@ -500,7 +500,24 @@ module idl_regs
     end
   end
 
+  // period restart
+  // The restart leaves one cycle after the write's own register, so that it meets the new capped
+  // length at the controller.
+  logic remap_written;
+  logic remap_restart_out;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      remap_written <= 1'b0;
+      remap_restart_out <= 1'b0;
+    end else begin
+      remap_written <= write_access && (paddr == AddrRemapPeriod) && (|pstrb);
+      remap_restart_out <= remap_written;
+    end
+  end
+
   assign reconfig.remap_period = remap_period_out;
+  assign reconfig.remap_restart = remap_restart_out;
   assign reconfig.seq_steal = seq_steal;
   assign reconfig.cmd_valid = cmd_strobe;
   assign reconfig.cmd_op = cmd_op;

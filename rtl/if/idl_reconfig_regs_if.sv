@@ -8,6 +8,7 @@ interface idl_reconfig_regs_if;
   logic [HYST_W-1:0] policy_hysteresis;
   logic [SLICE_W:0] policy_min_live;
   logic [PERIOD_W-1:0] remap_period;
+  logic remap_restart;
   logic [STEAL_W-1:0] seq_steal;
 
   // firmware command, one cycle per register write
@@ -58,6 +59,7 @@ interface idl_reconfig_regs_if;
       output policy_hysteresis,
       output policy_min_live,
       output remap_period,
+      output remap_restart,
       output seq_steal,
       output cmd_valid,
       output cmd_op,
@@ -96,6 +98,7 @@ interface idl_reconfig_regs_if;
       input policy_hysteresis,
       input policy_min_live,
       input remap_period,
+      input remap_restart,
       input seq_steal,
       input cmd_valid,
       input cmd_op,

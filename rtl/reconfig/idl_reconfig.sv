@@ -125,6 +125,7 @@ module idl_reconfig
       .policy_hysteresis(regs.policy_hysteresis),
       .policy_min_live  (regs.policy_min_live),
       .remap_period     (regs.remap_period),
+      .remap_restart    (regs.remap_restart),
       .in_service       (in_service),
       .powered          (powered),
       .seq_busy         (seq_active),

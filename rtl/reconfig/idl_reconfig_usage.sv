@@ -17,6 +17,7 @@ module idl_reconfig_usage
     input logic [  HYST_W-1:0] policy_hysteresis,
     input logic [   SLICE_W:0] policy_min_live,
     input logic [PERIOD_W-1:0] remap_period,
+    input logic                remap_restart,
 
     // slice and sequencer state, a sequence counting as busy from its start pulse
     input logic [NUM_SLICES-1:0] in_service,
@@ -63,8 +64,9 @@ module idl_reconfig_usage
   end
 
   // period timer
-  // The length is loaded in the first cycle of each period, so a write takes effect from the
-  // next period. A period's first cycle never ends it, because the length is at least 1,024.
+  // The length is loaded in the first cycle of each period. A restart starts a period in the
+  // next cycle, whether or not the current one ends, and that period never ends in its first
+  // cycle, because the length is at least 1,024.
   logic [PERIOD_W-1:0] period_limit;
   logic [PERIOD_W-1:0] period_count;
   logic period_first;
@@ -89,6 +91,10 @@ module idl_reconfig_usage
       period_count <= '0;
       period_end   <= 1'b0;
       period_first <= 1'b1;
+    end else if (remap_restart) begin
+      period_count <= '0;
+      period_end   <= 1'b0;
+      period_first <= 1'b1;
     end else begin
       period_count <= period_last_cycle ? '0 : period_count + PERIOD_W'(1);
       period_end   <= period_last_cycle;
@@ -109,6 +115,8 @@ module idl_reconfig_usage
       if (!rst_n) begin
         usage_current[s] <= '0;
         usage_last[s] <= '0;
+      end else if (remap_restart) begin
+        usage_current[s] <= '0;
       end else if (period_last_cycle) begin
         usage_current[s] <= '0;
         usage_last[s] <= count_next;
@@ -124,6 +132,8 @@ module idl_reconfig_usage
     if (!rst_n) begin
       total_current <= '0;
       usage_total_last <= '0;
+    end else if (remap_restart) begin
+      total_current <= '0;
     end else if (period_last_cycle) begin
       total_current <= '0;
       usage_total_last <= total_next;

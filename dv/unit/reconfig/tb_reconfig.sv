@@ -379,8 +379,10 @@ module tb_reconfig;
   assign rif.policy_hysteresis = hysteresis;
   assign rif.policy_min_live = min_live;
   logic [PERIOD_W-1:0] remap_period;
+  logic remap_restart;
 
   assign rif.remap_period = remap_period;
+  assign rif.remap_restart = remap_restart;
   assign rif.seq_steal = 4'd3;
 
   // reference: usage counts, service state and the policy
@@ -405,6 +407,7 @@ module tb_reconfig;
   int ref_target;
   int ref_target_q;
   int periods_checked;
+  int restarts_seen;
   int policy_decisions;
   int holds_at_period_end;
 
@@ -555,17 +558,23 @@ module tb_reconfig;
       end
       qdeny_q <= qdeny;
 
-      // a REMAP_PERIOD write takes effect from the next period
+      // the length is taken in a period's first cycle, and a restart begins a period in the next
+      // cycle without ending the current one
       if (ref_period_count == 0) begin
         ref_period_length = (remap_period < 1024) ? 1024 :
             (remap_period > 32'h0FFF_FFFF) ? 32'h0FFF_FFFF : int'(remap_period);
       end
-      ref_period_end = (ref_period_count == ref_period_length - 1);
+      ref_period_end = !remap_restart && (ref_period_count == ref_period_length - 1);
       for (int s = 0; s < SLICES; s++) begin
         ref_current[s] += access_d2[s];
         ref_total_current += access_d2[s];
       end
-      if (ref_period_end) begin
+      if (remap_restart) begin
+        for (int s = 0; s < SLICES; s++) ref_current[s] = 0;
+        ref_total_current = 0;
+        ref_period_count = 0;
+        restarts_seen++;
+      end else if (ref_period_end) begin
         for (int s = 0; s < SLICES; s++) begin
           ref_last[s] = ref_current[s];
           ref_current[s] = 0;
@@ -1248,6 +1257,14 @@ module tb_reconfig;
     do @(posedge clk); while (period_pos != pos);
   endtask
 
+  // a REMAP_PERIOD write as the registers pass it on, taken at the next edge
+  task automatic restart_period();
+    @(negedge clk);
+    remap_restart = 1'b1;
+    @(negedge clk);
+    remap_restart = 1'b0;
+  endtask
+
   // test
   initial begin
     automatic int last = SLICES - 1;
@@ -1263,6 +1280,8 @@ module tb_reconfig;
     got_refused = 0;
     got_rejected = 0;
     periods_checked = 0;
+    restarts_seen = 0;
+    remap_restart = 1'b0;
     policy_decisions = 0;
     holds_checked = 0;
     pc_off_count = 0;
@@ -1413,6 +1432,37 @@ module tb_reconfig;
     remap_period = PERIOD_W'(RemapPeriod);
     walk_max = 300;
     wait_in_service(4000);
+
+    // A restart cuts the period: the counts restart from zero and the cut period ends without a
+    // decision, also where the restart falls in its last or first cycle.
+    // wait_period_pos(n) returns in the cycle after position n.
+    remap_period = PERIOD_W'(1300);
+    wait_period_pos(0);
+    wait_period_pos(700);
+    restart_period();
+    wait_period_pos(900);
+    restart_period();
+    wait_period_pos(1298);
+    restart_period();
+    wait_period_pos(1299);
+    restart_period();
+    wait_period_pos(1299);
+    for (int s = 0; s < SLICES; s++) usage_quota[s] = (s == other) ? 0 : 10;
+    quota_mode = 1'b1;
+    hysteresis = 4'd1;
+    min_live = 5'd1;
+    wait_period_pos(100);
+    policy_enable = 1'b1;
+    wait_period_pos(1298);
+    restart_period();
+    wait_period_pos(100);
+    policy_enable = 1'b0;
+    wait_period_pos(0);
+    quota_mode = 1'b0;
+    hysteresis = 4'd2;
+    remap_period = PERIOD_W'(RemapPeriod);
+    wait_period_pos(0);
+    if (restarts_seen != 5) fail($sformatf("%0d period restarts taken, expected 5", restarts_seen));
 
     // a power-down whose holds wait across period ends, while the least used slice alternates
     if (SLICES > 2) begin

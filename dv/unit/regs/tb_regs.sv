@@ -268,8 +268,10 @@ module tb_regs;
 
   cmd_expect_t cmd_queue[$];
   walk_expect_t walk_queue[$];
+  int restart_queue[$];
   int cmd_seen;
   int walk_seen;
+  int restart_seen;
 
   function automatic void check(logic ok, string what);
     checks++;
@@ -325,6 +327,7 @@ module tb_regs;
     pending_walk_refused = '0;
     cmd_queue.delete();
     walk_queue.delete();
+    restart_queue.delete();
   endfunction
 
   function automatic logic [31:0] strobe_bits(logic [3:0] strb);
@@ -415,6 +418,9 @@ module tb_regs;
         model_walk_refused = model_walk_refused & ~(data[31:16] & mask[31:16]);
       end
       RegErrInfo: return strb[0] && data[0];
+      RegRemapPeriod: begin
+        if (strb != 4'h0) restart_queue.push_back(cycle + 1);
+      end
       RegCmd: begin
         if (strb == 4'hF) begin
           if (data[1:0] == 2'd3) begin
@@ -602,6 +608,13 @@ module tb_regs;
               "walk fields");
         end
       end
+      // period restart, two cycles after the write
+      if (rif.remap_restart) begin
+        restart_seen++;
+        check(restart_queue.size() != 0 && restart_queue[0] == cycle, "period restart without a REMAP_PERIOD write");
+        if (restart_queue.size() != 0) void'(restart_queue.pop_front());
+      end
+      check(restart_queue.size() == 0 || restart_queue[0] >= cycle, "period restart missing");
       check(cmd_queue.size() == 0 || cmd_queue[0].due >= cycle, "command strobe missing");
       check(walk_queue.size() == 0 || walk_queue[0].due >= cycle, "walk strobe missing");
     end
@@ -807,6 +820,7 @@ module tb_regs;
     errors = 0;
     cycle = 0;
     cmd_seen = 0;
+    restart_seen = 0;
     walk_seen = 0;
     pulses_on = 1'b0;
     psel = 1'b0;
@@ -921,6 +935,11 @@ module tb_regs;
     read_check(RegRemapPeriod);
     write_check(RegRemapPeriod, 32'h8000_0000, 4'hF);
     write_check(RegRemapPeriod, 32'h0001_86A0, 4'hF);
+    // a write without strobes restarts nothing
+    write_check(RegRemapPeriod, 32'h0000_0400, 4'h0);
+    write_check(RegRemapPeriod, 32'h0001_86A0, 4'h2);
+    wait_cycles(3);
+    check(restart_seen >= 11 && restart_queue.size() == 0, $sformatf("%0d period restarts seen", restart_seen));
     write_check(RegIrqEnable, 32'h0, 4'hF);
 
     // status inputs from the controller and the bucket table

@@ -23,9 +23,8 @@ constexpr uint64_t kSequenceLimit = 200000;  // cycles for one power-down, power
 constexpr uint64_t kStopLimit = 20000;       // cycles from RECONFIG_DONE of a power-down to Q_STOPPED
 constexpr uint64_t kRejectLimit = 400;       // cycles from a rejected CMD write to MOVE_REJECTED
 constexpr uint64_t kStallCycles = 2500;      // cycles a memory write stall holds a handoff
-// The usage period is set beyond any test. It takes effect after the first period, which keeps the reset
-// length of 100,000 cycles, so up to then every USAGE_LAST stays zero and the flip target of a power-down is
-// the lowest-numbered slice in service.
+// The usage period is set beyond any test. The write restarts the period, so every USAGE_LAST stays zero and
+// the flip target of a power-down is the lowest-numbered slice in service.
 constexpr uint32_t kLongPeriod = 0xFFFFFFFFu;
 
 void begin(Sim& sim) {
@@ -279,8 +278,8 @@ IDL_TEST(power_cycle_many, 402, false) {
   sim.per_cycle = [&] { traffic.tick(sim); };
   sim.run(2000);
 
-  // The first remap period keeps the reset length of 100,000 cycles, because the long period written at the
-  // start takes effect only from the next one. A run past its end flips to the least used slice by its counts.
+  // The flip target is the least used slice by the counts of the last period. The long period written at the
+  // start restarted the period, so every count stays zero and the target is the lowest-numbered one.
   auto least_used = [&](uint32_t service) {
     const Usage usage = sim.read_usage();
     int best = -1;
@@ -364,15 +363,13 @@ IDL_TEST(policy_skew, 403, false) {
   };
   Traffic traffic(sim.opt.seed);
   traffic.lines = slice_pool(sim, 0x00ff, 512, kPoolLines);
-  sim.apb_write(IDL_REG_REMAP_PERIOD, kPeriod);
-  sim.apb_write(IDL_REG_POLICY_CTRL, policy(2, 100));
 
-  // A REMAP_PERIOD write takes effect from the next period, so the first period keeps the reset length of
-  // 100,000 cycles and the policy first decides at its end. The traffic starts one short period before that
-  // end, which gives slices 8 to 15 the same counts of zero.
-  const uint64_t first_end = sim.reset_end + IDL_REMAP_PERIOD_RESET;
-  if (sim.now + kPeriod < first_end) sim.run(first_end - kPeriod - sim.now);
+  // The traffic starts first, and the REMAP_PERIOD write then restarts the period, so the first short period
+  // runs under traffic from its start and gives slices 8 to 15 the same counts of zero. The policy decides at
+  // its end.
   sim.per_cycle = [&] { traffic.tick(sim); };
+  sim.apb_write(IDL_REG_POLICY_CTRL, policy(2, 100));
+  sim.apb_write(IDL_REG_REMAP_PERIOD, kPeriod);
 
   // phase 1: cold slices go down to MIN_LIVE in service
   const uint64_t start = sim.now;
@@ -420,6 +417,59 @@ IDL_TEST(policy_skew, 403, false) {
   quiet_traffic(sim, traffic);
   sim.per_cycle = nullptr;
   sim.check_final_image(2);
+}
+
+// A REMAP_PERIOD write restarts the period under traffic: the current counts restart from zero and the first
+// period end follows one new length after the write, against the 100,000 cycles of the reset length.
+IDL_TEST(remap_restart, 428, any) {
+  begin(sim);
+  constexpr uint32_t kPeriod = 3000;
+  // the restart lands within three cycles of the write's access phase, and a read samples in its setup phase
+  constexpr uint64_t kSlack = 8;
+  Traffic traffic(sim.opt.seed);
+  traffic.lines = slice_pool(sim, all_slices(sim), 256, kPoolLines);
+  sim.per_cycle = [&] { traffic.tick(sim); };
+  sim.run(4000);
+
+  auto current_sum = [&] {
+    uint64_t sum = 0;
+    for (int s = 0; s < sim.opt.num_slices; s++) sum += sim.apb_read(IDL_REG_USAGE_CUR(s));
+    return sum;
+  };
+  const uint64_t before = current_sum();
+  if (before < 1000) fail("only %llu accesses counted in 4,000 cycles of traffic", (unsigned long long)before);
+  expect(sim.apb_read(IDL_REG_USAGE_TOTAL), 0, "USAGE_TOTAL before any period end");
+
+  // the restart: counts of the cut period are dropped and USAGE_LAST keeps its zeros
+  sim.apb_write(IDL_REG_REMAP_PERIOD, kPeriod);
+  const uint64_t written = sim.now;
+  sim.run(4);
+  const uint64_t after = current_sum();
+  if (after * 4 > before) fail("USAGE_CUR sum %llu shortly after the restart, %llu before it", (unsigned long long)after, (unsigned long long)before);
+  for (int s = 0; s < sim.opt.num_slices; s++) expect(sim.apb_read(IDL_REG_USAGE_LAST(s)), 0, "USAGE_LAST after the restart");
+
+  // the first end, one new length after the write
+  while (sim.apb_read(IDL_REG_USAGE_TOTAL) == 0) {
+    if (sim.now > written + kPeriod + kSlack) fail("no period end within %u cycles of the REMAP_PERIOD write", kPeriod);
+  }
+  const uint64_t seen = sim.now;
+  if (seen + kSlack < written + kPeriod) fail("period ended %llu cycles after the write, expected %u", (unsigned long long)(seen - written), kPeriod);
+  printf("first period end seen %llu cycles after the REMAP_PERIOD write\n", (unsigned long long)(seen - written));
+
+  // a second write of the same length in the middle of a period moves the next end by as much
+  sim.run(kPeriod / 2);
+  const uint32_t total = sim.apb_read(IDL_REG_USAGE_TOTAL);
+  sim.apb_write(IDL_REG_REMAP_PERIOD, kPeriod);
+  const uint64_t rewritten = sim.now;
+  while (sim.apb_read(IDL_REG_USAGE_TOTAL) == total) {
+    if (sim.now > rewritten + kPeriod + kSlack) fail("no period end within %u cycles of the second write", kPeriod);
+  }
+  if (sim.now + kSlack < rewritten + kPeriod) {
+    fail("period ended %llu cycles after the second write, expected %u", (unsigned long long)(sim.now - rewritten), kPeriod);
+  }
+  quiet_traffic(sim, traffic);
+  sim.per_cycle = nullptr;
+  sim.check_final_image(3);
 }
 
 // firmware moves of single buckets under traffic, two in succession for one bucket, then all back home

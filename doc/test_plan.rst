@@ -50,7 +50,8 @@ watchdog.
    * - ``unit-regs``
      - ``idl_regs``, ``idl_regs_status``
      - every register against a model of the specification: reset values, every writable bit under PSTRB,
-       W1C, PSLVERR on every offset of the 4 KiB space, command strobes and refused encodings, walk status,
+       W1C, PSLVERR on every offset of the 4 KiB space, command strobes and refused encodings, the period
+       restart of every ``REMAP_PERIOD`` write with a strobe, walk status,
        counters, first-error log and overflow, each interrupt cause asserting and clearing ``irq``
    * - ``unit-tag_pipe``
      - ``idl_tag_pipe``
@@ -104,7 +105,8 @@ watchdog.
      - ``idl_reconfig``
      - against models of the bucket map (random flip delay, four hold queues), the slices (walks, miss entry
        marks, idle, tag initialization) and the power controllers (random accept delay and deny): usage
-       counts per period, policy decisions at exact thresholds and ties, step order of every power-down,
+       counts per period, period restarts in the middle, first and last cycle of a period (counts dropped,
+       no decision for the cut period), policy decisions at exact thresholds and ties, step order of every power-down,
        power-up, return and move, flip targets, accepted and refused commands and walks, Q-channel
        handshakes, interrupt causes, at 16 and 2 slices
    * - ``unit-rsv_store``
@@ -123,12 +125,13 @@ Top-level tests
 
 ``make top-tests`` runs them on three builds. The performance targets run on the full-size build. Tests
 whose point needs 16 slices run on the 16-slice reduced build (64 sets per slice): the policy, the many power
-rounds, the response path of every slice under load, the downstream outstanding count of ``dr11`` and the
-known failures whose figures were measured there. The four-slice build (four slices of 64 sets, every unit
-present and the 256 buckets over the four slices, bucket b in slice b mod 4 after reset) simulates three to
-four times as many cycles per CPU second, and the tests that have passed on it run there. The other tests
-stay on the 16-slice build until they have been run on it. ``hitclass_normal`` failed there (a write
-predicted as a direct hit was counted as an indirect hit) and stays on 16 slices. A test registers the build it needs (``IDL_TEST`` with ``true``, ``false`` or ``any``), and a
+rounds, the response path of every slice under load, the downstream outstanding count of ``dr11``, a fully
+dirty slice draining while the 15 others miss at their full rate, and the known failures whose figures were
+measured there. The four-slice build (four slices of 64 sets, every unit present and the 256 buckets over the
+four slices, bucket b in slice b mod 4 after reset) simulates two to four times as many cycles per CPU second,
+and the functional tests that have passed on it run there. The other tests stay on the 16-slice build until
+they have been run on it, and ``registers``, ``dp2_write_atomic_write`` and ``dp2_write_read_write`` name
+slices or moves that the four-slice build does not have. A test registers the build it needs (``IDL_TEST`` with ``true``, ``false`` or ``any``), and a
 test that names slices takes the slice of the same order in the build it runs on (``scaled_slice``). Every read's data and response, every write response and the final memory image are checked
 against the reference model, and every transaction against the completion bound. Every test starts from a
 random state of every flop and RAM. A test listed in ``dv/known_failures.txt`` still runs and is reported.
@@ -240,6 +243,10 @@ again and travels with a move. The unit testbench of the data array uses the sam
    * - ``policy_skew``
      - usage counters and the policy: cold slices powered down least used first down to MIN_LIVE, then hot
        hosts bring the off slices back lowest first
+   * - ``remap_restart``
+     - a ``REMAP_PERIOD`` write under traffic restarts the period: the current counts drop, ``USAGE_LAST``
+       keeps its zeros, and the next period end follows one new length after the write, also for a write in
+       the middle of a period
    * - ``fw_move``, ``move_rejected``, ``dr8_move_races_power_down``
      - firmware moves under traffic, moves to the same slice, of a moving bucket, during another sequence and
        to a slice out of service or in power-up, refused power commands, a command without all strobes

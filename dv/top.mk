@@ -44,8 +44,8 @@ TOP_TEST_CPU_small ?= 1800
 TOP_TEST_CPU_four ?= 900
 TOP_TEST_TIMEOUT ?= 28800
 
-# Tests with a budget of their own. The policy makes its first decision at the end of the first remap period,
-# which keeps the reset length of 100,000 cycles, and twelve power rounds with their returns take as long.
+# Tests with a budget of their own: the policy's rounds of short periods under traffic, and twelve power
+# rounds with their returns.
 TOP_TEST_CPU_policy_skew ?= 3600
 TOP_TEST_CPU_power_cycle_many ?= 3600
 top_cpu = $(or $(TOP_TEST_CPU_$(2)),$(TOP_TEST_CPU_$(1)))
@@ -65,11 +65,13 @@ $(foreach c,$(TOP_CONFIGS),$(eval TOP_TESTS_$(c) := $(patsubst %:$(TOP_TAG_$(c))
 # the last full run, then the known failures, which may run to their CPU budget, then the rest. The full-size
 # throughput test and the full build before it are the longest chain of a run.
 TOP_FIRST_full ?= throughput reconfig_under_traffic
-TOP_FIRST_small ?= policy_skew power_cycle_many rsv_disable_under_traffic hitclass_normal atomic_ecc_lock_walk \
-  power_down_full_reserve ecc_lock_victim_fill_early ecc_lock_victim_fill_late power_down_atomic_in_mshr
-# in the order of their CPU time on the four-slice build, 335 s down to 150 s
-TOP_FIRST_four ?= reset_mid_power_up hitclass_reserve_lru reset_mid_power_down rsv_enable_under_traffic \
-  walk_whole_slice rsv_enable_classes ecc_evict_log atomic_reserve hitclass
+# The policy test no longer waits out a first remap period of the reset length, so the power rounds lead.
+TOP_FIRST_small ?= power_cycle_many policy_skew power_down_full_reserve ecc_lock_victim_fill_early \
+  ecc_lock_victim_fill_late power_down_atomic_in_mshr
+# in the order of their CPU time on the four-slice build, about 410 s down to 150 s
+TOP_FIRST_four ?= rsv_disable_under_traffic reset_mid_power_up hitclass_reserve_lru reset_mid_power_down \
+  rsv_enable_under_traffic hitclass_normal atomic_ecc_lock_walk walk_whole_slice rsv_enable_classes ecc_evict_log \
+  atomic_reserve hitclass
 TOP_KNOWN_NAMES := $(shell awk '{ print $$1 }' $(TOP_KNOWN))
 top_named = $(foreach t,$(TOP_FIRST_$(1)),$(filter $(t),$(TOP_TESTS_$(1))))
 top_known = $(filter-out $(TOP_FIRST_$(1)),$(filter $(TOP_KNOWN_NAMES),$(TOP_TESTS_$(1))))

@@ -637,7 +637,7 @@ void hitclass_run(Sim& sim, bool avoid_reserve) {
 IDL_TEST(hitclass, 101, any) { hitclass_run(sim, false); }
 
 // normal-storage replacement and masks only: never touches a line that sits in reserve storage
-IDL_TEST(hitclass_normal, 102, false) { hitclass_run(sim, true); }
+IDL_TEST(hitclass_normal, 102, any) { hitclass_run(sim, true); }
 
 // DR-1: MSHRs full, same-ID writes and read-write-read sequences to one line
 IDL_TEST(dr1, 111, any) {

@@ -38,7 +38,7 @@ uint32_t event_count(Sim& sim, int slice, int event) { return sim.apb_read(reg_e
 // 1, its lines are written there and it moves back. Had the move held the bucket after the cleaning walk
 // alone, slice 0 would still hold the old lines valid and clean, and the reads after the return would hit
 // them.
-IDL_TEST(drain_invalidating_walk, 603, false) {
+IDL_TEST(drain_invalidating_walk, 603, any) {
   start(sim);
   const std::vector<uint64_t> lines = bucket_lines(kBucket, 12, kDrainLines);
   for (size_t i = 0; i < lines.size(); i++) {
@@ -70,7 +70,7 @@ IDL_TEST(drain_invalidating_walk, 603, false) {
 // Writes to a draining bucket keep their lines. During a move, once the bucket is DRAINING, a full-line
 // write and a partial write hit lines of the bucket in slice 0, and a read of each line follows. Both reads
 // hit and return the writes, and memory holds them after the move.
-IDL_TEST(drain_write_update_hits, 604, false) {
+IDL_TEST(drain_write_update_hits, 604, any) {
   start(sim);
   const std::vector<uint64_t> lines = bucket_lines(kBucket, 4, kDrainLines + 0x1000);
   // lines 0 and 1 dirty, lines 2 and 3 clean

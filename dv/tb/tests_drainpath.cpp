@@ -296,7 +296,7 @@ IDL_TEST(dp2_write_read_write, 433, false) { dp2_case(sim, false); }
 // different ports do not wait for each other, so every read of the other ports completes within the
 // completion bound, which the harness checks at each completion; port 0's reads complete once it reads again.
 IDL_TEST(rsp_port_stall_reads, 434, false) {
-  constexpr int kSlice = 7;
+  const int kSlice = scaled_slice(sim, 7);
   constexpr uint64_t kLoadCycles = 6000;
   begin(sim);
   std::vector<uint64_t> cached, cold;
@@ -370,7 +370,7 @@ IDL_TEST(rsp_port_stall_reads, 434, false) {
 // the walk is held to the drain budget of target 3 of the requirements (scaled to the build), the only
 // completion figure given for a power-down, whose walk this is.
 IDL_TEST(walk_busy_set_bound, 435, false) {
-  constexpr int kSlice = 4;
+  const int kSlice = scaled_slice(sim, 4);
   constexpr int kSet = 21;
   begin(sim);
   // dirty lines in every set, so the walk has write-backs to make

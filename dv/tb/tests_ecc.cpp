@@ -169,13 +169,14 @@ IDL_TEST(ecc_single, 201, false) {
   }
   // one flip in each of two words: one line read with corrected words
   {
-    const uint64_t line = install(sim, 9, 9, true);
-    const uint32_t corr0 = event(sim, 9, kEvEccCorr);
-    inject_error(9, 9, 0, 1, 0);
-    inject_error(9, 9, 0, 6, 70);
+    const int slice = scaled_slice(sim, 9);
+    const uint64_t line = install(sim, slice, 9, true);
+    const uint32_t corr0 = event(sim, slice, kEvEccCorr);
+    inject_error(slice, 9, 0, 1, 0);
+    inject_error(slice, 9, 0, 6, 70);
     run_txn(sim, line_read(sim, 5, 3, line, false));
     settle(sim);
-    check_eq(event(sim, 9, kEvEccCorr) - corr0, 1, "ECC_CORR count of a line with two corrected words");
+    check_eq(event(sim, slice, kEvEccCorr) - corr0, 1, "ECC_CORR count of a line with two corrected words");
     if (!(sim.apb_read(kRegIrqStatus) & kIrqEccCorr)) fail("IRQ_STATUS without ECC_CORR after two corrected words");
   }
   // a corrected error is not an error of the log
@@ -303,8 +304,9 @@ IDL_TEST(ecc_clean_partial_write, 203, false) {
   // behind the re-fetch or hit the refilled line; a same-ID write overlaps W1.
   for (auto& m : sim.mems) m.min_latency = 280;
   const char* what = "reads and writes behind the re-fetch";
-  const uint64_t line = install(sim, 13, 31, false);
-  inject_error(13, 31, 0, 5, 9, 50);
+  const int slice = scaled_slice(sim, 13);
+  const uint64_t line = install(sim, slice, 31, false);
+  inject_error(slice, 31, 0, 5, 9, 50);
   const uint64_t reads0 = memory_reads(sim);
   TxnP w1 = word_write(sim, 0, 1, line * kLineBytes);
   TxnP w2 = word_write(sim, 0, 2, line * kLineBytes + 8);

@@ -310,7 +310,7 @@ IDL_TEST(registers, 401, false) {
 }
 
 // the interrupt causes that the reconfiguration controller raises
-IDL_TEST(registers_reconfig, 402, false) {
+IDL_TEST(registers_reconfig, 402, any) {
   sim.reset(8);
   sim.wait_tags_ready();
   const uint32_t cmd_slice = IDL_CMD_SLICE_SHIFT;

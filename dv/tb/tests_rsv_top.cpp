@@ -403,7 +403,7 @@ IDL_TEST(rsv_enable_under_traffic, 402, any) {
 // under traffic on all eight ports. While off and before the walk, victims leave the cache and lookups still
 // hit lines in the reserve rows. After the reserve disable walk nothing hits indirectly. Clean walks and the
 // memory image follow.
-IDL_TEST(rsv_disable_under_traffic, 403, false) {
+IDL_TEST(rsv_disable_under_traffic, 403, any) {
   start_clean(sim);
   Rng r(sim.opt.seed);
   const uint32_t reset_value = fw_read(sim, IDL_REG_RSV_ENABLE, "RSV_ENABLE");

@@ -439,7 +439,7 @@ IDL_TEST(walk_refused_busy, 505, false) {
 // from a start offset swept over rounds so that some of them meet their set's slot during their ECC lock.
 // A slot that passed on such a lock would write back the bad word (refused by the memory model as poison)
 // or invalidate a line that the atomic then updates (lost at the readback of the final image).
-IDL_TEST(atomic_ecc_lock_walk, 506, false) {
+IDL_TEST(atomic_ecc_lock_walk, 506, any) {
   begin(sim);
   const int kSlice = scaled_slice(sim, 6);
   const int sets = sim.opt.sets;

@@ -68,8 +68,8 @@ TOP_FIRST_full ?= throughput reconfig_under_traffic
 # The policy test no longer waits out a first remap period of the reset length, so the power rounds lead.
 TOP_FIRST_small ?= power_cycle_many policy_skew power_down_full_reserve ecc_lock_victim_fill_early \
   ecc_lock_victim_fill_late power_down_atomic_in_mshr
-# in the order of their CPU time on the four-slice build, about 410 s down to 150 s
-TOP_FIRST_four ?= rsv_disable_under_traffic reset_mid_power_up hitclass_reserve_lru reset_mid_power_down \
+# in the order of their CPU time on the four-slice build, about 650 s down to 150 s
+TOP_FIRST_four ?= move_rejected rsv_disable_under_traffic reset_mid_power_up hitclass_reserve_lru reset_mid_power_down \
   rsv_enable_under_traffic hitclass_normal atomic_ecc_lock_walk walk_whole_slice rsv_enable_classes ecc_evict_log \
   atomic_reserve hitclass
 TOP_KNOWN_NAMES := $(shell awk '{ print $$1 }' $(TOP_KNOWN))

@@ -508,7 +508,7 @@ IDL_TEST(fw_move, 404, false) {
 }
 
 // moves that must be rejected, power commands that must be refused, and a command without all strobes
-IDL_TEST(move_rejected, 405, false) {
+IDL_TEST(move_rejected, 405, any) {
   begin(sim);
   Traffic traffic(sim.opt.seed);
   traffic.lines = slice_pool(sim, all_slices(sim), 384, kPoolLines);

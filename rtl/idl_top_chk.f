@@ -36,3 +36,4 @@ rtl/check/idl_mem_order_prop.sv
 rtl/check/idl_mem_order_chk.sv
 rtl/check/idl_handoff_prop.sv
 rtl/check/idl_handoff_chk.sv
+rtl/check/idl_place_chk.sv

@@ -342,19 +342,63 @@ address fields are held at zero, so that the storage for them drops out of the m
 the handoff reads data. A property of one bucket is checked for a watched bucket chosen by a parameter. The
 per-bucket logic is one generate loop, so the other buckets differ only in their index.
 
-What is not proven
-~~~~~~~~~~~~~~~~~~
+Single placement on the slice build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Single placement of a line (no line valid in two slices, or in normal and reserve storage at once, and no
-line of a bucket valid in a slice it has flipped away from) is not proven, and neither is hold-before-flip on
-a build with the slices and the memory port in it. The two-slice, four-set build (``-GNUM_SLICES=2
--GSETS=4``) keeps eight ingress ports with their read buffers, both crossbars, 48 MSHR entries and 32
-write-back buffer entries per slice and the memory port's 4 x 256 trackers, and a complete move from reset
-needs the tag initialization walk and a drain walk before the hold. A proof of that build has not been
-attempted. No bound checker compares the tag state of two slices either, so in simulation a second copy of
-a line is seen only through the reference model's data checks. What is proven instead
-is the handoff at the request level, with the slices replaced by an abstract slice that takes requests when
-its ready input allows and retires them in any order (``handoff.sby``), and that job is bounded.
+``formal/place.sby`` wraps the two-slice, four-set build (``idl_place_formal``, ``NUM_SLICES`` 2, ``SETS``
+4): the bucket map, the four hold queues, both crossbars, the reconfiguration controller, two complete
+slices and the memory port, connected as in ``idl_top``. The ingress ports and the registers are left out.
+Two crossbar inputs take requests from free inputs, and the other six stay idle. Firmware issues MOVE
+commands through the controller's register interface, and the controller runs the drain, the walk, the hold
+and the flip itself, with the policy off and walks at full rate. The MSHR and write-back buffer sizes (48
+and 32 entries) and the queue depths are package constants, so they are not reduced.
+
+Neither property reads data, so the data paths are cut to free or constant values:
+
+* Request data are zero. A request is a read, or a write of a full line or of one byte.
+* The data array's RAM (``formal/idl_ram_1rw_cut.sv``) and the ECC decoder (``formal/idl_ecc_dec_cut.sv``)
+  return free words and free error flags, so every ECC outcome of a hit, an eviction or a walk is included.
+* Memory read data are zero and the response codes are free.
+* The other RAMs use ``formal/idl_ram_1r1w_flop.sv``, which keeps its rows in registers that the harness
+  reads by name, and which returns a free value for a row not written since power-up.
+* The clock gate passes the clock (``formal/idl_clock_gate_formal.sv``). An unpowered slice holds every
+  register in reset instead.
+
+Lines come from a range of 16 (``LINE_BITS`` 4), so that lines meet in every set, each bucket holds one
+line, and both slices are homes. Four lines per set never fill the 12 normal ways, so the reserve storage
+is reached only with ``LINE_BITS`` 6 or more. A line chosen freely at the start is watched, and its bucket is the
+watched bucket of the handoff checker. The properties are:
+
+* ``one_place``: the watched line is valid in at most one place, counted over the normal ways and the
+  reserve entries of both slices, so it is never in two slices, nor in normal and reserve storage at once.
+* ``only_in_mapped_slice``: a valid copy of the line sits only in the slice that the table maps its bucket
+  to. After a flip away from a slice, that slice holds none of the bucket's lines.
+* Every property of ``idl_handoff_prop`` for the watched bucket (hold-before-flip and the progress bound
+  among them) and of ``idl_hold_queue_prop`` for each queue (nothing lost, duplicated or reordered).
+* ``move_complete`` (cover): the line is stored in its home slice, its bucket is moved, and a request of
+  the bucket reaches the other slice.
+
+The job is not part of ``make formal``, because no task decides within the 600 s limit. Building the model
+alone takes longer than that: the first attempt, through ``prep``, was still in its design check when the
+600 s ran out, and with the lighter script now in ``place.sby`` the model of the bounded task was still
+being built (memory mapping of the 48 MSHR entries and the memory port's trackers) after 55 minutes on the
+shared machine under a load of 40 to 70. No depth was reached, so no bound is claimed, no cover trace of a
+complete move exists yet, and induction was not attempted. The depth a move needs is set by the tag
+initialization walk of four sets, a miss with its fill, the drain, the mask delay of four cycles, the drain
+walk, the hold and the flip, which is estimated at 50 to 60 cycles, well past what the handoff job reaches
+in its time on a far smaller model. Single placement and hold-before-flip on this build are therefore
+checked by simulation only.
+
+In simulation the same properties are checked over every line, not a watched one, by
+``rtl/check/idl_place_chk.sv``, which ``rtl/idl_top_chk.f`` binds into ``idl_top``. The checker takes each
+tag row and reserve row write at the RAM ports of every slice, keeps a copy of the rows and the number of
+places of each stored line, and drops the rows of a slice that loses power. ``one_place`` fails when a
+write leaves a line in two places, ``only_in_mapped_slice`` when a written row holds a valid line whose
+bucket the table maps to another slice, and ``flip_leaves_nothing`` when a bucket flips while any slice
+still holds one of its lines. Hold-before-flip runs in simulation through ``idl_handoff_chk``. What is
+proven on the handoff without the slices is the handoff at the request level, with an abstract slice that
+takes requests when its ready input allows and retires them in any order (``handoff.sby``), and that job is
+bounded.
 
 Environment of the proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~

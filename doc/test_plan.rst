@@ -381,13 +381,13 @@ watched bucket of the handoff checker. The properties are:
 The job is not part of ``make formal``, because no task decides within the 600 s limit. Building the model
 alone takes longer than that: the first attempt, through ``prep``, was still in its design check when the
 600 s ran out, and with the lighter script now in ``place.sby`` the model of the bounded task was still
-being built (memory mapping of the 48 MSHR entries and the memory port's trackers) after 55 minutes on the
-shared machine under a load of 40 to 70. No depth was reached, so no bound is claimed, no cover trace of a
-complete move exists yet, and induction was not attempted. The depth a move needs is set by the tag
-initialization walk of four sets, a miss with its fill, the drain, the mask delay of four cycles, the drain
-walk, the hold and the flip, which is estimated at 50 to 60 cycles, well past what the handoff job reaches
-in its time on a far smaller model. Single placement and hold-before-flip on this build are therefore
-checked by simulation only.
+being built (memory mapping of the 48 MSHR entries and the memory port's trackers) when a 3,000 s limit
+ran out, on the shared machine under a load of 40 to 70. No depth was reached, so no bound is claimed, no
+cover trace of a complete move exists yet, and induction was not attempted. The depth a move needs is set
+by the tag initialization walk of four sets, a miss with its fill, the drain, the mask delay of four
+cycles, the drain walk, the hold and the flip, which is estimated at 50 to 60 cycles, well past what the
+handoff job reaches in its time on a far smaller model. Single placement and hold-before-flip on this
+build are therefore checked by simulation only.
 
 In simulation the same properties are checked over every line, not a watched one, by
 ``rtl/check/idl_place_chk.sv``, which ``rtl/idl_top_chk.f`` binds into ``idl_top``. The checker takes each

@@ -279,6 +279,20 @@ std::string RefMemory::describe_byte(uint64_t addr, uint64_t ar_time, uint64_t n
   return out;
 }
 
+bool RefMemory::value_known(uint64_t addr, uint8_t value) const {
+  auto it = bytes_.find(addr);
+  if (it == bytes_.end()) return value == base_value(addr);
+  const ByteState& byte = it->second;
+  if (byte.history.front().time != 0) return true;
+  for (const Snapshot& snap : byte.history) {
+    if (std::find(snap.values.begin(), snap.values.end(), value) != snap.values.end()) return true;
+  }
+  for (const Entry& e : byte.writes) {
+    if (e.value == value) return true;
+  }
+  return false;
+}
+
 bool RefMemory::settled_value(uint64_t addr, uint8_t* value) const {
   auto it = bytes_.find(addr);
   if (it == bytes_.end()) {

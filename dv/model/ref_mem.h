@@ -58,6 +58,9 @@ class RefMemory {
   void read_completed(uint64_t line, const std::vector<uint64_t>& seen, uint64_t now, int port = -1, int id = -1,
                       uint64_t ar_time = 0);
 
+  // the byte held the value at some time, or a write carried it; true as well once the byte's older history
+  // has been collected, because nothing can be told then
+  bool value_known(uint64_t addr, uint8_t value) const;
   // the value with no write in flight; false if the ordering left it ambiguous
   bool settled_value(uint64_t addr, uint8_t* value) const;
   // the byte has been written since the last rebase

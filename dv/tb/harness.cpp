@@ -343,12 +343,24 @@ bool MemModel::poisoned(uint64_t line) const {
   return it != poison_.end() && it->second;
 }
 
+int MemModel::awid_of(uint64_t line) {
+  const uint64_t upper = (line * kLineBytes >> 8) & ((1ull << 40) - 1);
+  int id = 0;
+  for (int k = 0; k < 5; k++) id ^= static_cast<int>((upper >> (8 * k)) & 0xff);
+  return id;
+}
+
 void MemModel::reset_channels() {
+  // writes whose data memory took still land, in the order of their IDs
+  for (Pending& write : writes_) {
+    if (!write.applied) apply_write(write);
+  }
   reads_.clear();
   writes_.clear();
   aw_wait_.clear();
-  live_ids_.clear();
-  live_lines_.clear();
+  live_arids_.clear();
+  read_lines_.clear();
+  write_lines_.clear();
   r_cur_ = b_cur_ = -1;
 }
 
@@ -359,19 +371,21 @@ bool MemModel::ready_now(bool& last_low) {
   return ready;
 }
 
-void MemModel::apply_write(const AwInfo& aw, const uint8_t* data, const bool* strobe) {
-  auto it = lines_.find(aw.line);
+void MemModel::apply_write(Pending& write) {
+  auto it = lines_.find(write.line);
   if (it == lines_.end()) {
     std::array<uint8_t, kLineBytes> fresh;
-    for (int b = 0; b < kLineBytes; b++) fresh[b] = sim_->model.base_value(aw.line * kLineBytes + b);
-    it = lines_.emplace(aw.line, fresh).first;
+    for (int b = 0; b < kLineBytes; b++) fresh[b] = sim_->model.base_value(write.line * kLineBytes + b);
+    it = lines_.emplace(write.line, fresh).first;
   }
   for (int b = 0; b < kLineBytes; b++) {
-    if (strobe[b]) it->second[b] = data[b];
+    if (write.strobe[b]) it->second[b] = write.data[b];
   }
-  poison_[aw.line] = aw.poison;
-  write_log.push_back(aw.line);
+  poison_[write.line] = write.poison;
+  write.applied = true;
+  write_log.push_back(write.line);
   write_time.push_back(sim_->now);
+  apply_log.push_back({write.id, write.line, write.order, write.arrival, sim_->now, write.due});
 }
 
 // the oldest pending entry of an ID goes first: AXI keeps the order of responses of one ID
@@ -408,12 +422,17 @@ void MemModel::drive_pins(MemPins& pins) {
     pins.rlast = true;
   }
 
+  // A write takes effect when memory answers it. Only the oldest write of an ID can, so writes of one ID are
+  // applied and answered in order whatever their latencies, and writes of different IDs in random order.
   if (b_cur_ < 0 && run) {
     std::vector<int> due;
     for (size_t i = 0; i < writes_.size(); i++) {
       if (writes_[i].due <= sim_->now && oldest_of_id(writes_, i)) due.push_back(static_cast<int>(i));
     }
-    if (!due.empty()) b_cur_ = due[rng_.range(0, static_cast<int>(due.size()) - 1)];
+    if (!due.empty()) {
+      b_cur_ = due[rng_.range(0, static_cast<int>(due.size()) - 1)];
+      apply_write(writes_[b_cur_]);
+    }
   }
   pins.bvalid = b_cur_ >= 0;
   if (b_cur_ >= 0) {
@@ -473,9 +492,10 @@ void MemModel::sample(Vidl_top* t) {
 void MemModel::sample_pins(const MemPins& pins) {
   if (sim_->in_reset) return;
   const uint64_t now = sim_->now;
+  constexpr size_t kMaxOutstanding = 256;
 
-  auto check_request = [&](const char* kind, int id, uint64_t addr, uint64_t len, uint64_t size, uint64_t burst,
-                           uint64_t cache, uint64_t prot) {
+  auto check_shape = [&](const char* kind, uint64_t addr, uint64_t len, uint64_t size, uint64_t burst, uint64_t cache,
+                         uint64_t prot) {
     if (addr % kLineBytes) fail("memory port %d: %s address %#llx not line aligned", index_, kind, (unsigned long long)addr);
     if (len != 0 || size != 6 || burst != kIncr) {
       fail("memory port %d: %s %#llx with len %llu size %llu burst %llu", index_, kind, (unsigned long long)addr,
@@ -487,22 +507,24 @@ void MemModel::sample_pins(const MemPins& pins) {
       fail("memory port %d: %s of line %#llx that belongs to port %d", index_, kind, (unsigned long long)line,
            mem_port_of(line));
     }
-    if (distinct_ids && live_ids_.count(id)) fail("memory port %d: %s reuses ID %d that is still outstanding", index_, kind, id);
-    if (one_per_line && live_lines_.count(line)) {
-      fail("memory port %d: %s of line %#llx while an older request to it is outstanding", index_, kind,
-           (unsigned long long)line);
-    }
-    live_ids_.insert(id);
-    live_lines_.insert(line);
   };
 
   if (arready_ && pins.arvalid) {
     const int id = pins.arid;
     const uint64_t addr = pins.araddr;
-    check_request("read", id, addr, pins.arlen, pins.arsize, pins.arburst, pins.arcache, pins.arprot);
-    Pending p;
+    const uint64_t line = addr / kLineBytes;
+    check_shape("read", addr, pins.arlen, pins.arsize, pins.arburst, pins.arcache, pins.arprot);
+    if (distinct_arids && live_arids_.count(id)) fail("cycle %llu: memory port %d: read of line %#llx reuses ARID %d, which an older read still holds", (unsigned long long)now, index_, (unsigned long long)line, id);
+    if (line_order && write_lines_.count(line)) {
+      fail("cycle %llu: memory port %d: read of line %#llx while an older write of the line has no B", (unsigned long long)now,
+           index_, (unsigned long long)line);
+    }
+    if (reads_.size() >= kMaxOutstanding) fail("cycle %llu: memory port %d: more than %zu reads outstanding", (unsigned long long)now, index_, kMaxOutstanding);
+    live_arids_.insert(id);
+    read_lines_.insert(line);
+    Pending p{};
     p.id = id;
-    p.line = addr / kLineBytes;
+    p.line = line;
     p.due = now + rng_.range(min_latency, max_latency);
     p.resp = kOkay;
     auto err = read_errors.find(p.line);
@@ -520,27 +542,45 @@ void MemModel::sample_pins(const MemPins& pins) {
   if (awready_ && pins.awvalid) {
     const int id = pins.awid;
     const uint64_t addr = pins.awaddr;
-    check_request("write", id, addr, pins.awlen, pins.awsize, pins.awburst, pins.awcache, pins.awprot);
-    aw_wait_.push_back({id, addr / kLineBytes, pins.awuser, now});
-    if (aw_wait_.back().poison && !allow_poison) {
-      fail("memory port %d: write of line %#llx with AWUSER poison and no data error injected", index_,
-           (unsigned long long)(addr / kLineBytes));
+    const uint64_t line = addr / kLineBytes;
+    check_shape("write", addr, pins.awlen, pins.awsize, pins.awburst, pins.awcache, pins.awprot);
+    if (check_awid && id != awid_of(line)) {
+      fail("cycle %llu: memory port %d: write of line %#llx on AWID %d, not its line's AWID %d", (unsigned long long)now, index_,
+           (unsigned long long)line, id, awid_of(line));
     }
-    if (sim_->opt.verbose) printf("%llu: memory %d AW id %d line %#llx\n", (unsigned long long)now, index_, id, (unsigned long long)(addr / kLineBytes));
+    if (line_order && read_lines_.count(line)) {
+      fail("cycle %llu: memory port %d: write of line %#llx while an older read of the line has not had its data",
+           (unsigned long long)now, index_, (unsigned long long)line);
+    }
+    if (writes_.size() + aw_wait_.size() >= kMaxOutstanding) {
+      fail("cycle %llu: memory port %d: more than %zu writes outstanding", (unsigned long long)now, index_, kMaxOutstanding);
+    }
+    write_lines_.insert(line);
+    aw_wait_.push_back({id, line, pins.awuser, now});
+    if (pins.awuser && !allow_poison) {
+      fail("memory port %d: write of line %#llx with AWUSER poison and no data error injected", index_, (unsigned long long)line);
+    }
+    if (sim_->opt.verbose) printf("%llu: memory %d AW id %d line %#llx\n", (unsigned long long)now, index_, id, (unsigned long long)line);
   }
 
   if (wready_ && pins.wvalid) {
-    if (aw_wait_.empty()) fail("memory port %d: W beat before its write address", index_);
+    if (aw_wait_.empty()) fail("cycle %llu: memory port %d: W beat ahead of its write address", (unsigned long long)now, index_);
     const AwInfo aw = aw_wait_.front();
     aw_wait_.pop_front();
     if (!pins.wlast) fail("memory port %d: W beat without WLAST", index_);
     if (check_strobes) sim_->check_partial_write(index_, aw.line, pins.wstrb);
-    apply_write(aw, pins.wdata, pins.wstrb);
-    Pending p;
+    if (check_wdata && !aw.poison) sim_->check_write_data(index_, aw.line, pins.wdata, pins.wstrb);
+    Pending p{};
     p.id = aw.id;
     p.line = aw.line;
     p.due = std::max(aw.time + rng_.range(min_latency, max_latency), now + 1);
     p.resp = kOkay;
+    std::copy(pins.wdata, pins.wdata + kLineBytes, p.data.begin());
+    std::copy(pins.wstrb, pins.wstrb + kLineBytes, p.strobe.begin());
+    p.poison = aw.poison;
+    p.applied = false;
+    p.order = next_order_++;
+    p.arrival = now;
     auto err = write_errors.find(aw.line);
     if (err != write_errors.end() && err->second > 0) {
       p.resp = kSlvErr;
@@ -549,20 +589,19 @@ void MemModel::sample_pins(const MemPins& pins) {
     writes_.push_back(p);
   }
 
-  const size_t live = live_ids_.size();
+  const size_t live = outstanding();
   max_outstanding = std::max(max_outstanding, live);
   outstanding_sum += live;
 
   if (r_cur_ >= 0 && pins.rready) {
-    live_ids_.erase(live_ids_.find(reads_[r_cur_].id));
-    live_lines_.erase(live_lines_.find(reads_[r_cur_].line));
+    live_arids_.erase(live_arids_.find(reads_[r_cur_].id));
+    read_lines_.erase(read_lines_.find(reads_[r_cur_].line));
     reads_.erase(reads_.begin() + r_cur_);
     r_cur_ = -1;
     reads_done++;
   }
   if (b_cur_ >= 0 && pins.bready) {
-    live_ids_.erase(live_ids_.find(writes_[b_cur_].id));
-    live_lines_.erase(live_lines_.find(writes_[b_cur_].line));
+    write_lines_.erase(write_lines_.find(writes_[b_cur_].line));
     b_log.push_back({writes_[b_cur_].id, writes_[b_cur_].line});
     writes_.erase(writes_.begin() + b_cur_);
     b_cur_ = -1;
@@ -812,6 +851,15 @@ void Sim::check_partial_write(int port, uint64_t line, const bool* strobe) {
            "wrote",
            (unsigned long long)now, port, (unsigned long long)line, b);
     }
+  }
+}
+
+void Sim::check_write_data(int port, uint64_t line, const uint8_t* data, const bool* strobe) {
+  for (int b = 0; b < kLineBytes; b++) {
+    if (!strobe[b] || model.value_known(line * kLineBytes + b, data[b])) continue;
+    fail("cycle %llu: memory port %d: write of line %#llx carries %02x in byte %d, a value that byte never held nor "
+         "was written with, so the W beat belongs to another write address",
+         (unsigned long long)now, port, (unsigned long long)line, data[b], b);
   }
 }
 

@@ -161,34 +161,50 @@ class MemModel {
   // the same without the design, for the model's own tests
   void drive_pins(MemPins& pins);
   void sample_pins(const MemPins& pins);
-  void reset_channels();  // global reset: outstanding requests are dropped, contents kept
+  // global reset: writes whose data memory took are applied, every other request is dropped
+  void reset_channels();
   bool idle() const { return reads_.empty() && writes_.empty() && aw_wait_.empty(); }
   uint8_t byte_at(uint64_t addr) const;
   bool has_line(uint64_t line) const { return lines_.count(line) != 0; }
   bool poisoned(uint64_t line) const;
-  size_t outstanding() const { return live_ids_.size(); }
+  size_t outstanding() const { return reads_.size() + writes_.size() + aw_wait_.size(); }
+  // the AWID that the specification gives every write of a line
+  static int awid_of(uint64_t line);
 
   int ready_percent = 70;
   int min_latency = 150;
   int max_latency = 300;
   bool stall_writes = false;
   bool allow_poison = false;
-  // rules of the specification for the block's side: every outstanding request has an ID of its own, and a
-  // line has at most one request outstanding
-  bool distinct_ids = true;
-  bool one_per_line = true;
-  // partial strobes only where the specification allows a write-through
-  bool check_strobes = true;
+  // rules of the specification for the block's side
+  bool distinct_arids = true;  // every outstanding read has an ARID of its own
+  bool line_order = true;      // no read of a line before the B of its older writes, no write before the data of its older reads
+  // Writes carry the AWID of their line. Off by default because the memory port of this tree still gives each
+  // write a tracker ID, which the one-request-per-line rule it keeps makes safe; memport_awid_of_line holds it.
+  bool check_awid = false;
+  bool check_strobes = true;  // partial strobes only where the specification allows a write-through
+  bool check_wdata = true;    // the data of each W beat is data the model knows for its write's line
   std::map<uint64_t, int> read_errors;   // line -> count of reads to answer with SLVERR
   std::map<uint64_t, int> write_errors;  // line -> count of writes to answer with SLVERR
   std::set<uint64_t> read_error_lines;   // lines whose fetch was answered with SLVERR
   uint64_t reads_done = 0, writes_done = 0;
   size_t max_outstanding = 0;
   uint64_t outstanding_sum = 0;
-  std::vector<uint64_t> write_log;  // lines written, in arrival order
+  std::vector<uint64_t> write_log;  // lines written, in the order memory applied them
   std::vector<uint64_t> write_time;  // cycle of each write_log entry
   std::vector<std::pair<uint64_t, uint64_t>> read_log;  // (line, cycle) of every read address taken
   std::vector<std::pair<int, uint64_t>> b_log;  // (ID, line) of every B handshake, in order
+  // every write applied: its ID, line, place in the order of W beats, the cycles of its W beat and of its
+  // application, and the cycle its latency made it due
+  struct Applied {
+    int id;
+    uint64_t line;
+    uint64_t order;
+    uint64_t arrival;
+    uint64_t time;
+    uint64_t due;
+  };
+  std::vector<Applied> apply_log;
 
  private:
   struct Pending {
@@ -197,6 +213,12 @@ class MemModel {
     uint64_t due;
     uint8_t resp;
     std::array<uint8_t, kLineBytes> data;
+    // writes only
+    std::array<bool, kLineBytes> strobe;
+    bool poison;
+    bool applied;
+    uint64_t order;
+    uint64_t arrival;
   };
   struct AwInfo {
     int id;
@@ -205,7 +227,7 @@ class MemModel {
     uint64_t time;
   };
   bool ready_now(bool& last_low);
-  void apply_write(const AwInfo& aw, const uint8_t* data, const bool* strobe);
+  void apply_write(Pending& write);
 
   Sim* sim_ = nullptr;
   int index_ = 0;
@@ -215,8 +237,9 @@ class MemModel {
   std::unordered_map<uint64_t, bool> poison_;
   std::vector<Pending> reads_, writes_;
   std::deque<AwInfo> aw_wait_;
-  std::multiset<int> live_ids_;
-  std::multiset<uint64_t> live_lines_;
+  std::multiset<int> live_arids_;
+  std::multiset<uint64_t> read_lines_, write_lines_;
+  uint64_t next_order_ = 0;
   bool arready_ = false, awready_ = false, wready_ = false;
   bool ar_low_ = false, aw_low_ = false, w_low_ = false;
   int r_cur_ = -1, b_cur_ = -1;
@@ -370,6 +393,8 @@ class Sim {
   void on_complete(const AxiMaster& master, const Txn& x);
   // a downstream write without every strobe must be a write-through that the specification names
   void check_partial_write(int port, uint64_t line, const bool* strobe);
+  // every strobed byte of a downstream write holds a value that the model knows for that byte
+  void check_write_data(int port, uint64_t line, const uint8_t* data, const bool* strobe);
 
   // readback of every line the model has seen written, through the cache
   void check_image_by_readback(int port);

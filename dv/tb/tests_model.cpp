@@ -20,16 +20,19 @@ struct MemRequest {
   int id = 0;
   uint64_t line = 0;
   uint8_t fill = 0;
+  bool w_first = false;  // the W beat goes out ahead of its address
 };
 
 // Drives one memory model on its own, without the design: requests are offered in order, each write's W
 // beat after its address, and every response is taken at once.
 class MemDriver {
  public:
-  explicit MemDriver(Sim& sim) : sim_(sim) {
+  explicit MemDriver(Sim& sim, bool rules = false) : sim_(sim) {
     memory_.init(&sim, 0, sim.opt.seed);
-    memory_.distinct_ids = false;
-    memory_.one_per_line = false;
+    memory_.distinct_arids = rules;
+    memory_.line_order = rules;
+    memory_.check_awid = rules;
+    memory_.check_wdata = rules;
     memory_.check_strobes = false;
     memory_.ready_percent = 60;
     memory_.min_latency = 1;
@@ -40,7 +43,8 @@ class MemDriver {
 
   void step() {
     memory_.drive_pins(pins_);
-    pins_.rready = pins_.bready = true;
+    pins_.rready = true;
+    pins_.bready = take_b;
     pins_.arvalid = pins_.awvalid = pins_.wvalid = false;
     if (!queue_.empty() && !queue_.front().write) {
       const MemRequest& r = queue_.front();
@@ -50,12 +54,12 @@ class MemDriver {
       set_shape(&pins_.arlen, &pins_.arsize, &pins_.arburst, &pins_.arcache, &pins_.arprot);
     } else if (!queue_.empty()) {
       const MemRequest& w = queue_.front();
-      pins_.awvalid = !aw_done_;
+      pins_.awvalid = w.w_first ? w_done_ : !aw_done_;
       pins_.awid = w.id;
       pins_.awaddr = w.line * kLineBytes;
       set_shape(&pins_.awlen, &pins_.awsize, &pins_.awburst, &pins_.awcache, &pins_.awprot);
       pins_.awuser = false;
-      pins_.wvalid = aw_done_;
+      pins_.wvalid = w.w_first ? !w_done_ : aw_done_;
       pins_.wlast = true;
       for (int b = 0; b < kLineBytes; b++) {
         pins_.wdata[b] = static_cast<uint8_t>(w.fill + b);
@@ -68,16 +72,39 @@ class MemDriver {
     if (seen.rvalid) reads.push_back({seen.rid, seen.rdata[0]});
     if (seen.bvalid) writes.push_back(seen.bid);
     if (seen.arvalid && seen.arready) queue_.pop_front();
-    if (seen.awvalid && seen.awready) aw_done_ = true;
+    const bool first = !queue_.empty() && queue_.front().w_first;
+    if (seen.awvalid && seen.awready) {
+      aw_done_ = true;
+      if (first) {
+        queue_.pop_front();
+        aw_done_ = w_done_ = false;
+      }
+    }
     if (seen.wvalid && seen.wready) {
-      queue_.pop_front();
-      aw_done_ = false;
+      w_done_ = true;
+      if (!first) {
+        queue_.pop_front();
+        aw_done_ = w_done_ = false;
+      }
     }
     sim_.now++;
   }
 
   bool idle() const { return queue_.empty() && memory_.idle(); }
+  bool sent() const { return queue_.empty(); }
   const MemModel& memory() const { return memory_; }
+  MemModel& memory() { return memory_; }
+  void run(uint64_t cycles) {
+    for (uint64_t i = 0; i < cycles; i++) step();
+  }
+  void run_until_idle(const char* what) {
+    for (uint64_t limit = 400000; !idle(); limit--) {
+      if (limit == 0) fail("memory model self-test: %s not answered", what);
+      step();
+    }
+  }
+
+  bool take_b = true;
 
   std::vector<std::pair<int, uint8_t>> reads;  // (ID, first data byte) of every R beat
   std::vector<int> writes;                     // ID of every B
@@ -96,6 +123,7 @@ class MemDriver {
   MemPins pins_;
   std::deque<MemRequest> queue_;
   bool aw_done_ = false;
+  bool w_done_ = false;
 };
 
 // lines of memory port 0
@@ -169,6 +197,8 @@ IDL_TEST(mem_model_same_id_order, 901, false) {
     driver.push({false, 7, lines[2 * k], 0});
     driver.push({false, 8 + (k % 4), lines[2 * k + 1], 0});
     issue_index[static_cast<uint8_t>(4 * k + 2)] = 2 * k;
+    // the two writes of line 2k + 1 have different IDs, so memory may apply them in either order
+    issue_index[static_cast<uint8_t>(4 * k + 1)] = 2 * k + 1;
     issue_index[static_cast<uint8_t>(4 * k + 3)] = 2 * k + 1;
   }
   limit = 400000;
@@ -279,6 +309,150 @@ IDL_TEST(harness_checks_reject, 902, false) {
     sim.check_partial_write(port, line, strobe);
     strobe[9] = true;
     expect_reject("write-through strobing a byte no write wrote", [&] { sim.check_partial_write(port, line, strobe); });
+  }
+}
+
+// Two writes of one line on the line's AWID, the second sent before memory answers the first, with latencies
+// drawn from 1 to 300 cycles. Memory applies and answers them in the order they were sent, so the line keeps
+// the second. Pairs in which the second write drew the shorter latency show that a memory without the rule
+// would have applied it first. Writes of different IDs and reads are answered in any order.
+IDL_TEST(mem_model_line_write_order, 903, any) {
+  MemDriver driver(sim, true);
+  driver.memory().check_wdata = false;
+  constexpr int kPairs = 100;
+  const std::vector<uint64_t> lines = port0_lines(kPairs);
+  std::map<int, std::vector<uint64_t>> issue_order;
+  for (int k = 0; k < kPairs; k++) {
+    const int id = MemModel::awid_of(lines[k]);
+    driver.push({true, id, lines[k], static_cast<uint8_t>(2 * k)});
+    driver.push({true, id, lines[k], static_cast<uint8_t>(2 * k + 1)});
+    issue_order[id].push_back(lines[k]);
+    issue_order[id].push_back(lines[k]);
+  }
+  driver.run_until_idle("writes");
+  const MemModel& memory = driver.memory();
+
+  std::map<uint64_t, std::vector<MemModel::Applied>> per_line;
+  for (const MemModel::Applied& applied : memory.apply_log) per_line[applied.line].push_back(applied);
+  int together = 0, reversed_latency = 0;
+  for (int k = 0; k < kPairs; k++) {
+    const std::vector<MemModel::Applied>& pair = per_line[lines[k]];
+    if (pair.size() != 2) fail("memory model self-test: line %#llx applied %zu times for 2 writes", (unsigned long long)lines[k], pair.size());
+    if (pair[0].order > pair[1].order) fail("memory model self-test: the writes of line %#llx applied out of order", (unsigned long long)lines[k]);
+    const uint8_t got = memory.byte_at(lines[k] * kLineBytes);
+    if (got != static_cast<uint8_t>(2 * k + 1)) {
+      fail("memory model self-test: line %#llx holds %02x, expected %02x of the second write", (unsigned long long)lines[k], got,
+           static_cast<uint8_t>(2 * k + 1));
+    }
+    if (pair[1].arrival < pair[0].time) {
+      together++;
+      reversed_latency += pair[1].due < pair[0].due;
+    }
+  }
+
+  // B of one ID in the order sent; B of different IDs overtaking
+  std::map<int, std::vector<uint64_t>> answer_order;
+  int overtaken = 0;
+  uint64_t latest = 0;
+  std::map<uint64_t, int> index_of;
+  for (int k = 0; k < kPairs; k++) index_of[lines[k]] = k;
+  for (const auto& [id, line] : memory.b_log) {
+    answer_order[id].push_back(line);
+    const uint64_t index = static_cast<uint64_t>(index_of[line]);
+    if (index < latest) overtaken++;
+    latest = std::max(latest, index);
+  }
+  for (const auto& [id, order] : issue_order) {
+    if (answer_order[id] != order) fail("memory model self-test: B of AWID %d not in the order sent", id);
+  }
+
+  // reads of every line, each on an ARID of its own, after the writes' B
+  for (int k = 0; k < kPairs; k++) driver.push({false, k, lines[k], 0});
+  driver.run_until_idle("reads");
+  int read_overtaken = 0, last = -1;
+  for (const auto& [id, first] : driver.reads) {
+    if (first != static_cast<uint8_t>(2 * id + 1)) fail("memory model self-test: read of line %d returned %02x", id, first);
+    if (id < last) read_overtaken++;
+    last = std::max(last, id);
+  }
+  printf("mem_model_line_write_order: %d line pairs, %d of them outstanding together, %d of those with the second "
+         "write due first, all applied in order; %d B of other IDs and %d R beats answered ahead of older requests\n",
+         kPairs, together, reversed_latency, overtaken, read_overtaken);
+  if (reversed_latency == 0) fail("memory model self-test: no second write was due first, so the order shows nothing");
+  if (overtaken == 0 || read_overtaken == 0) fail("memory model self-test: no response overtook an older one of another ID");
+}
+
+// Each rule that the memory model holds the block to, on a trace that breaks it and on the legal trace next to it.
+IDL_TEST(mem_model_checks_reject, 904, any) {
+  const std::vector<uint64_t> lines = port0_lines(300);
+  const uint64_t x = lines[0], y = lines[1];
+  const int x_id = MemModel::awid_of(x), y_id = MemModel::awid_of(y);
+  // the data that upstream wrote to X and Y, as the model knows it
+  constexpr uint8_t kX = 0x10, kY = 0x90;
+  std::vector<std::pair<uint64_t, uint8_t>> x_bytes, y_bytes;
+  for (int b = 0; b < kLineBytes; b++) {
+    x_bytes.push_back({x * kLineBytes + b, static_cast<uint8_t>(kX + b)});
+    y_bytes.push_back({y * kLineBytes + b, static_cast<uint8_t>(kY + b)});
+  }
+  sim.model.write_accepted(0, 0, sim.now, x_bytes);
+  sim.model.write_accepted(0, 1, sim.now, y_bytes);
+  auto legal = [&](const char* what, const std::vector<MemRequest>& requests, bool settle_between) {
+    MemDriver driver(sim, true);
+    driver.memory().min_latency = 100;
+    for (const MemRequest& request : requests) {
+      driver.push(request);
+      if (settle_between) driver.run_until_idle(what);
+    }
+    driver.run_until_idle(what);
+  };
+  auto broken = [&](const char* what, const std::vector<MemRequest>& requests) {
+    expect_reject(what, [&] {
+      MemDriver driver(sim, true);
+      driver.memory().min_latency = 100;
+      for (const MemRequest& request : requests) driver.push(request);
+      driver.run_until_idle(what);
+    });
+  };
+
+  legal("reads on two ARIDs", {{false, 5, x, 0}, {false, 6, y, 0}}, false);
+  broken("two outstanding reads on one ARID", {{false, 5, x, 0}, {false, 5, y, 0}});
+
+  legal("write on its line's AWID", {{true, x_id, x, kX}}, false);
+  broken("write on another AWID than its line's", {{true, x_id ^ 1, x, kX}});
+
+  legal("read of a line after the B of its write", {{true, x_id, x, kX}, {false, 1, x, 0}}, true);
+  broken("read of a line while its older write has no B", {{true, x_id, x, kX}, {false, 1, x, 0}});
+
+  legal("write of a line after the data of its read", {{false, 1, x, 0}, {true, x_id, x, kX}}, true);
+  broken("write of a line while its older read has not had its data", {{false, 1, x, 0}, {true, x_id, x, kX}});
+
+  MemRequest early{true, x_id, x, kX};
+  early.w_first = true;
+  broken("W beat ahead of its write address", {early});
+
+  // the second trace puts Y's data under X's address
+  legal("W beats in the order of their addresses", {{true, x_id, x, kX}, {true, y_id, y, kY}}, false);
+  broken("W beat of Y's write under X's address", {{true, x_id, x, kY}, {true, y_id, y, kX}});
+
+  // 256 writes held without B are legal, a 257th is not
+  for (int count : {256, 257}) {
+    auto run = [&] {
+      MemDriver driver(sim, true);
+      driver.memory().check_wdata = false;
+      driver.take_b = false;
+      for (int i = 0; i < count; i++) driver.push({true, MemModel::awid_of(lines[i]), lines[i], 0});
+      for (uint64_t limit = 20000; !driver.sent(); limit--) {
+        if (limit == 0) fail("memory model self-test: %d writes not taken", count);
+        driver.step();
+      }
+      driver.take_b = true;
+      driver.run_until_idle("held writes");
+    };
+    if (count == 256) {
+      run();
+    } else {
+      expect_reject("257 writes outstanding", run);
+    }
   }
 }
 

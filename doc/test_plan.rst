@@ -151,14 +151,23 @@ a write), or from the end of tag initialization after a reset, taken as the cycl
 ``SLICE_STATUS`` read that did not show it.
 
 Each downstream memory model answers after 150 to 300 cycles and asserts each ready at least one cycle in two.
-It answers the requests of one ID in issue order and applies writes in the order of their W beats, and it
-fails a test on a request that reuses an outstanding ID or addresses a line with a request outstanding. A write
+A write takes effect when the model answers it, and only the oldest write of an AWID can be answered, so the
+writes of one ID are applied and answered in the order of their W beats. Writes of different IDs and all reads
+are answered in random order. The model fails a test on a read whose ARID an outstanding read holds, a read
+of a line while an older write of that line has no B, a write of a line while an older read of it has not had
+its data, more than 256 reads or 256 writes outstanding on a port, a W beat ahead of its address, and a W beat
+that strobes a byte with a value the reference model never knew for that byte of its line (a beat taken under
+another write's address). The check that every write carries the AWID of its line is off by default and is
+applied by ``memport_awid_of_line``. A write
 without every strobe is accepted only as a write-through that the specification names: of a bucket that a
 command drained (every bucket once the policy was enabled), of a line written by a partition whose allocation
 mask was empty at some time, or of a line whose fetch was answered with an error. It may strobe only bytes
 that an upstream write wrote. ``mem_model_same_id_order`` runs a memory model alone with same-ID writes and
-reads, and ``harness_checks_reject`` gives the model and harness a stale read, a completion one cycle past the
-bound and a write-back missing a strobe, each of which must be rejected.
+reads, and ``mem_model_line_write_order`` with pairs of writes of one line on its AWID, outstanding together
+with random latencies, which must be applied and answered in order. ``mem_model_checks_reject`` gives the
+memory model a trace that breaks each of its rules next to the legal one, and ``harness_checks_reject`` gives
+the model and harness a stale read, a completion one cycle past the bound and a write-back missing a strobe.
+Each fault must be rejected.
 
 Data errors are injected as bit flips in the stored codewords. The testbench module ``idl_tb_ecc_inject``
 (``dv/tb/``) is bound into every data array and exports the DPI function ``idl_inject_error``, which flips bits
@@ -315,6 +324,16 @@ again and travels with a move. The unit testbench of the data array uses the sam
      - review row DP-2: on a draining bucket with the memory write channel stalled, a write miss of line X,
        then an AtomicStore ADD (or a read) of X whose fetch waits behind the write-through, then a write of
        X on the first write's ID; read data, memory's copy of X and the model
+   * - ``dp1_drain_full_miss_max_latency``
+     - review row DP-1 with half of the background misses whole-line writes, whose dirty victims compete with
+       the drain for the write channels: the drain against the scaled target 3 budget, the memory image, and
+       the other slices' fetches in flight, which must average at least half of their miss entries
+   * - ``dp2_ordered_atomic_overlap``, ``dp2_ordered_read_overlap``
+     - review row DP-2 with the third write on the atomic's (or read's) port and ID and overlapping the
+       atomic's bytes, so that memory must end with the first write, the atomic's sum and the third write in
+       that order; read data, memory's copy of X and the model
+   * - ``memport_awid_of_line``
+     - evictions, draining write-throughs and clean-walk write-backs, each on the AWID of its line
    * - ``rsp_port_stall_reads``
      - one port holding ``rready`` low with 64 reads of one slice outstanding while the other seven ports read
        hits, misses and the same lines in that slice; every read of the other ports within the completion

@@ -364,6 +364,13 @@ void MemModel::reset_channels() {
   r_cur_ = b_cur_ = -1;
 }
 
+bool MemModel::applied_through(uint64_t count) const {
+  for (const Pending& write : writes_) {
+    if (write.order < count && !write.applied) return false;
+  }
+  return true;
+}
+
 bool MemModel::ready_now(bool& last_low) {
   // ready at least one cycle in two
   const bool ready = last_low || rng_.percent(ready_percent);
@@ -551,6 +558,20 @@ void MemModel::sample_pins(const MemPins& pins) {
     if (line_order && read_lines_.count(line)) {
       fail("cycle %llu: memory port %d: write of line %#llx while an older read of the line has not had its data",
            (unsigned long long)now, index_, (unsigned long long)line);
+    }
+    // writes of one line on different IDs have no order in AXI, whatever ID rule the port follows
+    if (line_order && write_lines_.count(line)) {
+      int other = -1;
+      for (const Pending& w : writes_) {
+        if (w.line == line && w.id != id) other = w.id;
+      }
+      for (const AwInfo& w : aw_wait_) {
+        if (w.line == line && w.id != id) other = w.id;
+      }
+      if (other >= 0) {
+        fail("cycle %llu: memory port %d: write of line %#llx on AWID %d while an older write of the line on AWID %d has no B",
+             (unsigned long long)now, index_, (unsigned long long)line, id, other);
+      }
     }
     if (writes_.size() + aw_wait_.size() >= kMaxOutstanding) {
       fail("cycle %llu: memory port %d: more than %zu writes outstanding", (unsigned long long)now, index_, kMaxOutstanding);
@@ -1277,6 +1298,17 @@ void Sim::check_home_table(const char* what) {
 }
 
 size_t Sim::check_memory_latest(const std::vector<uint64_t>& lines, uint64_t t, const char* what) {
+  // memory applies a write when it answers it, so the writes it has taken are waited for
+  uint64_t taken[kMemPorts];
+  for (int m = 0; m < kMemPorts; m++) taken[m] = mems[m].writes_taken();
+  wait_until(
+      [&] {
+        for (int m = 0; m < kMemPorts; m++) {
+          if (!mems[m].applied_through(taken[m])) return false;
+        }
+        return true;
+      },
+      5000, "memory to apply the writes it took");
   size_t checked = 0;
   for (uint64_t line : lines) {
     if (model.line_written_since(line, t)) continue;

@@ -168,6 +168,9 @@ class MemModel {
   bool has_line(uint64_t line) const { return lines_.count(line) != 0; }
   bool poisoned(uint64_t line) const;
   size_t outstanding() const { return reads_.size() + writes_.size() + aw_wait_.size(); }
+  // count of W beats taken so far, and whether every write among the first count of them has been applied
+  uint64_t writes_taken() const { return next_order_; }
+  bool applied_through(uint64_t count) const;
   // the AWID that the specification gives every write of a line
   static int awid_of(uint64_t line);
 

@@ -426,6 +426,17 @@ IDL_TEST(mem_model_checks_reject, 904, any) {
   legal("write of a line after the data of its read", {{false, 1, x, 0}, {true, x_id, x, kX}}, true);
   broken("write of a line while its older read has not had its data", {{false, 1, x, 0}, {true, x_id, x, kX}});
 
+  legal("two writes of a line on its AWID", {{true, x_id, x, kX}, {true, x_id, x, kX}}, false);
+  // with the AWID rule off, as the harness runs by default
+  expect_reject("two writes of a line on different AWIDs, the first without B", [&] {
+    MemDriver driver(sim, true);
+    driver.memory().check_awid = false;
+    driver.memory().min_latency = 100;
+    driver.push({true, x_id, x, kX});
+    driver.push({true, x_id ^ 1, x, kX});
+    driver.run_until_idle("two writes");
+  });
+
   MemRequest early{true, x_id, x, kX};
   early.w_first = true;
   broken("W beat ahead of its write address", {early});

@@ -155,10 +155,12 @@ A write takes effect when the model answers it, and only the oldest write of an 
 writes of one ID are applied and answered in the order of their W beats. Writes of different IDs and all reads
 are answered in random order. The model fails a test on a read whose ARID an outstanding read holds, a read
 of a line while an older write of that line has no B, a write of a line while an older read of it has not had
-its data, more than 256 reads or 256 writes outstanding on a port, a W beat ahead of its address, and a W beat
+its data, two writes of a line outstanding on different AWIDs, more than 256 reads or 256 writes outstanding
+on a port, a W beat ahead of its address, and a W beat
 that strobes a byte with a value the reference model never knew for that byte of its line (a beat taken under
 another write's address). The check that every write carries the AWID of its line is off by default and is
-applied by ``memport_awid_of_line``. A write
+applied by ``memport_awid_of_line``. Because writes take effect only when answered, a comparison of the
+downstream image first waits until memory has answered every write whose data it had taken. A write
 without every strobe is accepted only as a write-through that the specification names: of a bucket that a
 command drained (every bucket once the policy was enabled), of a line written by a partition whose allocation
 mask was empty at some time, or of a line whose fetch was answered with an error. It may strobe only bytes

@@ -95,6 +95,10 @@ module idl_xbar_req_chk
     $error("increment per accept");
   end
 
+  // $past and $stable of a name declared in a generate block are sampled by Verilator once, from the
+  // first scope, and every scope is compared with that value. The previous values of such names are
+  // therefore kept in registers of their own scope, and compared as $stable compares.
+
   // port and hold-queue inputs
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     line_req_t  req;
@@ -110,11 +114,24 @@ module idl_xbar_req_chk
     assign looked_req = look_req[p];
     assign looked_slice = look_slice[p];
 
+    // previous cycle
+    line_req_t  last_req;
+    line_req_t  last_looked_req;
+    slice_idx_t last_looked_slice;
+    line_req_t  last_staged_req;
+    slice_idx_t last_staged_slice;
+
+    always_ff @(posedge clk) begin
+      last_req <= req;
+      last_looked_req <= looked_req;
+      last_looked_slice <= looked_slice;
+      last_staged_req <= staged_req;
+      last_staged_slice <= staged_slice;
+    end
+
     port_req_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
-        in_valid[p] && !in_ready[p] |=> in_valid[p] && $stable(
-        req
-    ))
+        in_valid[p] && !in_ready[p] |=> in_valid[p] && req === last_req)
     else begin
       failures++;
       $error("port req stable");
@@ -148,9 +165,7 @@ module idl_xbar_req_chk
     look_takes_request :
     assert property (@(posedge clk) disable iff (!rst_n)
         in_valid[p] && in_ready[p] |=> look_valid[p] && look_fresh[p] && !answer_for_stage[p] &&
-        looked_req == $past(
-        req
-    ))
+        looked_req == last_req)
     else begin
       failures++;
       $error("look takes request");
@@ -158,9 +173,8 @@ module idl_xbar_req_chk
 
     look_keeps_answer :
     assert property (@(posedge clk) disable iff (!rst_n)
-        look_valid[p] && !look_move[p] |=> look_valid[p] && !look_fresh[p] && $stable(
-        looked_slice
-    ) && $stable(
+        look_valid[p] && !look_move[p] |=> look_valid[p] && !look_fresh[p] &&
+        looked_slice === last_looked_slice && $stable(
         look_held[p]
     ) && $stable(
         look_wait[p]
@@ -186,11 +200,8 @@ module idl_xbar_req_chk
 
     stage_takes_lookup :
     assert property (@(posedge clk) disable iff (!rst_n)
-        look_move[p] |=> stage_valid[p] && staged_slice == $past(
-        looked_slice
-    ) && staged_req == $past(
-        looked_req
-    ))
+        look_move[p] |=> stage_valid[p] && staged_slice == last_looked_slice &&
+        staged_req == last_looked_req)
     else begin
       failures++;
       $error("stage takes lookup");
@@ -237,11 +248,8 @@ module idl_xbar_req_chk
 
     stage_holds :
     assert property (@(posedge clk) disable iff (!rst_n)
-        stage_valid[p] && !stage_move[p] && !stage_wait[p] |=> stage_valid[p] && $stable(
-        staged_slice
-    ) && $stable(
-        staged_req
-    ))
+        stage_valid[p] && !stage_move[p] && !stage_wait[p] |=> stage_valid[p] &&
+        staged_slice === last_staged_slice && staged_req === last_staged_req)
     else begin
       failures++;
       $error("stage holds");
@@ -323,14 +331,17 @@ module idl_xbar_req_chk
 
   for (genvar h = 0; h < NUM_HOLD; h++) begin : g_hold
     line_req_t req;
+    line_req_t last_req;
 
     assign req = hold_data[h];
 
+    always_ff @(posedge clk) begin
+      last_req <= req;
+    end
+
     hold_req_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
-        hold_valid[h] && !hold_ready[h] |=> hold_valid[h] && $stable(
-        req
-    ))
+        hold_valid[h] && !hold_ready[h] |=> hold_valid[h] && req === last_req)
     else begin
       failures++;
       $error("hold req stable");
@@ -346,6 +357,7 @@ module idl_xbar_req_chk
 
     // a head is popped exactly in the cycle after its grant, and never granted twice
     logic granted;
+    logic last_granted;
 
     always_comb begin
       granted = 1'b0;
@@ -356,9 +368,13 @@ module idl_xbar_req_chk
       end
     end
 
+    always_ff @(posedge clk) begin
+      last_granted <= granted;
+    end
+
     hold_pop_after_grant :
     assert property (@(posedge clk) disable iff (!rst_n)
-        hold_pop[h] == $past(granted) && (!hold_pop[h] || (hold_valid[h] && !granted)))
+        hold_pop[h] == last_granted && (!hold_pop[h] || (hold_valid[h] && !granted)))
     else begin
       failures++;
       $error("hold pop after grant");
@@ -387,8 +403,13 @@ module idl_xbar_req_chk
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
     logic [NUM_SOURCES-1:0] request;
     line_req_t req;
+    line_req_t last_req;
 
     assign req = out_req[s];
+
+    always_ff @(posedge clk) begin
+      last_req <= req;
+    end
 
     // a head with data requests only while its port offers it
     for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_request
@@ -401,9 +422,7 @@ module idl_xbar_req_chk
 
     slice_req_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
-        out_valid[s] && !out_ready[s] |=> out_valid[s] && $stable(
-        req
-    ))
+        out_valid[s] && !out_ready[s] |=> out_valid[s] && req === last_req)
     else begin
       failures++;
       $error("slice req stable");

@@ -37,9 +37,11 @@ $(COV_BUILD)/top/tb: $(COV_BUILD)/top/Vidl_top.mk
 	+$(MAKE) --no-print-directory -C $(COV_BUILD)/top -f Vidl_top.mk OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 # Unit testbenches, each run by its own recipe with the simulator command replaced by the Verilator build
-# and run. A recipe that does not build or pass leaves its status, and the target lists it and fails.
-# bucket_map is left out: its first testbench spent 27 minutes compiling one 5 MB file under Verilator.
-COV_UNITS ?= atomic data_array ingress mem_port mshr ram reconfig regs rsv_store slice tag_pipe wbb
+# and run. A recipe that does not build or pass leaves its status, and the target lists it and fails. Every
+# unit testbench of the tree runs, except those listed in the exclusion file with their reasons.
+COV_ALL_UNITS := $(patsubst dv/unit/%/unit.mk,%,$(wildcard dv/unit/*/unit.mk))
+COV_LEFT_OUT := $(shell sed -n 's/^unit:\([A-Za-z0-9_]*\).*/\1/p' $(COV_EXCLUDE))
+COV_UNITS ?= $(filter-out $(COV_LEFT_OUT),$(COV_ALL_UNITS))
 
 # Every top-level test of the four-slice build. Each stops after COV_TOP_CPU seconds.
 COV_TOP_TESTS ?= $(TOP_TESTS_four)
@@ -48,7 +50,7 @@ COV_TOP_CPU ?= 1800
 COV_TOP_RESULTS := $(patsubst %,$(COV_BUILD)/logs/%.rc,$(COV_TOP_TESTS))
 COV_UNIT_RESULTS := $(patsubst %,$(COV_BUILD)/unit/%.rc,$(COV_UNITS))
 
-.PHONY: coverage coverage-tools $(COV_UNIT_RESULTS) $(COV_TOP_RESULTS)
+.PHONY: coverage coverage-report coverage-tools $(COV_UNIT_RESULTS) $(COV_TOP_RESULTS)
 
 coverage-tools:
 	@for tool in $(COV_VERILATOR) $(COV_TOOL) python3; do \
@@ -58,13 +60,15 @@ coverage-tools:
 $(COV_UNIT_RESULTS): $(COV_BUILD)/unit/%.rc: | coverage-tools
 	@mkdir -p $(COV_BUILD)/unit/$*
 	@rm -f $@ $(COV_BUILD)/unit/$*/*/coverage.dat
-	@$(MAKE) --no-print-directory unit-$* BUILD=$(BUILD) \
+	@TIMEFORMAT='%U %S'; { time $(MAKE) --no-print-directory unit-$* BUILD=$(BUILD) \
 	  SV_SIM="dv/coverage/unit_sim.sh $(COV_BUILD)/unit/$*" SV_SIM_TOP=--top SV_SIM_SEED=--seed \
-	  'SV_SIM_RANDOM_INIT=--random-init' >$(COV_BUILD)/unit/$*.log 2>&1; \
-	  status=$$?; echo $$status >$@; echo "coverage unit $* exit $$status"; tail -n 3 $(COV_BUILD)/unit/$*.log || true
+	  'SV_SIM_RANDOM_INIT=--random-init' >$(COV_BUILD)/unit/$*.log 2>&1; } 2>$(COV_BUILD)/unit/$*.time; \
+	  status=$$?; echo $$status >$@; \
+	  awk '{ printf "%.0f\n", $$1 + $$2 }' $(COV_BUILD)/unit/$*.time >$(COV_BUILD)/unit/$*.cpu; \
+	  echo "coverage unit $* exit $$status, $$(cat $(COV_BUILD)/unit/$*.cpu) s of CPU with its builds"; \
+	  tail -n 3 $(COV_BUILD)/unit/$*.log || true
 
-# A test that fails its checks still leaves its counts, one stopped by a limit leaves none. The summary
-# names every test that did not pass, and the target then fails.
+# A test that fails its checks still leaves its counts, one stopped by a limit leaves none.
 $(COV_TOP_RESULTS): $(COV_BUILD)/logs/%.rc: $(COV_BUILD)/top/tb
 	@mkdir -p $(COV_BUILD)/data
 	@rm -f $(COV_BUILD)/data/$*.dat
@@ -72,16 +76,25 @@ $(COV_TOP_RESULTS): $(COV_BUILD)/logs/%.rc: $(COV_BUILD)/top/tb
 	  dv/run_top_tests.sh run $(COV_BUILD) top $* $(COV_TOP_CPU) $(TOP_TEST_TIMEOUT)
 	@echo "coverage run $* exit $$(cat $@), $$(cat $(COV_BUILD)/logs/$*.cpu) s of CPU"
 
-coverage: $(COV_TOP_RESULTS) $(COV_UNIT_RESULTS)
-	@set -e; missing=; \
-	for name in $(COV_TOP_TESTS); do [ -s $(COV_BUILD)/data/$$name.dat ] || missing="$$missing $$name"; done; \
-	[ -z "$$missing" ] || { echo "coverage: no counts from the top-level tests$$missing"; exit 1; }
-	$(COV_TOOL) --write $(COV_BUILD)/merged.dat $(COV_TOP_TESTS:%=$(COV_BUILD)/data/%.dat) \
-	  $(foreach unit,$(COV_UNITS),$(wildcard $(COV_BUILD)/unit/$(unit)/*/coverage.dat))
-	$(COV_TOOL) --write-info $(COV_BUILD)/merged.info $(COV_BUILD)/merged.dat
+# The report merges the counts that the runs left, and the summary fails on a run that did not pass or left
+# none. coverage-report gives it again from the results of earlier runs, without running anything.
+define cov_report
+	@rm -f $(COV_BUILD)/merged.dat $(COV_BUILD)/merged.info $(COV_BUILD)/summary.txt
+	@counts=$$(ls $(COV_TOP_TESTS:%=$(COV_BUILD)/data/%.dat) $(COV_UNITS:%=$(COV_BUILD)/unit/%/*/coverage.dat) \
+	  2>/dev/null); [ -n "$$counts" ] || { echo "coverage: no counts from any run"; exit 1; }; \
+	  $(COV_TOOL) --write $(COV_BUILD)/merged.dat $$counts && \
+	  $(COV_TOOL) --write-info $(COV_BUILD)/merged.info $(COV_BUILD)/merged.dat
 	@python3 dv/coverage/summary.py --design $(TOP_RTL_F) --exclude $(COV_EXCLUDE) --min-line $(COV_MIN_LINE) \
-	  --min-branch $(COV_MIN_BRANCH) --build "$(COV_TOP_PARAMS)" \
+	  --min-branch $(COV_MIN_BRANCH) --build "$(COV_TOP_PARAMS)" --all-units "$(COV_ALL_UNITS)" \
+	  --run-data $(COV_BUILD)/data \
 	  $(foreach unit,$(COV_UNITS),--unit $(unit)=$(COV_BUILD)/unit/$(unit).rc) \
 	  $(foreach name,$(COV_TOP_TESTS),--run $(name)=$(COV_BUILD)/logs/$(name).rc) \
 	  $(COV_BUILD)/merged.dat $(COV_BUILD)/merged.info >$(COV_BUILD)/summary.txt; \
 	  status=$$?; cat $(COV_BUILD)/summary.txt; exit $$status
+endef
+
+coverage: $(COV_TOP_RESULTS) $(COV_UNIT_RESULTS)
+	$(cov_report)
+
+coverage-report: | coverage-tools
+	$(cov_report)

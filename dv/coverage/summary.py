@@ -3,12 +3,15 @@
 
 Lines are those of the lcov file that verilator_coverage writes from the merged counts. Branches are
 the arms of every if, else, case item and conditional operator, counted from the merged points.
-Exits 1 when either total is below its minimum, a design file with code has no counts, or a top-level
-test or unit testbench did not pass, and 2 when the inputs cannot be read or a line of them does not parse.
+Exits 1 when either total is below its minimum, a design file with code has no counts, a top-level test or
+unit testbench did not pass, a unit testbench was neither run nor left out with a reason, or a cover point of a
+checker was not reached and is not listed with a reason, and 2 when the inputs cannot be read or a line of them
+does not parse.
 """
 
 import argparse
 import fnmatch
+import os
 import re
 import sys
 from collections import defaultdict
@@ -60,7 +63,10 @@ def read_lines(path):
 
 
 def read_exclusions(path):
+    """Line rules, and the unit testbenches and cover points left out, each with its reason."""
     rules = []
+    units = {}
+    covers = {}
     with open(path, encoding="utf-8") as listing:
         for number, text in enumerate(listing, 1):
             text = text.strip()
@@ -68,7 +74,13 @@ def read_exclusions(path):
                 continue
             parts = text.split(None, 1)
             if len(parts) < 2:
-                sys.exit(f"{path}:{number}: an exclusion needs a reason")
+                raise ValueError(f"{path}:{number}: an exclusion needs a reason")
+            if parts[0].startswith("unit:"):
+                units[parts[0][5:]] = parts[1]
+                continue
+            if parts[0].startswith("cover:"):
+                covers[parts[0][6:]] = parts[1]
+                continue
             pattern, first, last = parts[0], 0, 1 << 30
             if ":" in pattern:
                 pattern, span = pattern.split(":", 1)
@@ -76,7 +88,7 @@ def read_exclusions(path):
                 first = int(first)
                 last = int(end) if end else first
             rules.append((pattern, first, last, parts[1], text))
-    return rules
+    return rules, units, covers
 
 
 def excluded_by(rules, source, line):
@@ -86,15 +98,30 @@ def excluded_by(rules, source, line):
     return None
 
 
-def read_statuses(items):
+def read_statuses(items, result_line=False, data_dir=None):
+    """Exit status of each run. A top-level test passes only with status 0, its PASS line in its log and its
+    counts written."""
     statuses = []
     for item in items:
         name, _, status_file = item.partition("=")
         try:
             with open(status_file, encoding="utf-8") as status:
-                statuses.append((name, status.read().strip()))
+                value = status.read().strip()
         except OSError:
-            statuses.append((name, "missing"))
+            value = "missing"
+        if value == "0" and result_line:
+            log = status_file[:-len(".rc")] + ".log" if status_file.endswith(".rc") else status_file + ".log"
+            try:
+                with open(log, encoding="utf-8", errors="replace") as text:
+                    if f"PASS {name}" not in text.read().splitlines():
+                        value = "0 without its PASS line"
+            except OSError:
+                value = "0 without a log"
+        if value == "0" and data_dir:
+            counts = os.path.join(data_dir, name + ".dat")
+            if not os.path.exists(counts) or os.path.getsize(counts) == 0:
+                value = "0 without counts"
+        statuses.append((name, value))
     return statuses
 
 
@@ -112,6 +139,8 @@ def main():
     parser.add_argument("--build", default="", help="parameters of the measured top-level build")
     parser.add_argument("--unit", action="append", default=[], help="NAME=FILE holding the exit status of a unit run")
     parser.add_argument("--run", action="append", default=[], help="NAME=FILE holding the exit status of a top-level run")
+    parser.add_argument("--all-units", default="", help="every unit testbench of the tree, run or left out")
+    parser.add_argument("--run-data", default="", help="folder of the top-level runs' counts, one NAME.dat each")
     parser.add_argument("data")
     parser.add_argument("info")
     options = parser.parse_args()
@@ -119,7 +148,7 @@ def main():
     try:
         points, user = read_points(options.data)
         lines = read_lines(options.info)
-        rules = read_exclusions(options.exclude)
+        rules, left_out, unreached = read_exclusions(options.exclude)
         with open(options.design, encoding="utf-8") as listing:
             design = [name.strip() for name in listing if name.strip().endswith(".sv")]
         unmeasured = []
@@ -134,7 +163,7 @@ def main():
             elif ASSIGN.search(body):
                 uncountable.append(source)
         units = read_statuses(options.unit)
-        runs = read_statuses(options.run)
+        runs = read_statuses(options.run, result_line=True, data_dir=options.run_data)
     except (OSError, ValueError) as error:
         print(f"coverage: cannot read the inputs: {error}")
         return 2
@@ -194,20 +223,59 @@ def main():
     for name, status in units:
         if status != "0":
             print(f"  unit {name}: exit status {status}, its counts are partial or missing")
+    run_units = {name for name, _ in units}
+    for name, reason in sorted(left_out.items()):
+        print(f"  left out: unit {name}, {reason}")
+    unlisted_units = [name for name in options.all_units.split() if name not in run_units and name not in left_out]
+    for name in unlisted_units:
+        print(f"  neither run nor left out with a reason: unit {name}")
 
-    missed = sorted(key for key, count in user.items() if count == 0)
-    print(f"\ncover points: {len(user) - len(missed)} of {len(user)} reached")
-    for (source, line, name), count in sorted(user.items()):
-        print(f"  {'hit' if count else 'not reached':<11} {count:>8}  {source}:{line} {name}")
+    # The checkers' cover points are those of the test plan. Points of the testbenches' own covergroups
+    # are counted but do not decide the result, because each bench fails on a scenario it missed.
+    checker_points = defaultdict(int)
+    bench_points = [0, 0]
+    for (source, line, name), count in user.items():
+        if source.startswith(options.root):
+            checker_points[(name, source, line)] += count
+        else:
+            bench_points[0] += count > 0
+            bench_points[1] += 1
+    by_name = defaultdict(int)
+    for (name, _, _), count in checker_points.items():
+        by_name[name] += count
+    missed = sorted(name for name, count in by_name.items() if count == 0 and name not in unreached)
+    listed = sorted(name for name, count in by_name.items() if count == 0 and name in unreached)
+    print(f"\ncover points of the checkers: {sum(1 for count in by_name.values() if count)} of {len(by_name)} reached")
+    for (name, source, line), count in sorted(checker_points.items()):
+        state = "hit" if count else ("listed" if name in unreached else "not reached")
+        print(f"  {state:<11} {count:>8}  {source}:{line} {name}")
+    for name in listed:
+        print(f"  listed: {name}, {unreached[name]}")
+    for name in sorted(set(unreached) - set(by_name)):
+        print(f"  listed but not built: {name}, {unreached[name]}")
+    print(f"cover points of the testbenches' covergroups: {bench_points[0]} of {bench_points[1]} reached")
+
+    cpu = [0, 0]
+    for index, items in enumerate((options.run, options.unit)):
+        for item in items:
+            status_file = item.partition("=")[2]
+            try:
+                with open(status_file[:-len(".rc")] + ".cpu", encoding="utf-8") as seconds:
+                    cpu[index] += int(seconds.read().strip() or 0)
+            except (OSError, ValueError):
+                pass
+    print(f"\nCPU time: {cpu[0]} s in the top-level tests, {cpu[1]} s in the unit testbenches with their builds")
 
     worst = sorted(per_file.items(), key=lambda item: item[1][0] - item[1][1] + item[1][2] - item[1][3])[:5]
     print("\nmost lines and branches missed: " + ", ".join(source for source, _ in worst))
 
-    failed = line_total < options.min_line or arm_total < options.min_branch or bool(unmeasured) or bool(failed_units) or bool(failed_runs)
+    failed = (line_total < options.min_line or arm_total < options.min_branch or bool(unmeasured) or
+              bool(failed_units) or bool(failed_runs) or bool(unlisted_units) or bool(missed))
     verdict = "FAIL" if failed else "PASS"
     print(f"\n{verdict} coverage: lines {line_total:.1f}% (minimum {options.min_line:g}%), "
           f"branches {arm_total:.1f}% (minimum {options.min_branch:g}%), {len(unmeasured)} design files not measured, "
-          f"{len(failed_runs)} top-level tests and {len(failed_units)} unit testbenches failed")
+          f"{len(failed_runs)} top-level tests and {len(failed_units)} unit testbenches failed, "
+          f"{len(unlisted_units)} unit testbenches unlisted, {len(missed)} cover points missed")
     return 1 if failed else 0
 
 

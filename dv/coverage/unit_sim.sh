@@ -28,11 +28,34 @@ done
 key=$(printf '%s\n' "$top" "$seed" "$random_init" "${args[@]}" | md5sum | cut -c1-8)
 dir=$out/${top}_$key
 mkdir -p "$dir"
-"$COV_VERILATOR" --binary --timing -j "$COV_JOBS" --assert --coverage-line --coverage-user --unroll-count 4 --unroll-stmts 64 -Wno-fatal -Wno-lint \
-  -Wno-style --top-module "$top" -Mdir "$dir/obj" -o sim "${args[@]}" >"$dir/build.log" 2>&1 ||
-  { tail -n 20 "$dir/build.log"; echo "unit_sim.sh: $top does not build under Verilator" >&2; exit 3; }
+rm -f "$dir/coverage.dat" "$dir/run.log"
+
+# The C++ compile runs under make of its own, which takes its slots from the job server of a parallel
+# run when there is one, and COV_JOBS slots otherwise. The code run once at start is left unoptimized,
+# because it holds one call per coverage point and instance.
+"$COV_VERILATOR" --cc --exe --main --timing --assert --coverage-line --coverage-user --unroll-count 4 \
+  --unroll-stmts 64 -Wno-fatal -Wno-lint -Wno-style --top-module "$top" -Mdir "$dir/obj" -o sim "${args[@]}" \
+  >"$dir/build.log" 2>&1 || { tail -n 20 "$dir/build.log"; echo "unit_sim.sh: $top does not verilate" >&2; exit 3; }
+jobs=(-j "$COV_JOBS")
+case " ${MAKEFLAGS:-} " in
+  *jobserver-auth=*) jobs=() ;;
+esac
+# A precompiled header was once refused as invalid right after it was written, so a failed compile is
+# resumed once before it counts.
+compile() {
+  make "${jobs[@]}" --no-print-directory -C "$dir/obj" -f "V$top.mk" OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
+    >>"$dir/build.log" 2>&1
+}
+compile || compile || { tail -n 20 "$dir/build.log"; echo "unit_sim.sh: $top does not compile" >&2; exit 3; }
 
 plus=("+verilator+seed+$seed" "+verilator+coverage+file+$dir/coverage.dat")
 [ -z "$random_init" ] || plus+=(+verilator+rand+reset+2)
-"$dir/obj/sim" "${plus[@]}" >"$dir/run.log" 2>&1 || { tail -n 20 "$dir/run.log"; exit 1; }
+status=0
+"$dir/obj/sim" "${plus[@]}" >"$dir/run.log" 2>&1 || status=$?
 tail -n 3 "$dir/run.log"
+[ "$status" -eq 0 ] || { echo "unit_sim.sh: $top exit status $status" >&2; exit 1; }
+
+# a bench that ends without its closing result line did not finish its checks
+grep -q -E '^PASS|checks, 0 failures$' "$dir/run.log" ||
+  { echo "unit_sim.sh: $top ended without a passing result line" >&2; exit 1; }
+[ -s "$dir/coverage.dat" ] || { echo "unit_sim.sh: $top left no counts" >&2; exit 1; }

@@ -1,28 +1,15 @@
 module idl_place_formal
   import idl_pkg::*;
   import idl_rsv_store_pkg::*;
+  import idl_place_formal_pkg::*;
 #(
     parameter int unsigned NUM_SLICES = 2,
     parameter int unsigned SETS = 4,
-    parameter int unsigned ACTIVE_PORTS = 2,
-    parameter int unsigned LINE_BITS = 4,
     parameter int unsigned INFLIGHT_W = 11,
     localparam int unsigned SetW = $clog2(SETS),
     localparam int unsigned TagW = LINE_ADDR_W - SetW
 ) (
     input logic clk,
-
-    // upstream requests on the active ports
-    input logic     [ACTIVE_PORTS-1:0]                port_valid,
-    input logic     [ACTIVE_PORTS-1:0]                port_write,
-    input logic     [ACTIVE_PORTS-1:0]                port_full,
-    input logic     [ACTIVE_PORTS-1:0][LINE_BITS-1:0] port_line,
-    input logic     [   NUM_PORTS-1:0]                port_rsp_ready,
-
-    // firmware moves
-    input logic       move_valid,
-    input bucket_t    move_bucket,
-    input slice_idx_t move_slice,
 
     // memory, one in-order responder per downstream port
     input logic [NUM_MEM_PORTS-1:0]                 mem_arready,
@@ -37,11 +24,8 @@ module idl_place_formal
     input logic [MAX_HOLD_QUEUES-1:0] trace_pick
 );
 
-  localparam int unsigned MemReqs = NUM_SLICES * NUM_MEM_PORTS;
-  localparam int unsigned HoldIdxW = $clog2(MAX_HOLD_QUEUES);
   localparam int unsigned Groups = (SETS > GROUP_SETS) ? SETS / GROUP_SETS : 1;
   localparam int unsigned GroupW = (Groups > 1) ? $clog2(Groups) : 1;
-  localparam int unsigned RsvDepth = (Groups > 1) ? Groups : 2;
   localparam int unsigned MemDepth = 2;
   localparam int unsigned Places = NUM_SLICES * (NUM_WAYS + RSV_ROW_ENTRIES);
   localparam int unsigned PlaceW = $clog2(Places + 1);
@@ -56,256 +40,8 @@ module idl_place_formal
 
   assign rst_n = !first;
 
-  // unit connections, as at the top level without the ingress and the registers
-  idl_cfg_if cfg ();
-  idl_line_req_if port_req[NUM_PORTS] ();
-  idl_line_rsp_if port_rsp[NUM_PORTS] ();
-  idl_line_req_if hold_in[MAX_HOLD_QUEUES] ();
-  idl_line_req_if hold_req[MAX_HOLD_QUEUES] ();
-  idl_bucket_ctl_if bucket_ctl ();
-  idl_line_req_if slice_req[NUM_SLICES] ();
-  idl_line_rsp_if slice_rsp[NUM_SLICES] ();
-  idl_retire_if slice_retire[NUM_SLICES] ();
-  idl_mem_req_if mem_req[MemReqs] ();
-  idl_mem_rsp_if mem_rsp[NUM_SLICES] ();
-  idl_event_if slice_events[NUM_SLICES] ();
-  idl_slice_ctl_if slice_ctl[NUM_SLICES] ();
-  idl_reconfig_regs_if reconfig_regs ();
-
-  bucket_t [NUM_PORTS-1:0] lookup_bucket;
-  slice_idx_t [NUM_PORTS-1:0] lookup_slice;
-  logic [NUM_PORTS-1:0] lookup_held;
-  logic [NUM_PORTS-1:0][HoldIdxW-1:0] lookup_queue;
-  logic [NUM_PORTS-1:0] lookup_wait;
-  logic [NUM_PORTS-1:0] inc_valid;
-  bucket_t [NUM_PORTS-1:0] inc_bucket;
-  logic [NUM_PORTS-1:0] bound_valid;
-  logic [NUM_PORTS-1:0][HoldIdxW-1:0] bound_queue;
-  logic [MAX_HOLD_QUEUES-1:0] hold_depart;
-  logic [MAX_HOLD_QUEUES-1:0] hold_arrive;
-  logic [MAX_HOLD_QUEUES-1:0] hold_empty;
-  logic [MAX_HOLD_QUEUES-1:0] hold_flipped;
-  slice_idx_t [MAX_HOLD_QUEUES-1:0] hold_slice;
-  logic [NUM_SLICES-1:0] slice_powered;
-  logic [NUM_SLICES-1:0] slice_usage_access;
-  logic [NUM_SLICES-1:0] slice_draining;
-  logic [NUM_SLICES-1:0] qreqn;
-
-  // Upstream requests carry a line from a small range, so that lines meet in a set and in a bucket,
-  // and either a full-line or a one-byte write mask. Data are held at zero, because neither
-  // property reads them. A request is held until it is taken.
-  line_req_t [ACTIVE_PORTS-1:0] active_req;
-  line_req_t [ACTIVE_PORTS-1:0] held_req;
-  logic [ACTIVE_PORTS-1:0] held_valid;
-
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    if (p < ACTIVE_PORTS) begin : g_active
-      always_comb begin
-        active_req[p] = '0;
-        active_req[p].op = port_write[p] ? LREQ_WRITE : LREQ_READ;
-        active_req[p].line = line_addr_t'(port_line[p]);
-        active_req[p].port = port_idx_t'(p);
-        active_req[p].bucket = bucket_of(line_addr_t'(port_line[p]));
-        active_req[p].mask = port_full[p] ? '1 : line_mask_t'(1);
-      end
-
-      always_ff @(posedge clk) begin
-        if (!rst_n) begin
-          held_valid[p] <= 1'b0;
-        end else begin
-          held_valid[p] <= port_req[p].valid && !port_req[p].ready;
-        end
-        held_req[p] <= port_req[p].req;
-      end
-
-      assign port_req[p].valid = port_valid[p] || held_valid[p];
-      assign port_req[p].req = held_valid[p] ? held_req[p] : active_req[p];
-    end else begin : g_idle
-      assign port_req[p].valid = 1'b0;
-      assign port_req[p].req = '0;
-    end
-
-    assign port_rsp[p].ready = port_rsp_ready[p];
-  end
-
-  // bucket map, hold queues and crossbars
-  idl_bucket_map #(
-      .NUM_SLICES(NUM_SLICES),
-      .INFLIGHT_W(INFLIGHT_W)
-  ) u_bucket_map (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .ctl            (bucket_ctl),
-      .lookup_bucket  (lookup_bucket),
-      .lookup_slice   (lookup_slice),
-      .lookup_held    (lookup_held),
-      .lookup_queue   (lookup_queue),
-      .lookup_wait    (lookup_wait),
-      .port_inc_valid (inc_valid),
-      .port_inc_bucket(inc_bucket),
-      .bound_valid    (bound_valid),
-      .bound_queue    (bound_queue),
-      .hold_depart    (hold_depart),
-      .hold_arrive    (hold_arrive),
-      .hold_empty     (hold_empty),
-      .hold_flipped   (hold_flipped),
-      .hold_slice     (hold_slice),
-      .slice_retire   (slice_retire)
-  );
-
-  logic [MAX_HOLD_QUEUES-1:0] push_take;
-  bucket_t [MAX_HOLD_QUEUES-1:0] push_bucket;
-  logic [MAX_HOLD_QUEUES-1:0] pop_take;
-  bucket_t [MAX_HOLD_QUEUES-1:0] pop_bucket;
-
-  for (genvar h = 0; h < MAX_HOLD_QUEUES; h++) begin : g_hold
-    idl_hold_queue u_hold_queue (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .push   (hold_in[h]),
-        .pop    (hold_req[h]),
-        .flipped(hold_flipped[h]),
-        .empty  (hold_empty[h])
-    );
-
-    assign push_take[h] = hold_in[h].valid && hold_in[h].ready;
-    assign push_bucket[h] = hold_in[h].req.bucket;
-    assign pop_take[h] = hold_req[h].valid && hold_req[h].ready;
-    assign pop_bucket[h] = hold_req[h].req.bucket;
-
-    // nothing lost or duplicated through the queue
-    idl_hold_queue_prop u_hold_queue_prop (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .pick     (trace_pick[h]),
-        .push_take(push_take[h]),
-        .push_req (hold_in[h].req),
-        .pop_valid(hold_req[h].valid),
-        .pop_take (pop_take[h]),
-        .pop_req  (hold_req[h].req),
-        .flipped  (hold_flipped[h]),
-        .empty    (hold_empty[h])
-    );
-  end
-
-  idl_xbar_req #(
-      .NUM_SLICES(NUM_SLICES)
-  ) u_xbar_req (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .port_req     (port_req),
-      .lookup_bucket(lookup_bucket),
-      .lookup_slice (lookup_slice),
-      .lookup_held  (lookup_held),
-      .lookup_queue (lookup_queue),
-      .lookup_wait  (lookup_wait),
-      .inc_valid    (inc_valid),
-      .inc_bucket   (inc_bucket),
-      .bound_valid  (bound_valid),
-      .bound_queue  (bound_queue),
-      .hold_in      (hold_in),
-      .hold_req     (hold_req),
-      .hold_slice   (hold_slice),
-      .hold_depart  (hold_depart),
-      .hold_arrive  (hold_arrive),
-      .slice_req    (slice_req)
-  );
-
-  idl_xbar_rsp #(
-      .NUM_SLICES(NUM_SLICES)
-  ) u_xbar_rsp (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .slice_rsp(slice_rsp),
-      .port_rsp (port_rsp)
-  );
-
-  // configuration: every way allocatable, reserve storage on, no drain share
-  for (genvar part = 0; part < NUM_PARTITIONS; part++) begin : g_part
-    assign cfg.alloc_mask[part] = '1;
-  end
-
-  assign cfg.draining = bucket_ctl.draining;
-  assign cfg.rsv_enable = '1;
-  assign cfg.drain_share_enable = 1'b0;
-  assign cfg.drain_share = '0;
-  assign cfg.slice_draining = MAX_SLICES'(slice_draining);
-
-  // The real controller runs each move: drain, walk, hold and flip. Firmware issues moves only,
-  // with the policy off and walks at full rate. The power controller accepts at once.
-  assign reconfig_regs.policy_enable = 1'b0;
-  assign reconfig_regs.policy_low_pct = '0;
-  assign reconfig_regs.policy_high_pct = '0;
-  assign reconfig_regs.policy_hysteresis = '0;
-  assign reconfig_regs.policy_min_live = '0;
-  assign reconfig_regs.remap_period = '1;
-  assign reconfig_regs.seq_steal = '0;
-  assign reconfig_regs.cmd_valid = move_valid;
-  assign reconfig_regs.cmd_op = RCMD_MOVE;
-  assign reconfig_regs.cmd_slice = move_slice;
-  assign reconfig_regs.cmd_bucket = move_bucket;
-  assign reconfig_regs.walk_valid = 1'b0;
-  assign reconfig_regs.walk_op = WALK_CLEAN;
-  assign reconfig_regs.walk_filter = WFILT_ALL;
-  assign reconfig_regs.walk_slice = '0;
-  assign reconfig_regs.walk_steal = '0;
-  assign reconfig_regs.walk_base = '0;
-  assign reconfig_regs.walk_limit = '0;
-  assign reconfig_regs.walk_buckets = '0;
-
-  idl_reconfig #(
-      .NUM_SLICES(NUM_SLICES)
-  ) u_reconfig (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .bucket_ctl    (bucket_ctl),
-      .slice_ctl     (slice_ctl),
-      .regs          (reconfig_regs),
-      .usage_access  (slice_usage_access),
-      .powered       (slice_powered),
-      .slice_draining(slice_draining),
-      .qreqn         (qreqn),
-      .qactive       (),
-      .qacceptn      (qreqn),
-      .qdeny         ('0)
-  );
-
-  always_comb begin
-    if (move_valid) begin
-      assume (int'(move_slice) < int'(NUM_SLICES));
-    end
-  end
-
-  // slices
-  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
-    idl_mem_req_if slice_mem_req[NUM_MEM_PORTS] ();
-
-    idl_slice #(
-        .SETS (SETS),
-        .SLICE(s)
-    ) u_slice (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .powered      (slice_powered[s]),
-        .line_req     (slice_req[s]),
-        .line_rsp     (slice_rsp[s]),
-        .retire_report(slice_retire[s]),
-        .mem_req      (slice_mem_req),
-        .mem_rsp      (mem_rsp[s]),
-        .cfg          (cfg),
-        .events       (slice_events[s]),
-        .ctl          (slice_ctl[s]),
-        .usage_access (slice_usage_access[s])
-    );
-
-    for (genvar m = 0; m < NUM_MEM_PORTS; m++) begin : g_mem_req
-      assign mem_req[s*NUM_MEM_PORTS+m].valid = slice_mem_req[m].valid;
-      assign mem_req[s*NUM_MEM_PORTS+m].req = slice_mem_req[m].req;
-      assign slice_mem_req[m].ready = mem_req[s*NUM_MEM_PORTS+m].ready;
-    end
-  end
-
-  // memory port
+  // The top level as built, with the ingress ports and the registers replaced by free requests
+  // and firmware moves (idl_ingress_cut.sv and idl_regs_cut.sv). The clock gate passes the clock.
   logic [NUM_MEM_PORTS-1:0] m_axi_awvalid;
   logic [NUM_MEM_PORTS-1:0][MEM_ID_W-1:0] m_axi_awid;
   logic [NUM_MEM_PORTS-1:0] m_axi_wvalid;
@@ -319,56 +55,103 @@ module idl_place_formal
   logic [NUM_MEM_PORTS-1:0] m_axi_rvalid;
   logic [NUM_MEM_PORTS-1:0] m_axi_awready;
   logic [NUM_MEM_PORTS-1:0] m_axi_bvalid;
+  logic [NUM_SLICES-1:0] qreqn;
 
-  idl_mem_port #(
-      .NUM_SLICES(NUM_SLICES)
-  ) u_mem_port (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .req_in         (mem_req),
-      .rsp_out        (mem_rsp),
-      .cfg            (cfg),
-      .m_axi_awvalid  (m_axi_awvalid),
-      .m_axi_awready  (m_axi_awready),
-      .m_axi_awid     (m_axi_awid),
-      .m_axi_awaddr   (),
-      .m_axi_awlen    (),
-      .m_axi_awsize   (),
-      .m_axi_awburst  (),
-      .m_axi_awcache  (),
-      .m_axi_awprot   (),
-      .m_axi_awuser   (),
-      .m_axi_wvalid   (m_axi_wvalid),
-      .m_axi_wready   (mem_wready),
-      .m_axi_wdata    (),
-      .m_axi_wstrb    (),
-      .m_axi_wlast    (),
-      .m_axi_bvalid   (m_axi_bvalid),
-      .m_axi_bready   (m_axi_bready),
-      .m_axi_bid      (m_axi_bid),
-      .m_axi_bresp    (mem_bresp),
-      .m_axi_arvalid  (m_axi_arvalid),
-      .m_axi_arready  (m_axi_arready),
-      .m_axi_arid     (m_axi_arid),
-      .m_axi_araddr   (),
-      .m_axi_arlen    (),
-      .m_axi_arsize   (),
-      .m_axi_arburst  (),
-      .m_axi_arcache  (),
-      .m_axi_arprot   (),
-      .m_axi_rvalid   (m_axi_rvalid),
-      .m_axi_rready   (m_axi_rready),
-      .m_axi_rid      (m_axi_rid),
-      .m_axi_rdata    ('0),
-      .m_axi_rresp    (mem_rresp),
-      .m_axi_rlast    ({NUM_MEM_PORTS{1'b1}}),
-      .mem_write_error(),
-      .mem_read_error (),
-      .mem_error_valid(),
-      .mem_error_read (),
-      .mem_error_line (),
-      .mem_error_slice(),
-      .mem_error_port ()
+  idl_top #(
+      .NUM_SLICES(NUM_SLICES),
+      .SETS      (SETS)
+  ) u_top (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axi_awvalid('0),
+      .s_axi_awready(),
+      .s_axi_awid   ('0),
+      .s_axi_awaddr ('0),
+      .s_axi_awlen  ('0),
+      .s_axi_awsize ('0),
+      .s_axi_awburst('0),
+      .s_axi_awlock ('0),
+      .s_axi_awcache('0),
+      .s_axi_awprot ('0),
+      .s_axi_awqos  ('0),
+      .s_axi_awuser ('0),
+      .s_axi_awatop ('0),
+      .s_axi_wvalid ('0),
+      .s_axi_wready (),
+      .s_axi_wdata  ('0),
+      .s_axi_wstrb  ('0),
+      .s_axi_wlast  ('0),
+      .s_axi_bvalid (),
+      .s_axi_bready ('0),
+      .s_axi_bid    (),
+      .s_axi_bresp  (),
+      .s_axi_arvalid('0),
+      .s_axi_arready(),
+      .s_axi_arid   ('0),
+      .s_axi_araddr ('0),
+      .s_axi_arlen  ('0),
+      .s_axi_arsize ('0),
+      .s_axi_arburst('0),
+      .s_axi_arlock ('0),
+      .s_axi_arcache('0),
+      .s_axi_arprot ('0),
+      .s_axi_arqos  ('0),
+      .s_axi_aruser ('0),
+      .s_axi_rvalid (),
+      .s_axi_rready ('0),
+      .s_axi_rid    (),
+      .s_axi_rdata  (),
+      .s_axi_rresp  (),
+      .s_axi_rlast  (),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (),
+      .m_axi_awlen  (),
+      .m_axi_awsize (),
+      .m_axi_awburst(),
+      .m_axi_awcache(),
+      .m_axi_awprot (),
+      .m_axi_awuser (),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (mem_wready),
+      .m_axi_wdata  (),
+      .m_axi_wstrb  (),
+      .m_axi_wlast  (),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (mem_bresp),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (),
+      .m_axi_arlen  (),
+      .m_axi_arsize (),
+      .m_axi_arburst(),
+      .m_axi_arcache(),
+      .m_axi_arprot (),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  ('0),
+      .m_axi_rresp  (mem_rresp),
+      .m_axi_rlast  ({NUM_MEM_PORTS{1'b1}}),
+      .qreqn        (qreqn),
+      .qactive      (),
+      .qacceptn     (qreqn),
+      .qdeny        ('0),
+      .psel         (1'b0),
+      .penable      (1'b0),
+      .pwrite       (1'b0),
+      .paddr        ('0),
+      .pwdata       ('0),
+      .pstrb        ('0),
+      .pprot        ('0),
+      .prdata       (),
+      .pready       (),
+      .pslverr      (),
+      .irq          ()
   );
 
   // Each downstream port answers in order, with at most two reads and two writes outstanding. A
@@ -450,8 +233,8 @@ module idl_place_formal
   assign watch_group = (Groups > 1) ? GroupW'(watch_set) : '0;
   assign watch_member = watch_line[SetW-1-:MEMBER_W];
 
-  // Stored tags, read from the registers of the RAM model. A line is stored where a row written
-  // since power-up holds it valid.
+  // Stored tags, read from the rows of the RAM model. A line is stored where a row written since
+  // power-up holds it valid.
   typedef struct packed {
     logic valid;
     logic dirty;
@@ -478,36 +261,36 @@ module idl_place_formal
   logic [NUM_SLICES-1:0][NUM_WAYS-1:0] in_normal;
   logic [NUM_SLICES-1:0][RSV_ROW_ENTRIES-1:0] in_reserve;
   logic [NUM_SLICES-1:0] in_slice;
+  logic [NUM_SLICES-1:0] normal_fresh;
+  logic [NUM_SLICES-1:0] reserve_fresh;
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_place
-    logic [SETS-1:0][$bits(tag_row_t)-1:0] normal_rows;
-    logic [SETS-1:0] normal_fresh;
     logic normal_live;
-    logic [RsvDepth-1:0][$bits(rsv_row_t)-1:0] reserve_rows;
-    logic [RsvDepth-1:0] reserve_fresh;
     logic reserve_live;
     tag_row_t normal_row;
     rsv_row_t reserve_row;
 
-    assign normal_rows = g_slice[s].u_slice.u_tag_pipe.u_lookup.u_tag_ram.rows;
-    assign normal_fresh = g_slice[s].u_slice.u_tag_pipe.u_lookup.u_tag_ram.fresh;
-    assign normal_live = g_slice[s].u_slice.u_tag_pipe.u_lookup.u_tag_ram.was_powered &&
-        slice_powered[s];
-    assign reserve_rows = g_slice[s].u_slice.u_tag_pipe.u_rsv.u_rsv.u_row_ram.rows;
-    assign reserve_fresh = g_slice[s].u_slice.u_tag_pipe.u_rsv.u_rsv.u_row_ram.fresh;
-    assign reserve_live = g_slice[s].u_slice.u_tag_pipe.u_rsv.u_rsv.u_row_ram.was_powered &&
-        slice_powered[s];
-
-    assign normal_row = tag_row_t'(normal_rows[watch_set]);
-    assign reserve_row = rsv_row_t'(reserve_rows[watch_group]);
+    assign normal_live = u_top.gen_slice[s].u_slice.u_tag_pipe.u_lookup.u_tag_ram.g_store.was_powered &&
+        u_top.slice_powered[s];
+    assign reserve_live =
+        u_top.gen_slice[s].u_slice.u_tag_pipe.u_rsv.u_rsv.u_row_ram.g_store.was_powered &&
+        u_top.slice_powered[s];
+    assign normal_fresh[s] =
+        u_top.gen_slice[s].u_slice.u_tag_pipe.u_lookup.u_tag_ram.g_store.fresh[watch_set];
+    assign reserve_fresh[s] =
+        u_top.gen_slice[s].u_slice.u_tag_pipe.u_rsv.u_rsv.u_row_ram.g_store.fresh[watch_group];
+    assign normal_row =
+        tag_row_t'(u_top.gen_slice[s].u_slice.u_tag_pipe.u_lookup.u_tag_ram.g_store.store[watch_set]);
+    assign reserve_row = rsv_row_t'(
+        u_top.gen_slice[s].u_slice.u_tag_pipe.u_rsv.u_rsv.u_row_ram.g_store.store[watch_group]);
 
     for (genvar w = 0; w < NUM_WAYS; w++) begin : g_way
-      assign in_normal[s][w] = normal_live && normal_fresh[watch_set] &&
+      assign in_normal[s][w] = normal_live && normal_fresh[s] &&
           normal_row.way[w].valid && normal_row.way[w].tag == watch_tag;
     end
 
     for (genvar e = 0; e < RSV_ROW_ENTRIES; e++) begin : g_entry
-      assign in_reserve[s][e] = reserve_live && reserve_fresh[watch_group] &&
+      assign in_reserve[s][e] = reserve_live && reserve_fresh[s] &&
           reserve_row.entry[e].valid && reserve_row.entry[e].member == watch_member &&
           reserve_row.entry[e].tag == watch_tag;
     end
@@ -528,7 +311,7 @@ module idl_place_formal
       for (int e = 0; e < RSV_ROW_ENTRIES; e++) begin
         places = places + PlaceW'(in_reserve[s][e]);
       end
-      if (in_slice[s] && bucket_ctl.slice[watch] != slice_idx_t'(s)) begin
+      if (in_slice[s] && u_top.bucket_ctl.slice[watch] != slice_idx_t'(s)) begin
         wrong_slice = 1'b1;
       end
     end
@@ -541,6 +324,32 @@ module idl_place_formal
   only_in_mapped_slice :
   assert property (@(posedge clk) !rst_n || !wrong_slice);
 
+  // nothing lost or duplicated through a hold queue
+  logic [MAX_HOLD_QUEUES-1:0] push_take;
+  bucket_t [MAX_HOLD_QUEUES-1:0] push_bucket;
+  logic [MAX_HOLD_QUEUES-1:0] pop_take;
+  bucket_t [MAX_HOLD_QUEUES-1:0] pop_bucket;
+
+  for (genvar h = 0; h < MAX_HOLD_QUEUES; h++) begin : g_hold
+    assign push_take[h] = u_top.hold_in[h].valid && u_top.hold_in[h].ready;
+    assign push_bucket[h] = u_top.hold_in[h].req.bucket;
+    assign pop_take[h] = u_top.hold_req[h].valid && u_top.hold_req[h].ready;
+    assign pop_bucket[h] = u_top.hold_req[h].req.bucket;
+
+    idl_hold_queue_prop u_hold_queue_prop (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .pick     (trace_pick[h]),
+        .push_take(push_take[h]),
+        .push_req (u_top.hold_in[h].req),
+        .pop_valid(u_top.hold_req[h].valid),
+        .pop_take (pop_take[h]),
+        .pop_req  (u_top.hold_req[h].req),
+        .flipped  (u_top.hold_flipped[h]),
+        .empty    (u_top.hold_empty[h])
+    );
+  end
+
   // hold before flip, counts and order of the watched bucket
   logic [NUM_SLICES-1:0] slice_take;
   bucket_t [NUM_SLICES-1:0] slice_bucket;
@@ -549,11 +358,11 @@ module idl_place_formal
   retire_t [NUM_SLICES-1:0] retire;
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_route
-    assign slice_take[s] = slice_req[s].valid && slice_req[s].ready;
-    assign slice_bucket[s] = slice_req[s].req.bucket;
-    assign slice_from_hold[s] = |u_xbar_req.out_hold[s];
-    assign retire_valid[s] = slice_retire[s].valid;
-    assign retire[s] = slice_retire[s].retire;
+    assign slice_take[s] = u_top.slice_req[s].valid && u_top.slice_req[s].ready;
+    assign slice_bucket[s] = u_top.slice_req[s].req.bucket;
+    assign slice_from_hold[s] = |u_top.u_xbar_req.out_hold[s];
+    assign retire_valid[s] = u_top.slice_retire[s].valid;
+    assign retire[s] = u_top.slice_retire[s].retire;
   end
 
   idl_handoff_prop #(
@@ -563,8 +372,8 @@ module idl_place_formal
       .clk             (clk),
       .rst_n           (rst_n),
       .watch           (watch),
-      .port_take       (inc_valid | bound_valid),
-      .port_bucket     (inc_bucket),
+      .port_take       (u_top.inc_valid | u_top.bound_valid),
+      .port_bucket     (u_top.inc_bucket),
       .hold_push       (push_take),
       .hold_push_bucket(push_bucket),
       .hold_pop        (pop_take),
@@ -574,15 +383,15 @@ module idl_place_formal
       .slice_from_hold (slice_from_hold),
       .retire_valid    (retire_valid),
       .retire          (retire),
-      .table_state     (bucket_ctl.state),
-      .table_slice     (bucket_ctl.slice),
-      .flip_valid      (bucket_ctl.flip_valid),
-      .flip_bucket     (bucket_ctl.flip_bucket),
-      .inflight        (u_bucket_map.inflight),
-      .queue_busy      (u_bucket_map.queue_busy),
-      .queue_bucket    (u_bucket_map.queue_bucket),
-      .queue_bound     (u_bucket_map.queue_bound),
-      .queue_bound_inc (u_bucket_map.bound_inc)
+      .table_state     (u_top.bucket_ctl.state),
+      .table_slice     (u_top.bucket_ctl.slice),
+      .flip_valid      (u_top.bucket_ctl.flip_valid),
+      .flip_bucket     (u_top.bucket_ctl.flip_bucket),
+      .inflight        (u_top.u_bucket_map.inflight),
+      .queue_busy      (u_top.u_bucket_map.queue_busy),
+      .queue_bucket    (u_top.u_bucket_map.queue_bucket),
+      .queue_bound     (u_top.u_bucket_map.queue_bound),
+      .queue_bound_inc (u_top.u_bucket_map.bound_inc)
   );
 
   // A complete move from reset: the watched line is stored in its home slice, the bucket drains,

@@ -1,14 +1,11 @@
 [tasks]
 bmc
-reach
 cover
 prove
 
 [options]
 bmc: mode bmc
 bmc: depth 20
-reach: mode bmc
-reach: depth 80
 cover: mode cover
 cover: depth 60
 prove: mode prove
@@ -17,28 +14,24 @@ timeout 600
 
 [engines]
 bmc: abc bmc3
-reach: abc bmc3
 cover: smtbmc yices
 prove: abc pdr
 
 [script]
-bmc: read_slang -DFORMAL -DSYNTHESIS --top idl_place_formal idl_pkg.sv idl_cfg_if.sv idl_da_cmd_if.sv idl_da_merge_if.sv idl_event_if.sv idl_fill_if.sv idl_line_req_if.sv idl_line_rsp_if.sv idl_mem_req_if.sv idl_mem_rsp_if.sv idl_mshr_cmd_if.sv idl_retire_if.sv idl_slice_rsp_if.sv idl_walk_slot_if.sv idl_walker_ctl_if.sv idl_wbb_alloc_if.sv idl_wbb_data_if.sv idl_bucket_ctl_if.sv idl_slice_ctl_if.sv idl_reconfig_regs_if.sv idl_fifo.sv idl_rr_arb.sv idl_sync.sv idl_bucket_map.sv idl_hold_queue.sv idl_xbar_req.sv idl_xbar_rsp.sv idl_mem_port_queue.sv idl_mem_port_track.sv idl_mem_port_chan.sv idl_mem_port_rsp.sv idl_mem_port.sv idl_tag_pipe_pkg.sv idl_rsv_store_pkg.sv idl_rsv_store.sv idl_rsv_store_walk.sv idl_tag_pipe_rsv.sv idl_tag_pipe_hazard.sv idl_tag_pipe_replay.sv idl_tag_pipe_lock.sv idl_tag_pipe_decide.sv idl_tag_pipe_walk.sv idl_tag_pipe_arb.sv idl_tag_pipe_lookup.sv idl_tag_pipe_issue.sv idl_tag_pipe.sv idl_slice_rsp.sv idl_slice_retire.sv idl_slice_memmux.sv idl_slice.sv idl_mshr.sv idl_wbb.sv idl_walker.sv idl_data_array_pkg.sv idl_ecc_enc.sv idl_ecc_dec_cut.sv idl_data_array_bank.sv idl_data_array.sv idl_atomic.sv idl_qch_ctrl.sv idl_reconfig_usage.sv idl_reconfig_target.sv idl_reconfig_cmd.sv idl_reconfig_seq.sv idl_reconfig.sv idl_clock_gate_formal.sv idl_ram_1r1w_flop.sv idl_ram_1rw_cut.sv idl_hold_queue_prop.sv idl_handoff_prop.sv idl_place_formal.sv
-reach: read_slang -DFORMAL -DSYNTHESIS -DPLACE_REACH --top idl_place_formal idl_pkg.sv idl_cfg_if.sv idl_da_cmd_if.sv idl_da_merge_if.sv idl_event_if.sv idl_fill_if.sv idl_line_req_if.sv idl_line_rsp_if.sv idl_mem_req_if.sv idl_mem_rsp_if.sv idl_mshr_cmd_if.sv idl_retire_if.sv idl_slice_rsp_if.sv idl_walk_slot_if.sv idl_walker_ctl_if.sv idl_wbb_alloc_if.sv idl_wbb_data_if.sv idl_bucket_ctl_if.sv idl_slice_ctl_if.sv idl_reconfig_regs_if.sv idl_fifo.sv idl_rr_arb.sv idl_sync.sv idl_bucket_map.sv idl_hold_queue.sv idl_xbar_req.sv idl_xbar_rsp.sv idl_mem_port_queue.sv idl_mem_port_track.sv idl_mem_port_chan.sv idl_mem_port_rsp.sv idl_mem_port.sv idl_tag_pipe_pkg.sv idl_rsv_store_pkg.sv idl_rsv_store.sv idl_rsv_store_walk.sv idl_tag_pipe_rsv.sv idl_tag_pipe_hazard.sv idl_tag_pipe_replay.sv idl_tag_pipe_lock.sv idl_tag_pipe_decide.sv idl_tag_pipe_walk.sv idl_tag_pipe_arb.sv idl_tag_pipe_lookup.sv idl_tag_pipe_issue.sv idl_tag_pipe.sv idl_slice_rsp.sv idl_slice_retire.sv idl_slice_memmux.sv idl_slice.sv idl_mshr.sv idl_wbb.sv idl_walker.sv idl_data_array_pkg.sv idl_ecc_enc.sv idl_ecc_dec_cut.sv idl_data_array_bank.sv idl_data_array.sv idl_atomic.sv idl_qch_ctrl.sv idl_reconfig_usage.sv idl_reconfig_target.sv idl_reconfig_cmd.sv idl_reconfig_seq.sv idl_reconfig.sv idl_clock_gate_formal.sv idl_ram_1r1w_flop.sv idl_ram_1rw_cut.sv idl_hold_queue_prop.sv idl_handoff_prop.sv idl_place_formal.sv
-cover: read_slang -DFORMAL -DSYNTHESIS --top idl_place_formal idl_pkg.sv idl_cfg_if.sv idl_da_cmd_if.sv idl_da_merge_if.sv idl_event_if.sv idl_fill_if.sv idl_line_req_if.sv idl_line_rsp_if.sv idl_mem_req_if.sv idl_mem_rsp_if.sv idl_mshr_cmd_if.sv idl_retire_if.sv idl_slice_rsp_if.sv idl_walk_slot_if.sv idl_walker_ctl_if.sv idl_wbb_alloc_if.sv idl_wbb_data_if.sv idl_bucket_ctl_if.sv idl_slice_ctl_if.sv idl_reconfig_regs_if.sv idl_fifo.sv idl_rr_arb.sv idl_sync.sv idl_bucket_map.sv idl_hold_queue.sv idl_xbar_req.sv idl_xbar_rsp.sv idl_mem_port_queue.sv idl_mem_port_track.sv idl_mem_port_chan.sv idl_mem_port_rsp.sv idl_mem_port.sv idl_tag_pipe_pkg.sv idl_rsv_store_pkg.sv idl_rsv_store.sv idl_rsv_store_walk.sv idl_tag_pipe_rsv.sv idl_tag_pipe_hazard.sv idl_tag_pipe_replay.sv idl_tag_pipe_lock.sv idl_tag_pipe_decide.sv idl_tag_pipe_walk.sv idl_tag_pipe_arb.sv idl_tag_pipe_lookup.sv idl_tag_pipe_issue.sv idl_tag_pipe.sv idl_slice_rsp.sv idl_slice_retire.sv idl_slice_memmux.sv idl_slice.sv idl_mshr.sv idl_wbb.sv idl_walker.sv idl_data_array_pkg.sv idl_ecc_enc.sv idl_ecc_dec_cut.sv idl_data_array_bank.sv idl_data_array.sv idl_atomic.sv idl_qch_ctrl.sv idl_reconfig_usage.sv idl_reconfig_target.sv idl_reconfig_cmd.sv idl_reconfig_seq.sv idl_reconfig.sv idl_clock_gate_formal.sv idl_ram_1r1w_flop.sv idl_ram_1rw_cut.sv idl_hold_queue_prop.sv idl_handoff_prop.sv idl_place_formal.sv
-prove: read_slang -DFORMAL -DSYNTHESIS --top idl_place_formal idl_pkg.sv idl_cfg_if.sv idl_da_cmd_if.sv idl_da_merge_if.sv idl_event_if.sv idl_fill_if.sv idl_line_req_if.sv idl_line_rsp_if.sv idl_mem_req_if.sv idl_mem_rsp_if.sv idl_mshr_cmd_if.sv idl_retire_if.sv idl_slice_rsp_if.sv idl_walk_slot_if.sv idl_walker_ctl_if.sv idl_wbb_alloc_if.sv idl_wbb_data_if.sv idl_bucket_ctl_if.sv idl_slice_ctl_if.sv idl_reconfig_regs_if.sv idl_fifo.sv idl_rr_arb.sv idl_sync.sv idl_bucket_map.sv idl_hold_queue.sv idl_xbar_req.sv idl_xbar_rsp.sv idl_mem_port_queue.sv idl_mem_port_track.sv idl_mem_port_chan.sv idl_mem_port_rsp.sv idl_mem_port.sv idl_tag_pipe_pkg.sv idl_rsv_store_pkg.sv idl_rsv_store.sv idl_rsv_store_walk.sv idl_tag_pipe_rsv.sv idl_tag_pipe_hazard.sv idl_tag_pipe_replay.sv idl_tag_pipe_lock.sv idl_tag_pipe_decide.sv idl_tag_pipe_walk.sv idl_tag_pipe_arb.sv idl_tag_pipe_lookup.sv idl_tag_pipe_issue.sv idl_tag_pipe.sv idl_slice_rsp.sv idl_slice_retire.sv idl_slice_memmux.sv idl_slice.sv idl_mshr.sv idl_wbb.sv idl_walker.sv idl_data_array_pkg.sv idl_ecc_enc.sv idl_ecc_dec_cut.sv idl_data_array_bank.sv idl_data_array.sv idl_atomic.sv idl_qch_ctrl.sv idl_reconfig_usage.sv idl_reconfig_target.sv idl_reconfig_cmd.sv idl_reconfig_seq.sv idl_reconfig.sv idl_clock_gate_formal.sv idl_ram_1r1w_flop.sv idl_ram_1rw_cut.sv idl_hold_queue_prop.sv idl_handoff_prop.sv idl_place_formal.sv
+read_slang -DFORMAL -DSYNTHESIS --no-implicit-memories --top idl_place_formal idl_pkg.sv idl_place_formal_pkg.sv idl_cfg_if.sv idl_da_cmd_if.sv idl_da_merge_if.sv idl_event_if.sv idl_fill_if.sv idl_line_req_if.sv idl_line_rsp_if.sv idl_mem_req_if.sv idl_mem_rsp_if.sv idl_mshr_cmd_if.sv idl_retire_if.sv idl_slice_rsp_if.sv idl_walk_slot_if.sv idl_walker_ctl_if.sv idl_wbb_alloc_if.sv idl_wbb_data_if.sv idl_bucket_ctl_if.sv idl_slice_ctl_if.sv idl_reconfig_regs_if.sv idl_fifo.sv idl_ram_1r1w.sv idl_rr_arb.sv idl_sync.sv idl_bucket_map.sv idl_hold_queue.sv idl_xbar_req.sv idl_xbar_rsp.sv idl_mem_port_queue.sv idl_mem_port_track.sv idl_mem_port_chan.sv idl_mem_port_rsp.sv idl_mem_port.sv idl_tag_pipe_pkg.sv idl_rsv_store_pkg.sv idl_rsv_store.sv idl_rsv_store_walk.sv idl_tag_pipe_rsv.sv idl_tag_pipe_hazard.sv idl_tag_pipe_replay.sv idl_tag_pipe_lock.sv idl_tag_pipe_decide.sv idl_tag_pipe_walk.sv idl_tag_pipe_arb.sv idl_tag_pipe_lookup.sv idl_tag_pipe_issue.sv idl_tag_pipe.sv idl_slice_rsp.sv idl_slice_retire.sv idl_slice_memmux.sv idl_slice.sv idl_mshr.sv idl_wbb.sv idl_walker.sv idl_data_array_pkg.sv idl_ecc_enc.sv idl_data_array_bank.sv idl_data_array.sv idl_atomic.sv idl_qch_ctrl.sv idl_reconfig_usage.sv idl_reconfig_target.sv idl_reconfig_cmd.sv idl_reconfig_seq.sv idl_reconfig.sv idl_top.sv idl_ingress_cut.sv idl_regs_cut.sv idl_ecc_dec_cut.sv idl_ram_1rw_cut.sv idl_clock_gate_formal.sv idl_hold_queue_prop.sv idl_handoff_prop.sv idl_place_formal.sv
 hierarchy -top idl_place_formal
 proc
-flatten
 opt_clean
+cutpoint w:*.g_store.noise
 setundef -undriven -anyseq
-memory_collect
-memory_map
 opt -fast
 splitcells
 opt_clean
+stat
 
 [files]
 ../rtl/idl_pkg.sv
+idl_place_formal_pkg.sv
 ../rtl/if/idl_cfg_if.sv
 ../rtl/if/idl_da_cmd_if.sv
 ../rtl/if/idl_da_merge_if.sv
@@ -59,6 +52,7 @@ opt_clean
 ../rtl/if/idl_slice_ctl_if.sv
 ../rtl/if/idl_reconfig_regs_if.sv
 ../rtl/common/idl_fifo.sv
+../rtl/common/idl_ram_1r1w.sv
 ../rtl/common/idl_rr_arb.sv
 ../rtl/common/idl_sync.sv
 ../rtl/front/idl_bucket_map.sv
@@ -93,7 +87,6 @@ opt_clean
 ../rtl/slice/idl_walker.sv
 ../rtl/slice/idl_data_array_pkg.sv
 ../rtl/slice/idl_ecc_enc.sv
-idl_ecc_dec_cut.sv
 ../rtl/slice/idl_data_array_bank.sv
 ../rtl/slice/idl_data_array.sv
 ../rtl/slice/idl_atomic.sv
@@ -103,9 +96,12 @@ idl_ecc_dec_cut.sv
 ../rtl/reconfig/idl_reconfig_cmd.sv
 ../rtl/reconfig/idl_reconfig_seq.sv
 ../rtl/reconfig/idl_reconfig.sv
-idl_clock_gate_formal.sv
-idl_ram_1r1w_flop.sv
+../rtl/idl_top.sv
+idl_ingress_cut.sv
+idl_regs_cut.sv
+idl_ecc_dec_cut.sv
 idl_ram_1rw_cut.sv
+idl_clock_gate_formal.sv
 ../rtl/check/idl_hold_queue_prop.sv
 ../rtl/check/idl_handoff_prop.sv
 idl_place_formal.sv

@@ -374,29 +374,32 @@ per-bucket logic is one generate loop, so the other buckets differ only in their
 Single placement on the slice build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``formal/place.sby`` wraps the two-slice, four-set build (``idl_place_formal``, ``NUM_SLICES`` 2, ``SETS``
-4): the bucket map, the four hold queues, both crossbars, the reconfiguration controller, two complete
-slices and the memory port, connected as in ``idl_top``. The ingress ports and the registers are left out.
-Two crossbar inputs take requests from free inputs, and the other six stay idle. Firmware issues MOVE
-commands through the controller's register interface, and the controller runs the drain, the walk, the hold
-and the flip itself, with the policy off and walks at full rate. The MSHR and write-back buffer sizes (48
-and 32 entries) and the queue depths are package constants, so they are not reduced.
+``formal/place.sby`` wraps ``idl_top`` itself at two slices of four sets (``idl_place_formal``,
+``NUM_SLICES`` 2, ``SETS`` 4), so the bucket map, the four hold queues, both crossbars, the reconfiguration
+controller, both slices and the memory port are connected exactly as in the product. Two units are replaced
+by files of the same module name in ``formal/``:
 
-Neither property reads data, so the data paths are cut to free or constant values:
+* ``idl_ingress_cut.sv`` gives each of the first two ports a free line request, held until taken, and keeps
+  the other six idle. A request is a read, or a write of a full line or of one byte, to one of 16 lines
+  (``LINE_BITS`` 4 in ``idl_place_formal_pkg.sv``), so that lines meet in every set and both slices are
+  homes.
+* ``idl_regs_cut.sv`` issues MOVE commands of a free bucket to an existing slice, with the policy off, walks
+  at full rate, every way allocatable and reserve storage on. The controller runs the drain, the walk, the
+  hold and the flip itself, and the power controller accepts at once.
 
-* Request data are zero. A request is a read, or a write of a full line or of one byte.
-* The data array's RAM (``formal/idl_ram_1rw_cut.sv``) and the ECC decoder (``formal/idl_ecc_dec_cut.sv``)
-  return free words and free error flags, so every ECC outcome of a hit, an eviction or a walk is included.
-* Memory read data are zero and the response codes are free.
-* The other RAMs use ``formal/idl_ram_1r1w_flop.sv``, which keeps its rows in registers that the harness
-  reads by name, and which returns a free value for a row not written since power-up.
-* The clock gate passes the clock (``formal/idl_clock_gate_formal.sv``). An unpowered slice holds every
-  register in reset instead.
+Neither property reads data, so the data paths are cut:
 
-Lines come from a range of 16 (``LINE_BITS`` 4), so that lines meet in every set, each bucket holds one
-line, and both slices are homes. Four lines per set never fill the 12 normal ways, so the reserve storage
-is reached only with ``LINE_BITS`` 6 or more. A line chosen freely at the start is watched, and its bucket is the
-watched bucket of the handoff checker. The properties are:
+* Request data and memory read data are zero, and the response codes are free.
+* The data array's RAM (``idl_ram_1rw_cut.sv``) and the ECC decoder (``idl_ecc_dec_cut.sv``) return free
+  words and free error flags, so every ECC outcome of a hit, an eviction or a walk is included.
+* Every other RAM keeps the product's behavioural model. The proof script makes the value of a tag or
+  reserve row not written since power-up free (a cut point on the model's ``noise``), and the harness reads
+  the stored rows by name.
+* The clock gate passes the clock (``idl_clock_gate_formal.sv``). An unpowered slice holds every register
+  in reset instead.
+
+A line chosen freely at the start is watched, and its bucket is the watched bucket of the handoff checker.
+The properties are:
 
 * ``one_place``: the watched line is valid in at most one place, counted over the normal ways and the
   reserve entries of both slices, so it is never in two slices, nor in normal and reserve storage at once.
@@ -407,16 +410,47 @@ watched bucket of the handoff checker. The properties are:
 * ``move_complete`` (cover): the line is stored in its home slice, its bucket is moved, and a request of
   the bucket reaches the other slice.
 
-The job is not part of ``make formal``, because no task decides within the 600 s limit. Building the model
-alone takes longer than that: the first attempt, through ``prep``, was still in its design check when the
-600 s ran out, and with the lighter script now in ``place.sby`` the model of the bounded task was still
-being built (memory mapping of the 48 MSHR entries and the memory port's trackers) when a 3,000 s limit
-ran out, on the shared machine under a load of 40 to 70. No depth was reached, so no bound is claimed, no
-cover trace of a complete move exists yet, and induction was not attempted. The depth a move needs is set
-by the tag initialization walk of four sets, a miss with its fill, the drain, the mask delay of four
-cycles, the drain walk, the hold and the flip, which is estimated at 50 to 60 cycles, well past what the
-handoff job reaches in its time on a far smaller model. Single placement and hold-before-flip on this
-build are therefore checked by simulation only.
+The job is not part of ``make formal``, because no task gets past building the model within the 600 s
+limit. The sizes that set the model are package constants, which the harness cannot reduce: 48 MSHR
+entries and 32 write-back entries per slice, 256 trackers on each of four memory channels, 16-deep hold
+queues of whole requests, and 42-bit line addresses with 512-bit data in every request and queue slot.
+After elaboration the model holds about 594,000 register bits and 171,000 word-level cells. The time of
+each step of building it, measured on the shared machine:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Time
+   * - elaboration (``read_slang``)
+     - 27 to 70 s
+   * - ``proc``
+     - 13 to 48 s
+   * - first ``opt_clean``
+     - 30 to 47 s
+   * - ``memory_map`` of the inferred arrays (164 memories, before arrays were read as registers)
+     - 62 s
+   * - ``opt -fast``, 20 to 24 passes
+     - 220 to 240 s
+   * - ``splitcells``
+     - more than 400 s, not finished
+
+Reading arrays as registers (``--no-implicit-memories``) removes the memory mapping. Holding the cut data at
+zero and giving registers without a reset a zero start value removes little (171,000 cells before
+``opt -fast``, 158,500 after), because the data bits share word-level cells with control bits until the cells
+are split, and ``splitcells`` alone takes longer than the limit. Mapping every cell to single bits and
+removing dead logic instead (``simplemap`` and ``opt_clean``, 265 s) still leaves 449,000 register bits and
+2.9 million cells. Those registers are reachable from an assertion through paths that were not traced, and
+the solver would then face a model of that size.
+
+The bounded task with the script now in ``place.sby`` reached ``TIMEOUT`` at 600 s while still in
+``splitcells``, so no depth was reached, no bound is claimed, no cover trace of a complete move exists, and
+induction was not attempted. The depth a move needs is set by the tag initialization walk of four sets, a miss
+with its fill, the drain, the mask delay of four cycles, the drain walk, the hold and the flip, which is
+estimated at 50 to 60 cycles. A proof of this build needs the MSHR, write-back buffer and tracker counts and
+the line address and data widths as parameters that a formal build can reduce. Single placement and
+hold-before-flip on the slice build are therefore checked by simulation only, and the handoff, the hold queues
+and the memory channel's line order are proven on their own harnesses below.
 
 In simulation the same properties are checked over every line, not a watched one, by
 ``rtl/check/idl_place_chk.sv``, which ``rtl/idl_top_chk.f`` binds into ``idl_top``. The checker takes each

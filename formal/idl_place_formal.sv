@@ -284,6 +284,15 @@ module idl_place_formal
     assign reserve_row = rsv_row_t'(
         u_top.gen_slice[s].u_slice.u_tag_pipe.u_rsv.u_rsv.u_row_ram.g_store.store[watch_group]);
 
+    // The model's power tracking has no reset, as the RAMs have none. It starts as after a power-down,
+    // so that no row counts as written before its first write.
+    always_comb begin
+      if (first) begin
+        assume (!u_top.gen_slice[s].u_slice.u_tag_pipe.u_lookup.u_tag_ram.g_store.was_powered);
+        assume (!u_top.gen_slice[s].u_slice.u_tag_pipe.u_rsv.u_rsv.u_row_ram.g_store.was_powered);
+      end
+    end
+
     for (genvar w = 0; w < NUM_WAYS; w++) begin : g_way
       assign in_normal[s][w] = normal_live && normal_fresh[s] &&
           normal_row.way[w].valid && normal_row.way[w].tag == watch_tag;

@@ -392,9 +392,10 @@ Neither property reads data, so the data paths are cut:
 * Request data and memory read data are zero, and the response codes are free.
 * The data array's RAM (``idl_ram_1rw_cut.sv``) and the ECC decoder (``idl_ecc_dec_cut.sv``) return free
   words and free error flags, so every ECC outcome of a hit, an eviction or a walk is included.
-* Every other RAM keeps the product's behavioural model. The proof script makes the value of a tag or
-  reserve row not written since power-up free (a cut point on the model's ``noise``), and the harness reads
-  the stored rows by name.
+* Every other RAM keeps the product's behavioural model, and the harness reads the stored tag and reserve
+  rows by name. The proof script makes the value of a row not written since power-up free (a cut point on
+  the model's ``noise``). The model's power tracking has no reset, so the harness assumes that the tag and
+  reserve RAMs start as after a power-down.
 * The clock gate passes the clock (``idl_clock_gate_formal.sv``). An unpowered slice holds every register
   in reset instead.
 

@@ -444,14 +444,15 @@ removing dead logic instead (``simplemap`` and ``opt_clean``, 265 s) still leave
 2.9 million cells. Those registers are reachable from an assertion through paths that were not traced, and
 the solver would then face a model of that size.
 
-The bounded task with the script now in ``place.sby`` reached ``TIMEOUT`` at 600 s while still in
-``splitcells``, so no depth was reached, no bound is claimed, no cover trace of a complete move exists, and
-induction was not attempted. The depth a move needs is set by the tag initialization walk of four sets, a miss
-with its fill, the drain, the mask delay of four cycles, the drain walk, the hold and the flip, which is
-estimated at 50 to 60 cycles. A proof of this build needs the MSHR, write-back buffer and tracker counts and
-the line address and data widths as parameters that a formal build can reduce. Single placement and
-hold-before-flip on the slice build are therefore checked by simulation only, and the handoff, the hold queues
-and the memory channel's line order are proven on their own harnesses below.
+With ``splitcells`` in the script the bounded task reached ``TIMEOUT`` at 600 s inside it. Without it, as
+``place.sby`` now stands, the script finished in 355 s and the tool's own preparation of the model was in its
+design check when the 600 s ran out. No depth was reached, no bound is claimed, no cover trace of a complete
+move exists, and induction was not attempted. The depth a move needs is set by the tag initialization walk of
+four sets, a miss with its fill, the drain, the mask delay of four cycles, the drain walk, the hold and the
+flip, which is estimated at 50 to 60 cycles. A proof of this build needs the MSHR, write-back buffer and
+tracker counts and the line address and data widths as parameters that a formal build can reduce. Single
+placement and hold-before-flip on the slice build are therefore checked by simulation only, and the handoff,
+the hold queues and the memory channel's line order are proven on their own harnesses below.
 
 In simulation the same properties are checked over every line, not a watched one, by
 ``rtl/check/idl_place_chk.sv``, which ``rtl/idl_top_chk.f`` binds into ``idl_top``. The checker takes each

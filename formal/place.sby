@@ -25,7 +25,6 @@ opt_clean
 cutpoint w:*.g_store.noise
 setundef -undriven -anyseq
 opt -fast
-splitcells
 opt_clean
 stat
 

@@ -446,11 +446,12 @@ the solver would then face a model of that size.
 
 With ``splitcells`` in the script the bounded task reached ``TIMEOUT`` at 600 s inside it. Without it, as
 ``place.sby`` now stands, the script finished in 355 s and the tool's own preparation of the model was in its
-design check when the 600 s ran out. No depth was reached, no bound is claimed, no cover trace of a complete
-move exists, and induction was not attempted. The depth a move needs is set by the tag initialization walk of
-four sets, a miss with its fill, the drain, the mask delay of four cycles, the drain walk, the hold and the
-flip, which is estimated at 50 to 60 cycles. A proof of this build needs the MSHR, write-back buffer and
-tracker counts and the line address and data widths as parameters that a formal build can reduce. Single
+design check when the 600 s ran out (the task runs as ``make formal-place.bmc``, and the step times above are
+the time stamps of the proof script's log). No depth was reached, no bound is claimed, no cover trace of a
+complete move exists, and induction was not attempted. The depth a move needs is set by the tag initialization
+walk of four sets, a miss with its fill, the drain, the mask delay of four cycles, the drain walk, the hold
+and the flip, which is estimated at 50 to 60 cycles. A proof of this build needs the MSHR, write-back buffer
+and tracker counts and the line address and data widths as parameters that a formal build can reduce. Single
 placement and hold-before-flip on the slice build are therefore checked by simulation only, and the handoff,
 the hold queues and the memory channel's line order are proven on their own harnesses below.
 

@@ -512,6 +512,16 @@ walker slots or merges that run again. Every indirect hit is therefore moved. Un
 line stays in its reserve entry, and another access to it meanwhile is a further indirect hit, whose swap finds
 the line moved and does nothing.
 
+A swap that cannot move its line at stage 4 goes back to the end of its queue. This happens when an operation
+just ahead of it changed its line, its set or its group's reserve row, when the allowed or locked ways of its
+set changed after its victim was chosen, while its line is locked for an ECC result, while its group is being
+walked, or while a bank it needs has no queue room. A swap does not wait for requests of its
+line that wait in the replay table, because those requests cannot enter while the queue is full. Only a swap
+that moves its line holds back the later operations of that line. One that goes back to its queue, or finds
+the line gone, has changed nothing, and the operations behind it go on as if it had not been there. Several
+queued swaps of one hot line therefore cannot keep sending each other back, and the first of them moves the
+line once nothing else holds it.
+
 On an
 install, a valid normal victim moves to the group's lowest invalid reserve entry or, if none is free, to the
 row's LRU entry, whose line is evicted. A slice's reserve storage can be switched off under traffic, after which

@@ -8,7 +8,7 @@ rows SR-6 to SR-9 from later changes to the slice, and rows DR-13 to DR-28 from 
 map, usage policy, sequencer, walks, hold queues and atomics. Rows DR-29, DR-31, DR-32 and DR-33 settle cases that tests needed,
 and rows DR-30 and DR-34 to DR-37 come from the analysis of failing tests. Rows DP-1 to DP-5 come from the
 review of the revised drain path, after target 3 was missed, and rows DR-38 and DR-39 from the review of the
-registers added at the unit borders for the clock, and row DR-40 from a later review of the response path. ``make model`` runs the Murphi models, and each fix
+registers added at the unit borders for the clock, row DR-40 from a later review of the response path, and row DR-41 from the analysis of a failing test. ``make model`` runs the Murphi models, and each fix
 in them has a constant that reproduces its counterexample when turned off. Tests named as planned are directed
 top-level tests that are not yet in the suite. A fix that the RTL does not carry yet is listed among the known
 issues of the README.
@@ -579,3 +579,14 @@ issues of the README.
        stalled port fills at most nine and every other port keeps its own.
      - ``unit-slice`` (one port's crossbar room held low with 14 of its reads in the slice, reads of the other
        seven ports answered one at a time and together), top-level test ``rsp_port_isolation``
+   * - DR-41
+     - Eight ports write and read one line while other lines of its set push it into reserve storage. Each
+       indirect hit queues a swap of the line, the queue fills with swaps of it, and requests stop entering. A
+       swap that went back to its queue still counted as a change of its line, so the next swap of the line,
+       two cycles behind, went back on it, and so on around the queue. The swaps also waited for the line's
+       requests in the replay table, which the full queue kept out. The slice stopped answering.
+     - high
+     - A swap holds back the later operations of its line only when it moves the line, and it does not wait
+       for requests of its line in the replay table. The tag pipeline checker bounds the swaps sent back in a
+       row outside a walked unit.
+     - ``unit-slice`` (hot line in reserve storage), top-level test ``busy_line_writes``

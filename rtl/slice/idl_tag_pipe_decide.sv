@@ -432,13 +432,16 @@ module idl_tag_pipe_decide
       end
 
       // A swap op moves the line of an earlier indirect hit into its normal set. It goes back
-      // to its queue when it cannot run now, and does nothing once the line has left.
+      // to its queue when it cannot run now, and does nothing once the line has left. Only a
+      // move holds back the ops of its line behind it. A swap that went back or found nothing
+      // to move changed no state, and holding them back as well let the queued swaps of one hot
+      // line send each other back forever while the full queue kept every request out.
       op.src == PSRC_SWAP: begin
         decision.pass = 1'b1;
-        decision.line_effect = 1'b1;
         if (order_block || s5_block || rsv.replay || choice_stale || !move_banks_ok) begin
           decision.swap_requeue = 1'b1;
         end else if ((rsv.move == RSV_MOVE_TO_INVALID) || (rsv.move == RSV_MOVE_SWAP)) begin
+          decision.line_effect = 1'b1;
           decision.rsv_commit = 1'b1;
           decision.event_swap = 1'b1;
           decision.row_write = 1'b1;

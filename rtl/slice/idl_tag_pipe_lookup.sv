@@ -219,6 +219,13 @@ module idl_tag_pipe_lookup
     s3_choice.plru  = plru_touch(s3_fwd.plru, s3_choice.way);
   end
 
+  // A swap op does not wait for requests of its line in the replay table. It moves the line
+  // without serving anything, and a full swap queue keeps those requests from entering, so the
+  // two would wait for each other.
+  logic s3_table_block;
+
+  assign s3_table_block = table_search_hit && (s3_op.src != PSRC_SWAP);
+
   always_ff @(posedge clk) begin
     s4_op <= s3_op;
     s4_set <= s3_set;
@@ -226,7 +233,7 @@ module idl_tag_pipe_lookup
     s4_hit_vec <= s3_hit_vec;
     s4_hit_way <= s3_hit_way;
     s4_choice <= s3_choice;
-    s4_order_block <= table_search_hit || lock_search_hit || s3_older_block;
+    s4_order_block <= s3_table_block || lock_search_hit || s3_older_block;
     s4_older_block <= s3_older_block;
     s4_mshr_match <= s3_mshr_match;
     s4_mshr_idx <= s3_mshr_idx;

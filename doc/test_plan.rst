@@ -101,7 +101,9 @@ watchdog.
        another bucket that stays open for the whole walk (the walk ends within the bound of the
        specification), and a fully dirty reserve row against a full write-back buffer and a stream of
        write-throughs (its slot claims entries and the walk ends), and one port's crossbar room held low with 14 of its read hits in the slice while the other
-       seven ports read other lines, each within 60 cycles
+       seven ports read other lines, each within 60 cycles. One line in reserve storage takes a partial write
+       or read every cycle while its set pushes it back into reserve storage, in six bursts of 96 requests,
+       each answered within 3,000 cycles
    * - ``unit-reconfig``
      - ``idl_reconfig``
      - against models of the bucket map (random flip delay, four hold queues), the slices (walks, miss entry

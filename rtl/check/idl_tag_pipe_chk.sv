@@ -3,7 +3,9 @@ module idl_tag_pipe_chk
   import idl_tag_pipe_pkg::*;
 #(
     parameter int unsigned REPLAY_ENTRIES = 8,
-    localparam int unsigned TableCountW = $clog2(REPLAY_ENTRIES + 1)
+    parameter int unsigned SWAP_REQUEUE_BOUND = 256,
+    localparam int unsigned TableCountW = $clog2(REPLAY_ENTRIES + 1),
+    localparam int unsigned RequeueW = $clog2(SWAP_REQUEUE_BOUND + 2)
 ) (
     input logic clk,
     input logic rst_n,
@@ -79,6 +81,28 @@ module idl_tag_pipe_chk
   swap_row_settled :
   assert property (@(posedge clk) disable iff (!rst_n)
     (s4_valid && (s4_op.src == PSRC_SWAP)) |-> !(s5_row_write && (s5_set == s4_set)));
+
+  // Swap progress. Every swap op that goes back to its queue counts, except one sent back by the walk
+  // unit lock, whose end the walker's steal rate sets, and a swap op that passes stage 4 without going
+  // back clears the count. A bounded count means the queued swaps cannot send each other back forever
+  // while a full queue holds back every request.
+  logic [RequeueW-1:0] swap_requeues;
+  logic swap_back;
+  logic swap_through;
+
+  assign swap_back = s4_valid && (s4_op.src == PSRC_SWAP) && s4_dec.swap_requeue && !unit_locked;
+  assign swap_through = s4_valid && (s4_op.src == PSRC_SWAP) && !s4_dec.swap_requeue;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || swap_through) begin
+      swap_requeues <= '0;
+    end else if (swap_back && (swap_requeues <= RequeueW'(SWAP_REQUEUE_BOUND))) begin
+      swap_requeues <= swap_requeues + 1'b1;
+    end
+  end
+
+  swap_requeues_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) swap_requeues <= RequeueW'(SWAP_REQUEUE_BOUND));
 
   // the swap of every indirect hit is queued
   swap_never_dropped :

@@ -997,6 +997,64 @@ module tb_slice;
     rsv_on = 1'b0;
   endtask
 
+  // One line in reserve storage takes a request every cycle, partial writes and reads from
+  // every port, while other lines of its set keep pushing it back into reserve storage. Each
+  // indirect hit queues a swap of the line, so the swap queue fills with copies of it and holds
+  // back the requests of the table and the input. Every request must still be answered, within
+  // a bound far above what the burst needs when the swaps make progress.
+  task automatic hot_swap_phase();
+    localparam int unsigned Rounds = 6;
+    localparam int unsigned Burst = 96;
+    localparam int unsigned Bound = 3000;
+    localparam int unsigned Set = 6;
+    line_addr_t  hot;
+    int unsigned start;
+    int unsigned longest = 0;
+    int unsigned indirect_before;
+    $display("phase hot line in reserve storage");
+    run_walk(WALK_CLEAN_INV, WFILT_ALL, 1, "empty the slice for the hot line");
+    rsv_on = 1'b1;
+    hot = walk_line(3000, Set);
+    indirect_before = indirect_events;
+    for (int round = 0; round < int'(Rounds); round++) begin
+      // the hot line and twelve more lines of its set, whose installs push it into reserve storage
+      directed_q.push_back(directed_read(hot));
+      for (int t = 1; t <= int'(NUM_WAYS); t++) begin
+        directed_q.push_back(directed_read(walk_line(3000 + 16 * round + t, Set)));
+      end
+      wait_done("hot line and its set");
+      start = cyc;
+      for (int i = 0; i < int'(Burst); i++) begin
+        if (i % 3 == 2) begin
+          directed_q.push_back(directed_read(hot));
+        end else if (i % 8 == 7) begin
+          directed_q.push_back(directed_read(
+                               walk_line(3000 + 16 * round + 1 + i % int'(NUM_WAYS), Set)));
+        end else begin
+          directed_q.push_back(directed_write(hot, line_mask_t'(8'hFF) << (8 * (i % 8)), '0));
+        end
+      end
+      while ((directed_q.size() != 0 || line_req.valid || reads.size() != 0 || writes.size() != 0) &&
+             cyc - start <= Bound) begin
+        @(posedge clk);
+      end
+      expect_true(cyc - start <= Bound, $sformatf(
+                  "hot line round %0d: %0d requests answered within %0d cycles", round, Burst, Bound
+                  ));
+      if (cyc - start > longest) begin
+        longest = cyc - start;
+      end
+      quiesce("hot line round");
+    end
+    $display("hot line: %0d indirect hits, longest burst %0d cycles",
+             indirect_events - indirect_before, longest);
+    expect_true(indirect_events - indirect_before >= Rounds, "hot line hit in reserve storage");
+    directed_q.push_back(directed_read(hot));
+    wait_done("hot line read back");
+    quiesce("after the hot line phase");
+    rsv_on = 1'b0;
+  endtask
+
   // A miss entry of set 5 that has stopped gathering and will install stays open for the
   // whole of a bucket-mask walk that does not cover its line. The walk must not wait for it,
   // and ends within the bound of a walk whose slots do not replay: 1.25 x SETS slots, each
@@ -1248,6 +1306,7 @@ module tb_slice;
     mark_phase();
     swap_victim_phase();
     swap_queue_phase();
+    hot_swap_phase();
     walk_busy_entry_phase();
     walk_row_claim_phase();
     repeat (50) @(posedge clk);

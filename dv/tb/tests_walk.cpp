@@ -63,7 +63,18 @@ void make_clean(Sim& sim, const std::vector<uint64_t>& lines) {
 }
 
 // lines written to memory at or after a cycle, with their counts
-std::map<uint64_t, int> memory_writes_since(const Sim& sim, uint64_t t) {
+std::map<uint64_t, int> memory_writes_since(Sim& sim, uint64_t t) {
+  // memory logs a write when it answers it, and a walk ends once the memory port has taken its write-backs
+  uint64_t taken[kMemPorts];
+  for (int m = 0; m < kMemPorts; m++) taken[m] = sim.mems[m].writes_taken();
+  sim.wait_until(
+      [&] {
+        for (int m = 0; m < kMemPorts; m++) {
+          if (!sim.mems[m].applied_through(taken[m])) return false;
+        }
+        return true;
+      },
+      5000, "memory to apply the writes it took");
   std::map<uint64_t, int> writes;
   for (const auto& mem : sim.mems) {
     for (size_t i = 0; i < mem.write_log.size(); i++) {

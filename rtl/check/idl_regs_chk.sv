@@ -63,16 +63,20 @@ module idl_regs_chk
   irq_from_status :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status & irq_enable));
 
-  for (genvar i = 0; i < 8; i++) begin : g_w1c
-    status_cleared_by_write :
-    assert property (@(posedge clk) disable iff (!rst_n) $past(
-        rst_n
-    ) && $fell(
-        irq_status[i]
-    ) |-> $past(
-        irq_status_write && write_bits[i] && pwdata[i]
-    ));
+  // write-one-to-clear status
+  logic       last_rst_n;
+  logic [7:0] last_status;
+  logic [7:0] last_clear;
+
+  always_ff @(posedge clk) begin
+    last_rst_n  <= rst_n;
+    last_status <= irq_status;
+    last_clear  <= irq_status_write ? write_bits & pwdata[7:0] : '0;
   end
+
+  status_cleared_by_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      last_rst_n |-> (last_status & ~irq_status & ~last_clear) == '0);
 
   // error log
   error_log_held :

@@ -33,10 +33,18 @@ module idl_xbar_rsp_chk
     $error("no ready in reset");
   end
 
+  // The previous response of each scope is kept in a register of that scope, because under Verilator
+  // $past and $stable of a name declared in a generate block sample only the first scope.
+
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
     line_rsp_t rsp;
+    line_rsp_t last_rsp;
 
     assign rsp = in_rsp[s];
+
+    always_ff @(posedge clk) begin
+      last_rsp <= rsp;
+    end
 
     // ready never depends on the offered response, and room follows the queue counts and the
     // response registered in the last cycle
@@ -66,9 +74,7 @@ module idl_xbar_rsp_chk
 
     slice_rsp_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
-        in_valid[s] && !in_ready[s] |=> in_valid[s] && $stable(
-        rsp
-    ))
+        in_valid[s] && !in_ready[s] |=> in_valid[s] && rsp === last_rsp)
     else begin
       failures++;
       $error("slice rsp stable");
@@ -77,14 +83,17 @@ module idl_xbar_rsp_chk
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     line_rsp_t rsp;
+    line_rsp_t last_rsp;
 
     assign rsp = out_rsp[p];
 
+    always_ff @(posedge clk) begin
+      last_rsp <= rsp;
+    end
+
     port_rsp_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
-        out_valid[p] && !out_ready[p] |=> out_valid[p] && $stable(
-        rsp
-    ))
+        out_valid[p] && !out_ready[p] |=> out_valid[p] && rsp === last_rsp)
     else begin
       failures++;
       $error("port rsp stable");

@@ -211,14 +211,19 @@ module idl_mem_port_chk
   // slice handshakes
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
     mem_req_t req_now;
+    mem_req_t req_last;
 
     assign req_now = req_data[s];
 
+    // the previous request is kept in this scope, because under Verilator $stable of a name declared
+    // in a generate block samples only the first scope
+    always_ff @(posedge clk) begin
+      req_last <= req_now;
+    end
+
     req_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
-        req_valid[s] && !req_ready[s] |=> req_valid[s] && $stable(
-        req_now
-    ));
+        req_valid[s] && !req_ready[s] |=> req_valid[s] && req_now === req_last);
 
     grant_eligible :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -22,10 +22,19 @@ module idl_mem_port_rsp_chk
   for (genvar p = 0; p < NUM_MEM_PORTS; p++) begin : g_port
     slice_idx_t slice;
     mem_rsp_t held;
+    slice_idx_t last_slice;
+    mem_rsp_t last_held;
     logic [WaitW-1:0] waited;
 
     assign slice = fill_slice[p];
     assign held  = fill_rsp[p];
+
+    // The previous values are kept in this scope, because under Verilator $past and $stable of a
+    // name declared in a generate block sample only the first scope.
+    always_ff @(posedge clk) begin
+      last_slice <= slice;
+      last_held  <= held;
+    end
 
     take_valid_fill :
     assert property (@(posedge clk) disable iff (!rst_n) fill_take[p] |-> fill_valid[p]);
@@ -36,11 +45,8 @@ module idl_mem_port_rsp_chk
 
     fill_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-        fill_valid[p] && !fill_take[p] |=> fill_valid[p] && $stable(
-        slice
-    ) && $stable(
-        held
-    ));
+        fill_valid[p] && !fill_take[p] |=> fill_valid[p] && slice === last_slice &&
+        held === last_held);
 
     // a held fill waits at most for the other ports of its slice, once each
     always_ff @(posedge clk) begin
@@ -58,11 +64,16 @@ module idl_mem_port_rsp_chk
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
     mem_rsp_t out;
     mem_rsp_t granted_fill;
+    mem_rsp_t last_granted_fill;
     mem_port_idx_t idx;
 
     assign out = rsp[s];
     assign idx = grant_idx[s];
     assign granted_fill = fill_rsp[idx];
+
+    always_ff @(posedge clk) begin
+      last_granted_fill <= granted_fill;
+    end
 
     grant_one_hot :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant[s]));
@@ -77,9 +88,7 @@ module idl_mem_port_rsp_chk
         rst_n
     ) |-> rsp_valid[s] == $past(
         grant_valid[s]
-    ) && (!rsp_valid[s] || out == $past(
-        granted_fill
-    )));
+    ) && (!rsp_valid[s] || out == last_granted_fill));
   end
 
 endmodule

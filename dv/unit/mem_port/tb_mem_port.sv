@@ -43,6 +43,13 @@ module tb_mem_port;
 
   logic [NumQueues-1:0] drv_valid;
   mem_req_t drv_req[NumQueues];
+
+  // Requests of the directed cases are posted here and driven by the clocked process, which alone
+  // writes drv_valid and drv_req. Verilator applies a nonblocking write of one bit from a second,
+  // suspended process as a write of the whole vector, which set again the valid of a request the
+  // clocked process had just cleared, so one request was taken two or three times.
+  logic post_valid[NumQueues];
+  mem_req_t post_req[NumQueues];
   logic [NumQueues-1:0] drv_ready;
   logic [NumSlices-1:0] fill_valid;
   mem_rsp_t fill_rsp[NumSlices];
@@ -347,8 +354,8 @@ module tb_mem_port;
       req.data = random_line();
       req.strobe = line_mask_t'({$urandom, $urandom});
     end
-    drv_req[q]   <= req;
-    drv_valid[q] <= 1'b1;
+    post_req[q]   = req;
+    post_valid[q] = 1'b1;
   endfunction
 
   function automatic void reset_model();
@@ -385,6 +392,10 @@ module tb_mem_port;
     cycle <= cycle + 1;
     if (!rst_n) begin
       drv_valid <= '0;
+      for (int q = 0; q < NumQueues; q++) begin
+        drv_req[q] <= '0;
+      end
+      drive_posts();
       awready <= '0;
       wready <= '0;
       arready <= '0;
@@ -675,9 +686,22 @@ module tb_mem_port;
       if (drv_valid[q] && drv_ready[q]) begin
         drv_valid[q] <= 1'b0;
       end
-      if ((!drv_valid[q] || drv_ready[q]) && traffic_on && ($urandom_range(99) < gen_rate)) begin
+      if ((!drv_valid[q] || drv_ready[q]) && !post_valid[q] && traffic_on &&
+          ($urandom_range(99) < gen_rate)) begin
         make_request(q, s, p, pick_line(p, line_pool), slice_draining[s] || ($urandom_range(99
                      ) < write_percent));
+      end
+    end
+    drive_posts();
+  endtask
+
+  // posted requests into free queue slots
+  task automatic drive_posts();
+    for (int q = 0; q < NumQueues; q++) begin
+      if (post_valid[q] && (!rst_n || !drv_valid[q] || drv_ready[q])) begin
+        drv_req[q]   <= post_req[q];
+        drv_valid[q] <= 1'b1;
+        post_valid[q] = 1'b0;
       end
     end
   endtask
@@ -752,6 +776,9 @@ module tb_mem_port;
   function automatic logic idle();
     logic busy;
     busy = (drv_valid != '0);
+    foreach (post_valid[q]) begin
+      busy |= post_valid[q];
+    end
     foreach (line_order[line]) begin
       busy |= (line_order[line].size() != 0);
     end
@@ -808,7 +835,7 @@ module tb_mem_port;
     for (int s = 0; s < NumSlices; s++) begin
       int q;
       q = s * NumPorts + p;
-      if (!drv_valid[q]) begin
+      if (!drv_valid[q] && !post_valid[q]) begin
         make_request(q, s, p, line, (s % 2) == 0);
       end
     end
@@ -818,10 +845,10 @@ module tb_mem_port;
     longint start;
     start = cycle;
     @(negedge clk);
-    while (drv_valid[q] && (cycle - start < 1000)) begin
+    while ((drv_valid[q] || post_valid[q]) && (cycle - start < 1000)) begin
       @(negedge clk);
     end
-    check(!drv_valid[q], $sformatf("request of queue %0d not taken in 1,000 cycles", q));
+    check(!drv_valid[q] && !post_valid[q], $sformatf("request of queue %0d not taken in 1,000 cycles", q));
   endtask
 
   // The holder sends a read of the busy line. Slice 1 then queues a write of that line, which
@@ -891,8 +918,8 @@ module tb_mem_port;
     req.data = random_line();
     req.strobe = strobe;
     req.mshr = mshr_idx_t'($urandom);
-    drv_req[q] <= req;
-    drv_valid[q] <= 1'b1;
+    post_req[q]   = req;
+    post_valid[q] = 1'b1;
   endfunction
 
   // Two write-backs of one line from one slice while the write channel is stalled: the
@@ -990,9 +1017,9 @@ module tb_mem_port;
     drain_share = 4'd4;
     slice_draining = '0;
     for (int q = 0; q < NumQueues; q++) begin
-      drv_req[q] = '0;
+      post_valid[q] = 1'b0;
+      post_req[q]   = '0;
     end
-    drv_valid = '0;
     awready = '0;
     wready = '0;
     arready = '0;
@@ -1111,10 +1138,11 @@ module tb_mem_port;
     rst_n <= 1'b0;
     traffic_on = 1'b0;
     @(posedge clk);
-    @(posedge clk);
     reset_model();
-    rst_n <= 1'b1;
+    // posted in reset, so that the edge that ends the reset drives the burst into the first cycle
     same_line_burst(2);
+    @(posedge clk);
+    rst_n <= 1'b1;
     run_traffic(2000);
     wait_idle("after reset");
 

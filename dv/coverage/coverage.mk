@@ -43,9 +43,11 @@ COV_ALL_UNITS := $(patsubst dv/unit/%/unit.mk,%,$(wildcard dv/unit/*/unit.mk))
 COV_LEFT_OUT := $(shell sed -n 's/^unit:\([A-Za-z0-9_]*\).*/\1/p' $(COV_EXCLUDE))
 COV_UNITS ?= $(filter-out $(COV_LEFT_OUT),$(COV_ALL_UNITS))
 
-# Every top-level test of the four-slice build. Each stops after COV_TOP_CPU seconds.
-COV_TOP_TESTS ?= $(TOP_TESTS_four)
-COV_TOP_CPU ?= 1800
+# Every top-level test of the four-slice build, longest first, but those that the exclusion file leaves out
+# with their reasons. Each stops after COV_TOP_CPU seconds.
+COV_TOP_LEFT_OUT := $(shell sed -n 's/^test:\([A-Za-z0-9_]*\).*/\1/p' $(COV_EXCLUDE))
+COV_TOP_TESTS ?= $(filter-out $(COV_TOP_LEFT_OUT),$(call top_order,four))
+COV_TOP_CPU ?= 900
 
 COV_TOP_RESULTS := $(patsubst %,$(COV_BUILD)/logs/%.rc,$(COV_TOP_TESTS))
 COV_UNIT_RESULTS := $(patsubst %,$(COV_BUILD)/unit/%.rc,$(COV_UNITS))
@@ -86,6 +88,7 @@ define cov_report
 	  $(COV_TOOL) --write-info $(COV_BUILD)/merged.info $(COV_BUILD)/merged.dat
 	@python3 dv/coverage/summary.py --design $(TOP_RTL_F) --exclude $(COV_EXCLUDE) --min-line $(COV_MIN_LINE) \
 	  --min-branch $(COV_MIN_BRANCH) --build "$(COV_TOP_PARAMS)" --all-units "$(COV_ALL_UNITS)" \
+  --all-tests "$(TOP_TESTS_four)" \
 	  --run-data $(COV_BUILD)/data \
 	  $(foreach unit,$(COV_UNITS),--unit $(unit)=$(COV_BUILD)/unit/$(unit).rc) \
 	  $(foreach name,$(COV_TOP_TESTS),--run $(name)=$(COV_BUILD)/logs/$(name).rc) \

@@ -3,7 +3,7 @@
 
 Lines are those of the lcov file that verilator_coverage writes from the merged counts. Branches are
 the arms of every if, else, case item and conditional operator, counted from the merged points.
-Exits 1 when either total is below its minimum, a design file with code has no counts, a top-level test or
+Exits 1 when either total is below its minimum, a design file with code has no counts and is not listed, a top-level test or
 unit testbench did not pass, a unit testbench was neither run nor left out with a reason, or a cover point of a
 checker was not reached and is not listed with a reason, and 2 when the inputs cannot be read or a line of them
 does not parse.
@@ -63,9 +63,10 @@ def read_lines(path):
 
 
 def read_exclusions(path):
-    """Line rules, and the unit testbenches and cover points left out, each with its reason."""
+    """Line rules, and the unit testbenches, top-level tests and cover points left out, each with its reason."""
     rules = []
     units = {}
+    tests = {}
     covers = {}
     with open(path, encoding="utf-8") as listing:
         for number, text in enumerate(listing, 1):
@@ -78,6 +79,9 @@ def read_exclusions(path):
             if parts[0].startswith("unit:"):
                 units[parts[0][5:]] = parts[1]
                 continue
+            if parts[0].startswith("test:"):
+                tests[parts[0][5:]] = parts[1]
+                continue
             if parts[0].startswith("cover:"):
                 covers[parts[0][6:]] = parts[1]
                 continue
@@ -88,7 +92,7 @@ def read_exclusions(path):
                 first = int(first)
                 last = int(end) if end else first
             rules.append((pattern, first, last, parts[1], text))
-    return rules, units, covers
+    return rules, units, tests, covers
 
 
 def excluded_by(rules, source, line):
@@ -140,6 +144,7 @@ def main():
     parser.add_argument("--unit", action="append", default=[], help="NAME=FILE holding the exit status of a unit run")
     parser.add_argument("--run", action="append", default=[], help="NAME=FILE holding the exit status of a top-level run")
     parser.add_argument("--all-units", default="", help="every unit testbench of the tree, run or left out")
+    parser.add_argument("--all-tests", default="", help="every top-level test of the measured build, run or left out")
     parser.add_argument("--run-data", default="", help="folder of the top-level runs' counts, one NAME.dat each")
     parser.add_argument("data")
     parser.add_argument("info")
@@ -148,7 +153,7 @@ def main():
     try:
         points, user = read_points(options.data)
         lines = read_lines(options.info)
-        rules, left_out, unreached = read_exclusions(options.exclude)
+        rules, left_out, tests_left_out, unreached = read_exclusions(options.exclude)
         with open(options.design, encoding="utf-8") as listing:
             design = [name.strip() for name in listing if name.strip().endswith(".sv")]
         unmeasured = []
@@ -208,7 +213,7 @@ def main():
         print(f"{count:>6}  {rule[4]}")
 
     for source in uncountable:
-        print(f"no points: {source}, which holds only continuous assignments and instances")
+        print(f"no points and not listed: {source}, which holds only continuous assignments and instances")
     for source in unmeasured:
         print(f"not measured: {source}, which no run built")
 
@@ -217,6 +222,12 @@ def main():
     for name, status in runs:
         if status != "0":
             print(f"  test {name}: exit status {status}, its counts end where it stopped")
+    run_tests = {name for name, _ in runs}
+    for name, reason in sorted(tests_left_out.items()):
+        print(f"  left out: test {name}, {reason}")
+    unlisted_tests = [name for name in options.all_tests.split() if name not in run_tests and name not in tests_left_out]
+    for name in unlisted_tests:
+        print(f"  neither run nor left out with a reason: test {name}")
 
     failed_units = [name for name, status in units if status != "0"]
     print(f"\nunit testbenches: {len(units) - len(failed_units)} of {len(units)} passed, each with its own scenarios reached")
@@ -270,12 +281,16 @@ def main():
     print("\nmost lines and branches missed: " + ", ".join(source for source, _ in worst))
 
     failed = (line_total < options.min_line or arm_total < options.min_branch or bool(unmeasured) or
-              bool(failed_units) or bool(failed_runs) or bool(unlisted_units) or bool(missed))
+              bool(uncountable) or
+              bool(failed_units) or bool(failed_runs) or bool(unlisted_units) or bool(unlisted_tests) or
+              bool(missed))
     verdict = "FAIL" if failed else "PASS"
     print(f"\n{verdict} coverage: lines {line_total:.1f}% (minimum {options.min_line:g}%), "
-          f"branches {arm_total:.1f}% (minimum {options.min_branch:g}%), {len(unmeasured)} design files not measured, "
+          f"branches {arm_total:.1f}% (minimum {options.min_branch:g}%), "
+          f"{len(unmeasured) + len(uncountable)} design files with code not measured, "
           f"{len(failed_runs)} top-level tests and {len(failed_units)} unit testbenches failed, "
-          f"{len(unlisted_units)} unit testbenches unlisted, {len(missed)} cover points missed")
+          f"{len(unlisted_units)} unit testbenches and {len(unlisted_tests)} tests unlisted, "
+          f"{len(missed)} cover points missed")
     return 1 if failed else 0
 
 

@@ -45,9 +45,9 @@ module tb_mem_port;
   mem_req_t drv_req[NumQueues];
 
   // Requests of the directed cases are posted here and driven by the clocked process, which alone
-  // writes drv_valid and drv_req. Verilator applies a nonblocking write of one bit from a second,
-  // suspended process as a write of the whole vector, which set again the valid of a request the
-  // clocked process had just cleared, so one request was taken two or three times.
+  // writes drv_valid and drv_req. With a second writer in the initial process, Verilator set again
+  // the valid of a request that the clocked process had just cleared on acceptance, so one request
+  // was taken two or three times.
   logic post_valid[NumQueues];
   mem_req_t post_req[NumQueues];
   logic [NumQueues-1:0] drv_ready;

@@ -259,7 +259,7 @@ module tb_rsv_store;
     op_m op;
     int g;
     int e;
-    op = '{default: 0};
+    op = '{op: RSV_OP_NONE, default: 0};
     g = int'($urandom % Groups);
     e = int'($urandom % Entries);
     if (reserve[g][e].valid) begin
@@ -274,7 +274,7 @@ module tb_rsv_store;
   function automatic op_m new_op();
     op_m op;
     int set;
-    op = '{default: 0};
+    op = '{op: RSV_OP_NONE, default: 0};
     if (fill_q.size() > 0 && chance(60)) begin
       return fill_q.pop_front();
     end
@@ -510,7 +510,7 @@ module tb_rsv_store;
           if (p.swap_wanted) begin
             op_m follow;
             cov_swap_wanted++;
-            follow = '{default: 0};
+            follow = '{op: RSV_OP_NONE, default: 0};
             follow.valid = 1'b1;
             follow.op = RSV_OP_SWAP;
             follow.line = op.line;
@@ -701,7 +701,7 @@ module tb_rsv_store;
     s4_commit = 1'b0;
     s5_hold = 1'b0;
     for (int s = 1; s <= 5; s++) begin
-      stage[s] = '{default: 0};
+      stage[s] = '{op: RSV_OP_NONE, default: 0};
     end
     model_s5_write = 1'b0;
     prev_evict_check = 1'b0;

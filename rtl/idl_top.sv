@@ -160,6 +160,7 @@ module idl_top
   way_mask_t part_mask[NUM_PARTITIONS];
   logic drain_share_enable;
   logic [3:0] drain_share;
+  logic [7:0] drain_reserve;
   logic [MAX_SLICES-1:0] rsv_enable;
   idl_reconfig_regs_if reconfig_regs ();
 
@@ -296,6 +297,7 @@ module idl_top
   assign cfg.rsv_enable = rsv_enable;
   assign cfg.drain_share_enable = drain_share_enable;
   assign cfg.drain_share = drain_share;
+  assign cfg.drain_reserve = drain_reserve;
   assign cfg.slice_draining = MAX_SLICES'(slice_draining);
 
   // reconfiguration controller with the Q-channels
@@ -428,6 +430,7 @@ module idl_top
       .part_mask         (part_mask),
       .drain_share_enable(drain_share_enable),
       .drain_share       (drain_share),
+      .drain_reserve     (drain_reserve),
       .rsv_enable        (rsv_enable)
   );
 

@@ -4,7 +4,8 @@ module idl_regs
     parameter int unsigned NUM_SLICES = 16,
     localparam int unsigned ApbStrbW = APB_DATA_W / 8,
     localparam int unsigned ApbProtW = 3,
-    localparam int unsigned ShareW = 4
+    localparam int unsigned ShareW = 4,
+    localparam int unsigned ReserveW = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -49,6 +50,7 @@ module idl_regs
     output way_mask_t                  part_mask         [NUM_PARTITIONS],
     output logic                       drain_share_enable,
     output logic      [    ShareW-1:0] drain_share,
+    output logic      [  ReserveW-1:0] drain_reserve,
     output logic      [MAX_SLICES-1:0] rsv_enable
 );
 
@@ -103,6 +105,7 @@ module idl_regs
   localparam int unsigned ErrOverflowBit = 16;
   localparam int unsigned UpperLsb = 16;
   localparam int unsigned ShareLsb = 4;
+  localparam int unsigned ReserveLsb = 8;
   localparam int unsigned HystLsb = 4;
   localparam int unsigned MinLiveLsb = 8;
   localparam int unsigned LowPctLsb = 16;
@@ -121,7 +124,8 @@ module idl_regs
   localparam int unsigned MinLiveW = SLICE_W + 1;
 
   // reset values
-  localparam logic [ShareW-1:0] DrainShareReset = ShareW'(4);
+  localparam logic [ShareW-1:0] DrainShareReset = ShareW'(3);
+  localparam logic [ReserveW-1:0] DrainReserveReset = ReserveW'(96);
   localparam logic [HYST_W-1:0] HystReset = HYST_W'(4);
   localparam logic [MinLiveW-1:0] MinLiveReset = MinLiveW'(8);
   localparam logic [PCT_W-1:0] LowPctReset = PCT_W'(2);
@@ -303,6 +307,7 @@ module idl_regs
         AddrMemportCtrl: begin
           read_value[0] = drain_share_enable;
           read_value[ShareLsb+:ShareW] = drain_share;
+          read_value[ReserveLsb+:ReserveW] = drain_reserve;
         end
         AddrSliceService: begin
           read_value[0+:MAX_SLICES] = reconfig.slice_in_service & slice_present;
@@ -361,6 +366,7 @@ module idl_regs
       end
       drain_share_enable <= 1'b1;
       drain_share <= DrainShareReset;
+      drain_reserve <= DrainReserveReset;
       rsv_enable <= '1;
       policy_enable <= 1'b0;
       policy_hysteresis <= HystReset;
@@ -377,6 +383,9 @@ module idl_regs
       if ((paddr == AddrMemportCtrl) && pstrb[0]) begin
         drain_share_enable <= pwdata[0];
         drain_share <= pwdata[ShareLsb+:ShareW];
+      end
+      if ((paddr == AddrMemportCtrl) && pstrb[1]) begin
+        drain_reserve <= pwdata[ReserveLsb+:ReserveW];
       end
       if (paddr == AddrRsvEnable) begin
         rsv_enable <= (rsv_enable & ~write_bits[MAX_SLICES-1:0]) |

@@ -6,6 +6,7 @@ interface idl_cfg_if;
   logic [MAX_SLICES-1:0] rsv_enable;
   logic drain_share_enable;
   logic [3:0] drain_share;
+  logic [7:0] drain_reserve;
   logic [MAX_SLICES-1:0] slice_draining;
 
   modport src(
@@ -14,6 +15,7 @@ interface idl_cfg_if;
       output rsv_enable,
       output drain_share_enable,
       output drain_share,
+      output drain_reserve,
       output slice_draining
   );
   modport dst(
@@ -22,6 +24,7 @@ interface idl_cfg_if;
       input rsv_enable,
       input drain_share_enable,
       input drain_share,
+      input drain_reserve,
       input slice_draining
   );
 endinterface

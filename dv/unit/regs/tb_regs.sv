@@ -110,6 +110,7 @@ module tb_regs;
   way_mask_t part_mask[NUM_PARTITIONS];
   logic drain_share_enable;
   logic [3:0] drain_share;
+  logic [7:0] drain_reserve;
   logic [MAX_SLICES-1:0] rsv_enable;
 
   idl_regs #(
@@ -142,6 +143,7 @@ module tb_regs;
       .part_mask         (part_mask),
       .drain_share_enable(drain_share_enable),
       .drain_share       (drain_share),
+      .drain_reserve     (drain_reserve),
       .rsv_enable        (rsv_enable)
   );
 
@@ -157,6 +159,7 @@ module tb_regs;
   way_mask_t part_mask_two[NUM_PARTITIONS];
   logic drain_share_enable_two;
   logic [3:0] drain_share_two;
+  logic [7:0] drain_reserve_two;
   logic [MAX_SLICES-1:0] rsv_enable_two;
   logic [31:0] two_data;
   logic two_err;
@@ -216,6 +219,7 @@ module tb_regs;
       .part_mask         (part_mask_two),
       .drain_share_enable(drain_share_enable_two),
       .drain_share       (drain_share_two),
+      .drain_reserve     (drain_reserve_two),
       .rsv_enable        (rsv_enable_two)
   );
 
@@ -286,7 +290,7 @@ module tb_regs;
 
   function automatic void model_define();
     rw_define(RegIrqEnable, 32'h0000_00FF, 32'h0);
-    rw_define(RegMemportCtrl, 32'h0000_00F1, 32'h41);
+    rw_define(RegMemportCtrl, 32'h0000_FFF1, 32'h6031);
     rw_define(RegRsvEnable, 32'h0000_FFFF, 32'hFFFF);
     rw_define(RegPolicyCtrl, 32'hFFFF_1FF1, 32'h0C02_0840);
     rw_define(RegRemapPeriod, 32'hFFFF_FFFF, 32'h0001_86A0);
@@ -549,6 +553,7 @@ module tb_regs;
       end
       check(drain_share_enable == rw_value[RegMemportCtrl][0], "drain share enable");
       check(drain_share == rw_value[RegMemportCtrl][7:4], "drain share");
+      check(drain_reserve == rw_value[RegMemportCtrl][15:8], "drain reserve");
       check(rsv_enable == rw_value[RegRsvEnable][15:0], "reserve enable");
       policy = rw_value[RegPolicyCtrl];
       check(rif.policy_enable == policy[0], "policy enable");
@@ -1160,7 +1165,7 @@ module tb_regs;
     // reset in mid-traffic, then an access in the first cycle after it
     pulses_on = 1'b1;
     write_check(reg_part_mask(5), 32'h0, 4'hF);
-    write_check(RegMemportCtrl, 32'h0, 4'h1);
+    write_check(RegMemportCtrl, 32'h0, 4'h3);
     write_check(RegRsvEnable, 32'h0, 4'hF);
     write_check(RegPolicyCtrl, 32'h0, 4'hF);
     wait_cycles(50);

@@ -76,6 +76,7 @@ module tb_slice;
     cfg.rsv_enable = rsv_on ? '1 : '0;
     cfg.drain_share_enable = 1'b0;
     cfg.drain_share = '0;
+    cfg.drain_reserve = '0;
     cfg.slice_draining = '0;
   end
 

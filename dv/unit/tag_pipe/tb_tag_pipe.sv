@@ -298,6 +298,7 @@ module tb_tag_pipe;
     cfg_if.rsv_enable = '0;
     cfg_if.drain_share_enable = 1'b0;
     cfg_if.drain_share = '0;
+    cfg_if.drain_reserve = '0;
     cfg_if.slice_draining = '0;
   end
 

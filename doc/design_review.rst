@@ -395,11 +395,13 @@ issues of the README.
        cycles against bounds near 2,100, or 3,900 when a whole slice drains for a power-down.
      - high
      - Specification changed. A request that waits for an older request to its line holds back no request to
-       another line. Each queue slot of the memory port waits on its own, and a slice offers the arbiter its
-       oldest slot that is not waiting. A slice has two slots per downstream port, so while both wait, its
-       next request to that port waits for a slot.
-     - ``unit-mem_port`` (a request passing a waiting one of its slice, two write-backs of one line behind a
-       stalled write channel, same-line traffic with write stalls), ``dr2`` and ``access_after_flip``.
+       another line. The memory port takes each request from its slice into a tracker entry at once and the
+       entry waits there for its line, so a slice's next request to another line is never behind it. Only
+       a port whose trackers are all in use holds a slice back.
+     - ``unit-mem_port`` (requests of the same slice and of other slices to other lines sent while a read
+       waits for a held B and while a write waits for held read data, two write-backs of one line behind a
+       stalled write channel, same-line traffic with write stalls), the property
+       ``goes_exactly_when_line_allows`` in ``mem_chan.bmc``, ``dr2`` and ``access_after_flip``.
        ``dr6_hold_departure_count`` and ``sr3_hold_bound_in_crossbar`` still miss the completion bound by up
        to 40 cycles, as before the change, so their overrun does not come from the head-of-line wait
    * - DR-31
@@ -504,11 +506,11 @@ issues of the README.
      - high
      - The reservation becomes programmable, sized by Little's law for the walk and the write-throughs at the
        worst memory latency, 96 trackers per port by default, with one grant in three for the draining
-       slice's write-backs. Not in the RTL yet, which reserves a fixed 32 trackers and defaults to one grant
-       in four (``MEMPORT_CTRL``).
+       slice's write-backs (``DRAIN_RESERVE`` and ``DRAIN_SHARE`` in ``MEMPORT_CTRL``). The reservation
+       caps the trackers that other slices' writes hold, whatever number the drain itself uses.
      - top-level test ``drain_full_miss_background`` (a fully dirty reduced slice drained while the other
-       slices miss, memory at 300 cycles; it passes with the fixed reservation, at a miss rate below the full
-       one)
+       slices miss, memory at 300 cycles) and the reservation case of ``unit-mem_port``, in which other
+       slices' writes stop at 160 trackers of a port whose B responses are held
    * - DP-2
      - W1 writes line X of a draining bucket and misses, and its write-through waits in the write-back
        buffer. An atomic to X misses and its fetch waits behind the write-through. W3 writes X after the

@@ -40,13 +40,16 @@ watchdog.
        ``sr2_mask_until_flip`` and ``sr3_hold_bound_in_crossbar`` at unit level
    * - ``unit-mem_port``
      - ``idl_mem_port``
-     - 16 slices by 4 ports of reads and writes with same-line collisions, 150 to 300 cycles of memory
-       latency, backpressure on every channel, out-of-order responses and injected errors, same-line order
-       downstream, trackers, drain share, error log, memory against the testbench's image after every
-       phase, a request sent ahead of an older one of its slice that waits on a tracker entry of its own
-       slice or another while a later request of that line stays behind it, two write-backs of one line
-       behind a write channel that holds the first one's data, and same-line traffic with runs of stalled
-       write data and read addresses
+     - 16 slices by 4 ports with reads and writes on queues of their own, same-line collisions, 150 to 300
+       cycles of memory latency, backpressure on every channel, reads answered in any order and writes in
+       order per AWID, injected errors, the same-line rules and the AWID of every write against the order
+       of acceptance, unique ARIDs, drain share, error log, memory against the testbench's image after
+       every phase, and directed cases: a read behind a write whose B is held while the same slice's read
+       and write and another slice's read of other lines go down, a write behind a read whose data is held
+       while a write of another line goes down, three writes of one line outstanding at once on one AWID,
+       two write-backs of one line (the second partial) and a read of it behind a write channel that holds
+       the first one's data, and the drain reservation at 96 and above its cap, with every B of the port
+       held
    * - ``unit-regs``
      - ``idl_regs``, ``idl_regs_status``
      - every register against a model of the specification: reset values, every writable bit under PSTRB,
@@ -368,11 +371,12 @@ Environment of the proofs
 * In the bucket map job, which has no crossbar, a routed increment never names a HELD bucket and a hold
   queue sends only after its bucket has flipped. These are the crossbar's and hold queue's own properties,
   checked in the other two jobs.
-* In the memory port job, one channel (``idl_mem_port_chan``) runs with two slices. A slice holds a request
-  until it is taken, and its line is one of four, which keeps the solver within its time. The channel
-  compares lines only for equality, so the traces still mix requests to one line with requests to others.
-  Memory answers only an ID that is outstanding, a read with its one beat, and a write only once every
-  write address sent has its data. Ready signals are free.
+* In the memory port job, one channel (``idl_mem_port_chan``) runs with two slices and four read and four
+  write trackers. A slice holds a request until it is taken, and its line is one of four, which keeps the
+  solver within its time. Lines 0 and 1 share a write ID and so do the other two, so the traces mix one
+  line's writes with another's on one ID. Memory answers only an ID that is outstanding, a read with its
+  one beat, and a write only as the oldest outstanding write of its ID and once every write address sent
+  has its data. Ready signals, the drain inputs and a reservation of up to two trackers are free.
 * In the MSHR job every input of the file is free, the pipe's reports included.
 
 RAMs are replaced in the MSHR job by ``formal/idl_ram_1r1w_cut.sv``, whose read data is free in every cycle,
@@ -435,21 +439,32 @@ drains to the new slice after the flip.
        request pushed before it has left, so nothing is lost, duplicated or reordered
    * - ``leaves_only_after_flip``, ``offers_head_after_flip``
      - a hold queue offers its head only after the flip, and within one cycle of it
-   * - ``read_waits_for_line``, ``write_waits_for_line``
-     - a read or write address is sent downstream only while no request to the same line is outstanding
-       (between its address and its response), so memory sees the requests to a line one at a time
-   * - ``read_id_free``, ``write_id_free``, ``one_request_per_line_and_id``
-     - every outstanding request has an ID of its own, and a read and a write sent in one cycle differ in
-       line and ID
+   * - ``read_waits_for_writes``, ``write_waits_for_reads``
+     - a read address is sent only while no write of its line is outstanding (between its address and its
+       B), and a write address only while no read of its line is outstanding (between its address and its
+       data); writes of one line may be outstanding together
+   * - ``write_id_of_line``
+     - every write address carries the XOR of the five bytes of address bits [47:8] as its ID, so the
+       writes of one line share an ID and memory keeps their order
+   * - ``read_id_free``, ``read_id_in_range``, ``write_response_known``, ``write_record_room``,
+       ``one_kind_per_line``
+     - every outstanding read has an ARID of its own, every B answers an outstanding write of its ID, at
+       most as many writes are outstanding as the port has trackers, and a read and a write sent in one
+       cycle differ in line
+   * - ``goes_exactly_when_line_allows``, ``write_after_older_writes``, ``one_tail_per_line``,
+       ``sent_after_go``
+     - in the tracker, an entry may go downstream exactly when no older live entry of its line is of the
+       other kind, so a request waits for its line and for nothing else (a waiting request holds back no
+       request to another line); a write is picked only after every older write of its line
+   * - ``reads_not_made_up``, ``writes_not_made_up``, ``reads_kept``, ``writes_kept``
+     - memory never sees more reads or writes of a line than the slices handed over, and the live tracker
+       entries equal the requests taken less those answered, so nothing is lost or duplicated
    * - ``final_index_in_range``, ``answer_index_in_range``, ``present_index_in_range``
      - a read of the MSHR file's storage names one of its 48 entries
 
-The memory port properties check the rules of Downstream AXI behaviour in the specification, under which a
-request to a line waits until the older request to that line has been answered, and are proven against the
-present memory port. The revised plan lets a write follow an older write of its line at once on the same
-AWID, which ``write_waits_for_line`` would refuse; that change is not in the RTL, and the property will
-need the same change when it is. The order in which requests of one line are taken from the slices is not
-checked against the order in which they are sent.
+The memory port properties check the rules of Downstream AXI behaviour in the specification as memory sees
+them (``idl_mem_order_prop``) and, in the tracker, against the order in which the requests were taken from
+the slices (``idl_mem_port_track_chk``, every entry in the proof and the newest entries in simulation).
 
 The bucket map job states ``counter_exact``, ``flip_with_nothing_in_flight`` and ``held_owns_queue`` of
 the bound checker ``idl_bucket_map_chk`` in the formal form, and that checker runs in every simulation. The

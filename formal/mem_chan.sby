@@ -4,9 +4,9 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 13
+bmc: depth 14
 cover: mode cover
-cover: depth 16
+cover: depth 20
 timeout 600
 
 [engines]
@@ -14,7 +14,7 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS --top idl_mem_chan_formal idl_pkg.sv idl_fifo.sv idl_rr_arb.sv idl_mem_port_queue.sv idl_mem_port_track.sv idl_mem_port_chan.sv idl_mem_order_prop.sv idl_mem_chan_formal.sv
+read_slang -DFORMAL -DSYNTHESIS --top idl_mem_chan_formal idl_pkg.sv idl_fifo.sv idl_rr_arb.sv idl_ram_1r1w.sv idl_mem_port_take.sv idl_mem_port_track.sv idl_mem_port_chan.sv idl_mem_order_prop.sv idl_mem_port_track_chk.sv idl_mem_chan_formal.sv
 prep -top idl_mem_chan_formal
 flatten
 memory_map
@@ -25,8 +25,10 @@ opt_clean
 ../rtl/idl_pkg.sv
 ../rtl/common/idl_fifo.sv
 ../rtl/common/idl_rr_arb.sv
-../rtl/front/idl_mem_port_queue.sv
+../rtl/common/idl_ram_1r1w.sv
+../rtl/front/idl_mem_port_take.sv
 ../rtl/front/idl_mem_port_track.sv
 ../rtl/front/idl_mem_port_chan.sv
 ../rtl/check/idl_mem_order_prop.sv
+../rtl/check/idl_mem_port_track_chk.sv
 idl_mem_chan_formal.sv

@@ -49,7 +49,7 @@ package idl_pkg;
   // downstream AXI
   localparam int unsigned MEM_ID_W = 8;
   localparam int unsigned MEM_TRACKERS = 256;
-  localparam int unsigned MEM_RSV_TRACKERS = 32;
+  localparam int unsigned MEM_RSV_TRACKERS_MAX = 192;
 
   // APB
   localparam int unsigned APB_ADDR_W = 12;
@@ -391,6 +391,16 @@ package idl_pkg;
 
   function automatic mem_port_idx_t mem_port_of(line_addr_t line);
     return line[1:0] ^ line[11:10];
+  endfunction
+
+  // write ID of a line: the XOR of the five bytes of byte address bits [47:8]
+  function automatic logic [MEM_ID_W-1:0] mem_write_id(line_addr_t line);
+    logic [MEM_ID_W-1:0] id;
+    id = '0;
+    for (int b = 0; b < 5; b++) begin
+      id = id ^ line[2+8*b+:8];
+    end
+    return id;
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */

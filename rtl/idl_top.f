@@ -35,7 +35,7 @@ rtl/front/idl_bucket_map.sv
 rtl/front/idl_hold_queue.sv
 rtl/front/idl_xbar_req.sv
 rtl/front/idl_xbar_rsp.sv
-rtl/front/idl_mem_port_queue.sv
+rtl/front/idl_mem_port_take.sv
 rtl/front/idl_mem_port_track.sv
 rtl/front/idl_mem_port_chan.sv
 rtl/front/idl_mem_port_rsp.sv
@@ -58,7 +58,6 @@ rtl/slice/idl_tag_pipe_issue.sv
 rtl/slice/idl_tag_pipe.sv
 rtl/slice/idl_slice_rsp.sv
 rtl/slice/idl_slice_retire.sv
-rtl/slice/idl_slice_memmux.sv
 rtl/slice/idl_slice.sv
 rtl/slice/idl_mshr.sv
 rtl/slice/idl_wbb.sv

@@ -135,7 +135,8 @@ module idl_top
   idl_line_req_if slice_req[NUM_SLICES] ();
   idl_line_rsp_if slice_rsp[NUM_SLICES] ();
   idl_retire_if slice_retire[NUM_SLICES] ();
-  idl_mem_req_if mem_req[MemReqs] ();
+  idl_mem_req_if mem_rd[MemReqs] ();
+  idl_mem_req_if mem_wr[MemReqs] ();
   idl_mem_rsp_if mem_rsp[NUM_SLICES] ();
   idl_event_if slice_events[NUM_SLICES] ();
   idl_slice_ctl_if slice_ctl[NUM_SLICES] ();
@@ -320,7 +321,8 @@ module idl_top
 
   // slices
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : gen_slice
-    idl_mem_req_if slice_mem_req[NUM_MEM_PORTS] ();
+    idl_mem_req_if slice_mem_rd[NUM_MEM_PORTS] ();
+    idl_mem_req_if slice_mem_wr[NUM_MEM_PORTS] ();
 
     idl_slice #(
         .SETS (SETS),
@@ -332,7 +334,8 @@ module idl_top
         .line_req     (slice_req[slice]),
         .line_rsp     (slice_rsp[slice]),
         .retire_report(slice_retire[slice]),
-        .mem_req      (slice_mem_req),
+        .mem_rd       (slice_mem_rd),
+        .mem_wr       (slice_mem_wr),
         .mem_rsp      (mem_rsp[slice]),
         .cfg          (cfg),
         .events       (slice_events[slice]),
@@ -341,9 +344,12 @@ module idl_top
     );
 
     for (genvar mport = 0; mport < NUM_MEM_PORTS; mport++) begin : gen_mem_req
-      assign mem_req[slice*NUM_MEM_PORTS+mport].valid = slice_mem_req[mport].valid;
-      assign mem_req[slice*NUM_MEM_PORTS+mport].req = slice_mem_req[mport].req;
-      assign slice_mem_req[mport].ready = mem_req[slice*NUM_MEM_PORTS+mport].ready;
+      assign mem_rd[slice*NUM_MEM_PORTS+mport].valid = slice_mem_rd[mport].valid;
+      assign mem_rd[slice*NUM_MEM_PORTS+mport].req = slice_mem_rd[mport].req;
+      assign slice_mem_rd[mport].ready = mem_rd[slice*NUM_MEM_PORTS+mport].ready;
+      assign mem_wr[slice*NUM_MEM_PORTS+mport].valid = slice_mem_wr[mport].valid;
+      assign mem_wr[slice*NUM_MEM_PORTS+mport].req = slice_mem_wr[mport].req;
+      assign slice_mem_wr[mport].ready = mem_wr[slice*NUM_MEM_PORTS+mport].ready;
     end
   end
 
@@ -353,7 +359,8 @@ module idl_top
   ) u_mem_port (
       .clk            (clk),
       .rst_n          (rst_n),
-      .req_in         (mem_req),
+      .rd_in          (mem_rd),
+      .wr_in          (mem_wr),
       .rsp_out        (mem_rsp),
       .cfg            (cfg),
       .m_axi_awvalid  (m_axi_awvalid),

@@ -11,12 +11,12 @@ rtl/check/idl_hold_queue_chk.sv
 rtl/check/idl_xbar_req_chk.sv
 rtl/check/idl_xbar_rsp_chk.sv
 rtl/check/idl_mem_port_chk.sv
+rtl/check/idl_mem_port_track_chk.sv
 rtl/check/idl_regs_chk.sv
 rtl/check/idl_mem_port_rsp_chk.sv
 rtl/check/idl_tag_pipe_chk.sv
 rtl/check/idl_slice_rsp_chk.sv
 rtl/check/idl_slice_retire_chk.sv
-rtl/check/idl_slice_memmux_chk.sv
 rtl/check/idl_tag_pipe_replay_chk.sv
 rtl/check/idl_tag_pipe_lock_chk.sv
 rtl/check/idl_slice_chk.sv
@@ -31,7 +31,6 @@ rtl/check/idl_qch_ctrl_chk.sv
 rtl/check/idl_reconfig_chk.sv
 rtl/check/idl_reconfig_usage_chk.sv
 rtl/check/idl_rsv_store_chk.sv
-rtl/check/idl_mem_port_queue_chk.sv
 rtl/check/idl_mem_order_prop.sv
 rtl/check/idl_mem_order_chk.sv
 rtl/check/idl_handoff_prop.sv

@@ -1,4 +1,4 @@
-rtl/front/idl_mem_port_queue.sv
+rtl/front/idl_mem_port_take.sv
 rtl/front/idl_mem_port_track.sv
 rtl/front/idl_mem_port_chan.sv
 rtl/front/idl_mem_port_rsp.sv

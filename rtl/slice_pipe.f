@@ -14,5 +14,4 @@ rtl/slice/idl_tag_pipe_issue.sv
 rtl/slice/idl_tag_pipe.sv
 rtl/slice/idl_slice_rsp.sv
 rtl/slice/idl_slice_retire.sv
-rtl/slice/idl_slice_memmux.sv
 rtl/slice/idl_slice.sv

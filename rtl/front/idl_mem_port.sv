@@ -2,16 +2,17 @@ module idl_mem_port
   import idl_pkg::*;
 #(
     parameter int unsigned NUM_SLICES = 16,
-    parameter int unsigned QUEUE_DEPTH = 2,
     localparam int unsigned AxiCacheW = 4,
     localparam int unsigned AxiProtW = 3,
-    localparam int unsigned ShareW = 4
+    localparam int unsigned ShareW = 4,
+    localparam int unsigned CountW = $clog2(MEM_TRACKERS + 1)
 ) (
     input logic clk,
     input logic rst_n,
 
-    // slice side, request of slice s for port p at index s * NUM_MEM_PORTS + p
-    idl_mem_req_if.dst req_in [NUM_SLICES*NUM_MEM_PORTS],
+    // slice side, reads and writes of slice s for port p at index s * NUM_MEM_PORTS + p
+    idl_mem_req_if.dst rd_in  [NUM_SLICES*NUM_MEM_PORTS],
+    idl_mem_req_if.dst wr_in  [NUM_SLICES*NUM_MEM_PORTS],
     idl_mem_rsp_if.src rsp_out[              NUM_SLICES],
     idl_cfg_if.dst     cfg,
 
@@ -70,9 +71,12 @@ module idl_mem_port
 );
 
   // per-port views of the slice interfaces
-  logic [NUM_SLICES-1:0] req_valid[NUM_MEM_PORTS];
-  mem_req_t req_data[NUM_MEM_PORTS][NUM_SLICES];
-  logic [NUM_SLICES-1:0] req_ready[NUM_MEM_PORTS];
+  logic [NUM_SLICES-1:0] rd_valid[NUM_MEM_PORTS];
+  mem_req_t rd_data[NUM_MEM_PORTS][NUM_SLICES];
+  logic [NUM_SLICES-1:0] rd_ready[NUM_MEM_PORTS];
+  logic [NUM_SLICES-1:0] wr_valid[NUM_MEM_PORTS];
+  mem_req_t wr_data[NUM_MEM_PORTS][NUM_SLICES];
+  logic [NUM_SLICES-1:0] wr_ready[NUM_MEM_PORTS];
 
   // read data per port
   logic [NUM_MEM_PORTS-1:0] fill_valid;
@@ -96,24 +100,31 @@ module idl_mem_port
   logic reserve_active;
   logic [ShareW-1:0] share_limit;
   logic [NUM_SLICES-1:0] slice_draining;
+  logic [CountW-1:0] reserve_level;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       reserve_active <= 1'b0;
       share_limit    <= '0;
       slice_draining <= '0;
+      reserve_level  <= '0;
     end else begin
       reserve_active <= cfg.drain_share_enable && (|cfg.slice_draining[NUM_SLICES-1:0]);
       share_limit    <= (cfg.drain_share == '0) ? '0 : cfg.drain_share - 1'b1;
       slice_draining <= cfg.slice_draining[NUM_SLICES-1:0];
+      reserve_level  <= (cfg.drain_reserve > 8'(MEM_RSV_TRACKERS_MAX)) ?
+          CountW'(MEM_RSV_TRACKERS_MAX) : CountW'(cfg.drain_reserve);
     end
   end
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
     for (genvar p = 0; p < NUM_MEM_PORTS; p++) begin : g_port
-      assign req_valid[p][s] = req_in[s*NUM_MEM_PORTS+p].valid;
-      assign req_data[p][s] = req_in[s*NUM_MEM_PORTS+p].req;
-      assign req_in[s*NUM_MEM_PORTS+p].ready = req_ready[p][s];
+      assign rd_valid[p][s] = rd_in[s*NUM_MEM_PORTS+p].valid;
+      assign rd_data[p][s] = rd_in[s*NUM_MEM_PORTS+p].req;
+      assign rd_in[s*NUM_MEM_PORTS+p].ready = rd_ready[p][s];
+      assign wr_valid[p][s] = wr_in[s*NUM_MEM_PORTS+p].valid;
+      assign wr_data[p][s] = wr_in[s*NUM_MEM_PORTS+p].req;
+      assign wr_in[s*NUM_MEM_PORTS+p].ready = wr_ready[p][s];
     end
 
     assign rsp_out[s].valid = rsp_valid[s];
@@ -122,17 +133,20 @@ module idl_mem_port
 
   for (genvar p = 0; p < NUM_MEM_PORTS; p++) begin : g_port
     idl_mem_port_chan #(
-        .NUM_SLICES (NUM_SLICES),
-        .QUEUE_DEPTH(QUEUE_DEPTH)
+        .NUM_SLICES(NUM_SLICES)
     ) u_chan (
         .clk              (clk),
         .rst_n            (rst_n),
-        .req_valid        (req_valid[p]),
-        .req_data         (req_data[p]),
-        .req_ready        (req_ready[p]),
+        .rd_valid         (rd_valid[p]),
+        .rd_data          (rd_data[p]),
+        .rd_ready         (rd_ready[p]),
+        .wr_valid         (wr_valid[p]),
+        .wr_data          (wr_data[p]),
+        .wr_ready         (wr_ready[p]),
         .reserve_active   (reserve_active),
         .share_limit      (share_limit),
         .slice_draining   (slice_draining),
+        .reserve_level    (reserve_level),
         .m_axi_awvalid    (m_axi_awvalid[p]),
         .m_axi_awready    (m_axi_awready[p]),
         .m_axi_awid       (m_axi_awid[p]),

@@ -2,25 +2,32 @@ module idl_mem_port_chan
   import idl_pkg::*;
 #(
     parameter int unsigned NUM_SLICES = 16,
-    parameter int unsigned QUEUE_DEPTH = 2,
     parameter int unsigned OUT_DEPTH = 4,
+    parameter int unsigned TRACKERS = MEM_TRACKERS,
+    // write IDs that can occur, all of them unless a proof limits the lines
+    parameter int unsigned WRITE_IDS = 1 << MEM_ID_W,
     localparam int unsigned SliceW = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1,
     localparam int unsigned ShareW = 4,
     localparam int unsigned AxiCacheW = 4,
-    localparam int unsigned AxiProtW = 3
+    localparam int unsigned AxiProtW = 3,
+    localparam int unsigned CountW = $clog2(TRACKERS + 1)
 ) (
     input logic clk,
     input logic rst_n,
 
-    // slice requests for this port
-    input  logic     [NUM_SLICES-1:0] req_valid,
-    input  mem_req_t                  req_data [NUM_SLICES],
-    output logic     [NUM_SLICES-1:0] req_ready,
+    // slice reads and writes for this port
+    input  logic     [NUM_SLICES-1:0] rd_valid,
+    input  mem_req_t                  rd_data [NUM_SLICES],
+    output logic     [NUM_SLICES-1:0] rd_ready,
+    input  logic     [NUM_SLICES-1:0] wr_valid,
+    input  mem_req_t                  wr_data [NUM_SLICES],
+    output logic     [NUM_SLICES-1:0] wr_ready,
 
-    // drain share
+    // drain share and reservation
     input logic                  reserve_active,
     input logic [    ShareW-1:0] share_limit,
     input logic [NUM_SLICES-1:0] slice_draining,
+    input logic [    CountW-1:0] reserve_level,
 
     // write address
     output logic                   m_axi_awvalid,
@@ -84,15 +91,14 @@ module idl_mem_port_chan
     output slice_idx_t read_error_slice
 );
 
-  localparam int unsigned TrackW = $clog2(MEM_TRACKERS);
-  localparam int unsigned CountW = $clog2(MEM_TRACKERS + 1);
-  localparam int unsigned NumSlots = NUM_SLICES * QUEUE_DEPTH;
-  localparam int unsigned SlotW = (NumSlots > 1) ? $clog2(NumSlots) : 1;
+  localparam int unsigned TrackW = $clog2(TRACKERS);
+  localparam int unsigned IdW = (WRITE_IDS > 1) ? $clog2(WRITE_IDS) : 1;
   localparam logic [AXI_SIZE_W-1:0] LineSize = AXI_SIZE_W'(OFFSET_W);
   localparam logic [AxiCacheW-1:0] MemCache = AxiCacheW'('b0011);
-  localparam int unsigned PipeCountW = 2;
+  localparam int unsigned OutCountW = $clog2(OUT_DEPTH + 1);
 
   typedef logic [TrackW-1:0] track_idx_t;
+  typedef logic [MEM_ID_W-1:0] mem_id_t;
 
   typedef struct packed {
     track_idx_t id;
@@ -100,7 +106,7 @@ module idl_mem_port_chan
   } ar_entry_t;
 
   typedef struct packed {
-    track_idx_t id;
+    track_idx_t idx;
     line_addr_t line;
     logic poison;
   } aw_entry_t;
@@ -110,126 +116,12 @@ module idl_mem_port_chan
     line_data_t data;
   } w_entry_t;
 
-  localparam int unsigned OutCountW = $clog2(OUT_DEPTH + 1);
+  typedef struct packed {
+    logic poison;
+    line_mask_t strobe;
+    line_data_t data;
+  } wr_store_t;
 
-  logic running;
-
-  // queues
-  logic [NumSlots-1:0] cand_hot;
-  logic [NUM_SLICES-1:0] cand_valid;
-  mem_req_t cand_req[NUM_SLICES];
-  logic [SlotW-1:0] cand_slot[NUM_SLICES];
-  logic [NumSlots-1:0] slot_valid;
-  logic [NumSlots-1:0] slot_write;
-  logic [NumSlots-1:0] slot_ready;
-  logic [NumSlots-1:0] slot_ok;
-  logic [NumSlots-1:0] slot_drain;
-  mem_req_t read_req;
-  logic probe_older_match;
-  logic [SlotW-1:0] probe_older_slot;
-  logic [NumSlots-1:0] pop_slot;
-
-  // tracker
-  logic probe_match;
-  track_idx_t probe_idx;
-  logic alloc_valid;
-  logic alloc_ready;
-  track_idx_t alloc_idx;
-  logic [CountW-1:0] free_count;
-  logic r_free;
-  line_addr_t r_line;
-  slice_idx_t r_slice;
-  mshr_idx_t r_mshr;
-  logic b_free;
-  line_addr_t b_line;
-  slice_idx_t b_slice;
-
-  // arbitration
-  logic [NumSlots-1:0] waiting;
-  logic [NumSlots-1:0] wait_track;
-  logic [NumSlots-1:0] wait_queue;
-  logic [NumSlots-1:0] in_pipe;
-  track_idx_t wait_idx[NumSlots];
-  logic [SlotW-1:0] wait_slot[NumSlots];
-  logic [NUM_SLICES-1:0] eligible;
-  logic [NUM_SLICES-1:0] drain_head;
-  logic [NUM_SLICES-1:0] drain_request;
-  logic [NUM_SLICES-1:0] any_request;
-  logic [NUM_SLICES-1:0] arb_request;
-  logic [NUM_SLICES-1:0] arb_grant;
-  logic [NumSlots-1:0] grant_slots;
-  logic [SliceW-1:0] arb_idx;
-  logic arb_valid;
-  logic [CountW-1:0] reserve_level;
-  logic [PipeCountW-1:0] pipe_count;
-  logic normal_room;
-  logic drain_room;
-  logic priority_mode;
-  logic [ShareW-1:0] share_count;
-  logic [ShareW-1:0] share_seen;
-  logic pick_drain;
-
-  // check stage
-  logic s1_valid;
-  logic [NumSlots-1:0] s1_hot;
-  logic [SliceW-1:0] s1_slice;
-  logic [SlotW-1:0] s1_slot;
-  line_addr_t s1_line;
-  logic s1_drain;
-  logic s1_write;
-
-  // decide stage
-  logic s2_valid;
-  logic [NumSlots-1:0] s2_hot;
-  logic [SliceW-1:0] s2_slice;
-  logic [SlotW-1:0] s2_slot;
-  mem_req_t s2_req;
-  logic s2_drain;
-  logic s2_match;
-  track_idx_t s2_match_idx;
-  logic s2_queue_block;
-  logic [SlotW-1:0] s2_queue_slot;
-  logic s2_wait_track;
-  logic s2_wait_queue;
-  logic s2_write;
-  logic s2_free_hit;
-  logic s2_blocked;
-  logic s2_track_room;
-
-  // output queues
-  ar_entry_t ar_push_data;
-  ar_entry_t ar_head;
-  // room is counted ahead in read_pending and write_pending; the full flags feed the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic ar_full;
-  logic aw_full;
-  logic w_full;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic ar_empty;
-  logic [OutCountW-1:0] ar_count;
-  aw_entry_t aw_push_data;
-  aw_entry_t aw_head;
-  logic aw_empty;
-  // every AW entry has its W entry, which leaves later, so w_count covers both
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [OutCountW-1:0] aw_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  w_entry_t w_push_data;
-  w_entry_t w_head;
-  logic w_empty;
-  logic [OutCountW-1:0] w_count;
-  logic [OutCountW:0] read_pending;
-  logic [OutCountW:0] write_pending;
-  logic read_room;
-  logic write_room;
-  logic [OutCountW-1:0] w_credit;
-  logic ar_push;
-  logic aw_push;
-  logic aw_fire;
-  logic w_fire;
-  logic ar_fire;
-
-  // downstream responses
   typedef struct packed {
     track_idx_t id;
     logic [AXI_RESP_W-1:0] resp;
@@ -239,6 +131,97 @@ module idl_mem_port_chan
   localparam int unsigned RDepth = 2;
   localparam int unsigned RCountW = $clog2(RDepth + 1);
 
+  logic running;
+
+  // takes
+  logic rd_take;
+  // a read uses its line and miss entry, a write all but its miss entry and kind, and synthesis
+  // trims the bits left over
+  /* verilator lint_off UNUSEDSIGNAL */
+  mem_req_t rd_take_req;
+  logic [SliceW-1:0] rd_take_slice;
+  logic wr_take;
+  mem_req_t wr_take_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [SliceW-1:0] wr_take_slice;
+  logic wr_take_drain;
+  // reads have no drain share
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic rd_take_drain;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [CountW-1:0] normal_used;
+  logic [CountW-1:0] normal_limit;
+  logic [TRACKERS-1:0] wr_drain;
+
+  // trackers
+  track_idx_t rd_alloc_idx;
+  track_idx_t wr_alloc_idx;
+  logic [CountW-1:0] rd_free_count;
+  logic [CountW-1:0] wr_free_count;
+  logic rd_room;
+  logic wr_room;
+  logic rd_pick;
+  track_idx_t rd_pick_idx;
+  logic rd_sel_valid;
+  track_idx_t rd_sel_idx;
+  line_addr_t rd_sel_line;
+  logic wr_pick;
+  track_idx_t wr_pick_idx;
+  logic rd_done;
+  track_idx_t rd_done_idx;
+  logic wr_done;
+  track_idx_t wr_done_idx;
+  line_addr_t r_line;
+  line_addr_t wr_done_line;
+  slice_idx_t rd_slice[TRACKERS];
+  mshr_idx_t rd_mshr[TRACKERS];
+  slice_idx_t wr_slice[TRACKERS];
+
+  // write data store
+  wr_store_t wr_store_in;
+  wr_store_t wr_store_out;
+  logic wr_sel_valid;
+  track_idx_t wr_sel_idx;
+  line_addr_t wr_sel_line;
+  logic wr_out_valid;
+  track_idx_t wr_out_idx;
+  line_addr_t wr_out_line;
+
+  // output queues
+  ar_entry_t ar_push_data;
+  ar_entry_t ar_head;
+  // room is counted from count and from the selected write; full feeds the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic ar_full;
+  logic aw_full;
+  logic w_full;
+  logic [OutCountW-1:0] aw_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic ar_empty;
+  logic [OutCountW-1:0] ar_count;
+  aw_entry_t aw_push_data;
+  aw_entry_t aw_head;
+  logic aw_empty;
+  w_entry_t w_push_data;
+  w_entry_t w_head;
+  logic w_empty;
+  logic [OutCountW-1:0] w_count;
+  logic [OutCountW-1:0] w_credit;
+  logic aw_push;
+  logic aw_fire;
+  logic w_fire;
+  logic ar_fire;
+
+  // writes in flight per ID, oldest first
+  logic [CountW-1:0] id_count[WRITE_IDS];
+  track_idx_t id_head[WRITE_IDS];
+  track_idx_t id_tail[WRITE_IDS];
+  track_idx_t id_next[TRACKERS];
+  mem_id_t aw_id;
+  logic [IdW-1:0] aw_slot;
+  logic [IdW-1:0] b_slot;
+
+  // responses
   r_entry_t r_push_data;
   r_entry_t r_head;
   logic r_full;
@@ -249,10 +232,9 @@ module idl_mem_port_chan
   /* verilator lint_on UNUSEDSIGNAL */
   logic r_accept;
   logic r_take;
-  track_idx_t r_free_idx;
   line_addr_t fill_line;
   logic b_valid_q;
-  track_idx_t b_id_q;
+  mem_id_t b_id_q;
   logic [AXI_RESP_W-1:0] b_resp_q;
 
   always_ff @(posedge clk) begin
@@ -263,245 +245,167 @@ module idl_mem_port_chan
     end
   end
 
-  idl_mem_port_queue #(
-      .NUM_SLICES (NUM_SLICES),
-      .QUEUE_DEPTH(QUEUE_DEPTH)
-  ) u_queue (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .running          (running),
-      .req_valid        (req_valid),
-      .req_data         (req_data),
-      .req_ready        (req_ready),
-      .slot_valid       (slot_valid),
-      .slot_write       (slot_write),
-      .slot_ready       (slot_ready),
-      .cand_hot         (cand_hot),
-      .cand_valid       (cand_valid),
-      .cand_req         (cand_req),
-      .cand_slot        (cand_slot),
-      .read_slot        (s1_slot),
-      .read_req         (read_req),
-      .probe_slot       (s1_slot),
-      .probe_line       (s1_line),
-      .probe_older_match(probe_older_match),
-      .probe_older_slot (probe_older_slot),
-      .pop_slot         (pop_slot)
+  // takes
+  logic [NUM_SLICES-1:0] rd_offer;
+  logic [NUM_SLICES-1:0] wr_offer;
+
+  assign rd_offer = running ? rd_valid : '0;
+  assign wr_offer = running ? wr_valid : '0;
+
+  idl_mem_port_take #(
+      .NUM_SLICES(NUM_SLICES),
+      .TRACKERS  (TRACKERS)
+  ) u_rd_take (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .req_valid     (rd_offer),
+      .req_data      (rd_data),
+      .req_ready     (rd_ready),
+      .share_enable  (1'b0),
+      .share_limit   ('0),
+      .slice_draining('0),
+      .free_count    (rd_free_count),
+      .normal_used   ('0),
+      .normal_limit  (CountW'(TRACKERS)),
+      .take_valid    (rd_take),
+      .take_req      (rd_take_req),
+      .take_slice    (rd_take_slice),
+      .take_drain    (rd_take_drain)
   );
 
-  idl_mem_port_track u_track (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .probe_line (s1_line),
-      .probe_match(probe_match),
-      .probe_idx  (probe_idx),
-      .alloc_valid(alloc_valid),
-      .alloc_line (s2_req.line),
-      .alloc_slice(slice_idx_t'(s2_slice)),
-      .alloc_mshr (s2_req.mshr),
-      .alloc_ready(alloc_ready),
-      .alloc_idx  (alloc_idx),
-      .free_count (free_count),
-      .r_look_idx (r_head.id),
-      .r_free     (r_free),
-      .r_idx      (r_free_idx),
-      .r_line     (r_line),
-      .r_slice    (r_slice),
-      .r_mshr     (r_mshr),
-      .b_free     (b_free),
-      .b_idx      (b_id_q),
-      .b_line     (b_line),
-      .b_slice    (b_slice)
+  idl_mem_port_take #(
+      .NUM_SLICES(NUM_SLICES),
+      .TRACKERS  (TRACKERS)
+  ) u_wr_take (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .req_valid     (wr_offer),
+      .req_data      (wr_data),
+      .req_ready     (wr_ready),
+      .share_enable  (reserve_active),
+      .share_limit   (share_limit),
+      .slice_draining(slice_draining),
+      .free_count    (wr_free_count),
+      .normal_used   (normal_used),
+      .normal_limit  (normal_limit),
+      .take_valid    (wr_take),
+      .take_req      (wr_take_req),
+      .take_slice    (wr_take_slice),
+      .take_drain    (wr_take_drain)
   );
 
-  // eligible candidates
-  // A slot that waits for an older entry of its line, or that is already in
-  // the check pipeline, stays out, so it never holds back the other slots of
-  // its slice or the other slices.
-  assign reserve_level = reserve_active ? CountW'(MEM_RSV_TRACKERS) : '0;
-  assign pipe_count = PipeCountW'(s1_valid) + PipeCountW'(s2_valid);
-  assign normal_room = free_count > reserve_level + CountW'(pipe_count);
-  assign drain_room = free_count > CountW'(pipe_count);
+  // Writes of draining slices are counted apart, so the others stop short of the reserved
+  // trackers however many of them the drain uses.
+  assign normal_limit = reserve_active ? CountW'(TRACKERS) - reserve_level :
+      CountW'(TRACKERS);
 
-  // output room counts the candidates already in the pipeline, so a
-  // candidate never fails for want of an output slot
-  assign read_pending = (OutCountW + 1)'(ar_count) + (OutCountW + 1)'(s1_valid && !s1_write) +
-      (OutCountW + 1)'(s2_valid && !s2_write);
-  assign write_pending = (OutCountW + 1)'(w_count) + (OutCountW + 1)'(s1_valid && s1_write) +
-      (OutCountW + 1)'(s2_valid && s2_write);
-  assign read_room = read_pending < (OutCountW + 1)'(OUT_DEPTH);
-  assign write_room = write_pending < (OutCountW + 1)'(OUT_DEPTH);
-
-  // The requests to the arbiter come from the slots directly, and the age
-  // pick among a slice's slots runs beside the arbiter, to keep it off the
-  // path into the check stage.
-  assign in_pipe = s1_hot | s2_hot;
-
-  always_comb begin
-    for (int unsigned k = 0; k < NumSlots; k++) begin
-      slot_ok[k] = slot_valid[k] && !waiting[k] && !in_pipe[k] &&
-          (slot_write[k] ? write_room : read_room);
-      slot_drain[k] = slot_ok[k] && slot_write[k] && reserve_active &&
-          slice_draining[k/QUEUE_DEPTH];
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      normal_used <= '0;
+    end else begin
+      normal_used <= normal_used + CountW'(wr_take && !wr_take_drain) -
+          CountW'(wr_done && !wr_drain[wr_done_idx]);
     end
   end
 
-  always_comb begin
-    for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-      eligible[s] = |slot_ok[s*QUEUE_DEPTH+:QUEUE_DEPTH];
-      drain_head[s] = |slot_drain[s*QUEUE_DEPTH+:QUEUE_DEPTH];
-      drain_request[s] = drain_head[s] && drain_room;
-      any_request[s] = drain_request[s] || (eligible[s] && normal_room);
-    end
-  end
-
-  // drain share
-  // After share_limit grants to other requests in a row, only draining
-  // write-backs may be picked while one is eligible. The count takes each grant
-  // from the check stage a cycle later, so the arbiter's outcome ends at flops.
-  always_comb begin
-    share_seen = share_count;
-    if (s1_valid) begin
-      if (s1_drain) begin
-        share_seen = '0;
-      end else if (share_count != '1) begin
-        share_seen = share_count + 1'b1;
-      end
-    end
-  end
-
-  assign priority_mode = (|drain_request) && (share_seen >= share_limit);
-  assign arb_request   = priority_mode ? drain_request : any_request;
-
-  idl_rr_arb #(
-      .N(NUM_SLICES)
-  ) u_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (arb_request),
-      .advance    (1'b1),
-      .grant      (arb_grant),
-      .grant_idx  (arb_idx),
-      .grant_valid(arb_valid)
+  // trackers and same-line order
+  idl_mem_port_track #(
+      .TRACKERS(TRACKERS)
+  ) u_track (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rd_take      (rd_take),
+      .rd_take_line (rd_take_req.line),
+      .rd_alloc_idx (rd_alloc_idx),
+      .rd_free_count(rd_free_count),
+      .wr_take      (wr_take),
+      .wr_take_line (wr_take_req.line),
+      .wr_alloc_idx (wr_alloc_idx),
+      .wr_free_count(wr_free_count),
+      .rd_room      (rd_room),
+      .rd_pick      (rd_pick),
+      .rd_pick_idx  (rd_pick_idx),
+      .rd_sel_idx   (rd_sel_idx),
+      .rd_sel_line  (rd_sel_line),
+      .wr_room      (wr_room),
+      .wr_pick      (wr_pick),
+      .wr_pick_idx  (wr_pick_idx),
+      .wr_sel_idx   (wr_sel_idx),
+      .wr_sel_line  (wr_sel_line),
+      .rd_done      (rd_done),
+      .rd_done_idx  (rd_done_idx),
+      .wr_done      (wr_done),
+      .wr_done_idx  (wr_done_idx),
+      .rd_look_idx  (r_head.id),
+      .rd_look_line (r_line),
+      .wr_done_line (wr_done_line)
   );
 
-  assign slot_ready = priority_mode ? slot_drain : slot_ok;
-  assign pick_drain = |(cand_hot & grant_slots & slot_drain);
+  always_ff @(posedge clk) begin
+    if (rd_take) begin
+      rd_slice[rd_alloc_idx] <= slice_idx_t'(rd_take_slice);
+      rd_mshr[rd_alloc_idx]  <= rd_take_req.mshr;
+    end
+    if (wr_take) begin
+      wr_slice[wr_alloc_idx] <= slice_idx_t'(wr_take_slice);
+      wr_drain[wr_alloc_idx] <= wr_take_drain;
+    end
+  end
 
+  // picks
+  // A pick is registered before it reads the store and the line, and a write reads its data
+  // one cycle later, so AW and W are pushed together two cycles after the pick.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      share_count <= '0;
+      rd_sel_valid <= 1'b0;
+      wr_sel_valid <= 1'b0;
+      wr_out_valid <= 1'b0;
     end else begin
-      share_count <= share_seen;
-    end
-  end
-
-  // check stage
-  // The slots in the pipeline are kept one-hot, so the next pick masks them
-  // without decoding a slot number.
-  always_comb begin
-    for (int unsigned k = 0; k < NumSlots; k++) begin
-      grant_slots[k] = arb_grant[k/QUEUE_DEPTH];
+      rd_sel_valid <= rd_pick;
+      wr_sel_valid <= wr_pick;
+      wr_out_valid <= wr_sel_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s1_valid <= 1'b0;
-      s1_hot   <= '0;
-    end else begin
-      s1_valid <= arb_valid;
-      s1_hot   <= cand_hot & grant_slots;
+    if (rd_pick) begin
+      rd_sel_idx <= rd_pick_idx;
+    end
+    if (wr_pick) begin
+      wr_sel_idx <= wr_pick_idx;
+    end
+    if (wr_sel_valid) begin
+      wr_out_idx  <= wr_sel_idx;
+      wr_out_line <= wr_sel_line;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (arb_valid) begin
-      s1_slice <= arb_idx;
-      s1_slot  <= cand_slot[arb_idx];
-      s1_line  <= cand_req[arb_idx].line;
-      s1_drain <= pick_drain;
-      s1_write <= (cand_req[arb_idx].op == MREQ_WRITE);
-    end
-  end
+  // write data waits in the store from take to pick
+  assign wr_store_in = '{poison: wr_take_req.poison, strobe: wr_take_req.strobe, data: wr_take_req.data};
 
-  // decide stage
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s2_valid <= 1'b0;
-      s2_hot   <= '0;
-    end else begin
-      s2_valid <= s1_valid;
-      s2_hot   <= s1_hot;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s1_valid) begin
-      s2_slice <= s1_slice;
-      s2_slot <= s1_slot;
-      s2_req <= read_req;
-      s2_drain <= s1_drain;
-      s2_match <= probe_match;
-      s2_match_idx <= probe_idx;
-      s2_queue_block <= probe_older_match;
-      s2_queue_slot <= probe_older_slot;
-    end
-  end
-
-  assign s2_write = (s2_req.op == MREQ_WRITE);
-  assign s2_free_hit = (r_free && (r_free_idx == s2_match_idx)) ||
-      (b_free && (b_id_q == s2_match_idx));
-  assign s2_blocked = s2_queue_block || (s2_match && !s2_free_hit);
-  assign s2_track_room = s2_drain ? (free_count != '0) : (free_count > reserve_level);
-  assign alloc_valid = s2_valid && !s2_blocked && s2_track_room && alloc_ready;
-
-  assign pop_slot = alloc_valid ? s2_hot : '0;
-
-  // same-line waits
-  // A slot behind a live entry of its line waits for that entry's response.
-  // A slot behind an older queued request of its line, in its own slice or
-  // another, waits until that request leaves its queue, then checks again.
-  assign s2_wait_track = s2_valid && s2_match && !s2_free_hit;
-  assign s2_wait_queue = s2_valid && s2_queue_block && !s2_wait_track;
-  assign waiting = wait_track | wait_queue;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      wait_track <= '0;
-      wait_queue <= '0;
-    end else begin
-      for (int unsigned k = 0; k < NumSlots; k++) begin
-        if (s2_wait_track && s2_hot[k]) begin
-          wait_track[k] <= 1'b1;
-        end else if ((r_free && (r_free_idx == wait_idx[k])) ||
-                     (b_free && (b_id_q == wait_idx[k]))) begin
-          wait_track[k] <= 1'b0;
-        end
-        if (s2_wait_queue && s2_hot[k]) begin
-          wait_queue[k] <= 1'b1;
-        end else if (pop_slot[wait_slot[k]]) begin
-          wait_queue[k] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s2_wait_track) begin
-      wait_idx[s2_slot] <= s2_match_idx;
-    end
-    if (s2_wait_queue) begin
-      wait_slot[s2_slot] <= s2_queue_slot;
-    end
-  end
+  idl_ram_1r1w #(
+      .WIDTH($bits(wr_store_t)),
+      .DEPTH(TRACKERS)
+  ) u_wr_store (
+      .clk    (clk),
+      .powered(1'b1),
+      .ren    (wr_sel_valid),
+      .raddr  (wr_sel_idx),
+      .rdata  (wr_store_out),
+      .wen    (wr_take),
+      .waddr  (wr_alloc_idx),
+      .wdata  (wr_store_in)
+  );
 
   // output queues
-  assign ar_push = alloc_valid && !s2_write;
-  assign aw_push = alloc_valid && s2_write;
-  assign ar_push_data = '{id: alloc_idx, line: s2_req.line};
-  assign aw_push_data = '{id: alloc_idx, line: s2_req.line, poison: s2_req.poison};
-  assign w_push_data = '{strobe: s2_req.strobe, data: s2_req.data};
+  // picks on their way count against the room of the queues, so a push never finds one full
+  assign rd_room = (ar_count + OutCountW'(rd_sel_valid)) < OutCountW'(OUT_DEPTH);
+  assign wr_room = (w_count + OutCountW'(wr_sel_valid) + OutCountW'(wr_out_valid)) <
+      OutCountW'(OUT_DEPTH);
+  assign ar_push_data = '{id: rd_sel_idx, line: rd_sel_line};
+  assign aw_push = wr_out_valid;
+  assign aw_push_data = '{idx: wr_out_idx, line: wr_out_line, poison: wr_store_out.poison};
+  assign w_push_data = '{strobe: wr_store_out.strobe, data: wr_store_out.data};
   assign ar_fire = m_axi_arvalid && m_axi_arready;
   assign aw_fire = m_axi_awvalid && m_axi_awready;
   assign w_fire = m_axi_wvalid && m_axi_wready;
@@ -512,7 +416,7 @@ module idl_mem_port_chan
   ) u_ar_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (ar_push),
+      .push     (rd_sel_valid),
       .push_data(ar_push_data),
       .full     (ar_full),
       .pop      (ar_fire),
@@ -571,8 +475,9 @@ module idl_mem_port_chan
   assign m_axi_arprot = '0;
 
   // write address and data
+  assign aw_id = mem_write_id(aw_head.line);
   assign m_axi_awvalid = !aw_empty;
-  assign m_axi_awid = MEM_ID_W'(aw_head.id);
+  assign m_axi_awid = aw_id;
   assign m_axi_awaddr = {aw_head.line, OFFSET_W'(0)};
   assign m_axi_awlen = '0;
   assign m_axi_awsize = LineSize;
@@ -585,11 +490,54 @@ module idl_mem_port_chan
   assign m_axi_wstrb = w_head.strobe;
   assign m_axi_wlast = 1'b1;
 
+  // writes in flight per ID
+  // Memory answers the writes of one ID in the order of their addresses, so a B belongs to the
+  // oldest write of its ID. A B and an AW of one ID may meet in a cycle.
+  logic [CountW-1:0] b_id_left;
+
+  assign wr_done = b_valid_q;
+  assign aw_slot = IdW'(aw_id);
+  assign b_slot = IdW'(b_id_q);
+  assign wr_done_idx = id_head[b_slot];
+  assign b_id_left = id_count[b_slot] - CountW'(b_valid_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < WRITE_IDS; i++) begin
+        id_count[i] <= '0;
+      end
+    end else begin
+      if (b_valid_q) begin
+        id_count[b_slot] <= id_count[b_slot] - 1'b1;
+      end
+      if (aw_fire) begin
+        if (b_valid_q && (b_slot == aw_slot)) begin
+          id_count[aw_slot] <= id_count[aw_slot];
+        end else begin
+          id_count[aw_slot] <= id_count[aw_slot] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_valid_q) begin
+      id_head[b_slot] <= id_next[id_head[b_slot]];
+    end
+    if (aw_fire) begin
+      if (((b_valid_q && (b_slot == aw_slot)) ? b_id_left : id_count[aw_slot]) == '0) begin
+        id_head[aw_slot] <= aw_head.idx;
+      end else begin
+        id_next[id_tail[aw_slot]] <= aw_head.idx;
+      end
+      id_tail[aw_slot] <= aw_head.idx;
+    end
+  end
+
   // write response
   // B and R are registered on input, so the tracker frees from registers and no path runs from
   // the downstream ports into the allocation decision.
   assign m_axi_bready = running;
-  assign b_free = b_valid_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -601,7 +549,7 @@ module idl_mem_port_chan
 
   always_ff @(posedge clk) begin
     if (m_axi_bvalid && m_axi_bready) begin
-      b_id_q   <= track_idx_t'(m_axi_bid);
+      b_id_q   <= m_axi_bid;
       b_resp_q <= m_axi_bresp;
     end
   end
@@ -631,15 +579,15 @@ module idl_mem_port_chan
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      r_free <= 1'b0;
+      rd_done <= 1'b0;
     end else begin
-      r_free <= r_take;
+      rd_done <= r_take;
     end
   end
 
   always_ff @(posedge clk) begin
     if (r_take) begin
-      r_free_idx <= r_head.id;
+      rd_done_idx <= r_head.id;
     end
   end
 
@@ -656,8 +604,8 @@ module idl_mem_port_chan
   always_ff @(posedge clk) begin
     if (r_take) begin
       fill_line  <= r_line;
-      fill_slice <= r_slice;
-      fill_rsp   <= '{mshr: r_mshr, error: (r_head.resp != RESP_OKAY), data: r_head.data};
+      fill_slice <= rd_slice[r_head.id];
+      fill_rsp   <= '{mshr: rd_mshr[r_head.id], error: (r_head.resp != RESP_OKAY), data: r_head.data};
     end
   end
 
@@ -668,15 +616,15 @@ module idl_mem_port_chan
       write_error <= 1'b0;
       read_error  <= 1'b0;
     end else begin
-      write_error <= b_free && (b_resp_q != RESP_OKAY);
+      write_error <= wr_done && (b_resp_q != RESP_OKAY);
       read_error  <= fill_take && fill_rsp.error;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (b_free) begin
-      write_error_line  <= b_line;
-      write_error_slice <= b_slice;
+    if (wr_done) begin
+      write_error_line  <= wr_done_line;
+      write_error_slice <= wr_slice[wr_done_idx];
     end
     if (fill_take) begin
       read_error_line  <= fill_line;

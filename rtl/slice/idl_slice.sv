@@ -12,7 +12,8 @@ module idl_slice
     idl_line_req_if.dst      line_req,
     idl_line_rsp_if.slice_src line_rsp,
     idl_retire_if.src        retire_report,
-    idl_mem_req_if.src       mem_req      [NUM_MEM_PORTS],
+    idl_mem_req_if.src       mem_rd       [NUM_MEM_PORTS],
+    idl_mem_req_if.src       mem_wr       [NUM_MEM_PORTS],
     idl_mem_rsp_if.dst       mem_rsp,
     idl_cfg_if.dst           cfg,
     idl_event_if.src         events,
@@ -71,7 +72,6 @@ module idl_slice
   idl_slice_rsp_if mshr_rsp ();
   idl_mem_req_if mshr_mem[NUM_MEM_PORTS] ();
   idl_mem_req_if wbb_mem[NUM_MEM_PORTS] ();
-  idl_mem_req_if mux_mem[NUM_MEM_PORTS] ();
   idl_mem_rsp_if fill_rsp ();
   idl_line_rsp_if rsp_out ();
   idl_retire_if retire_out ();
@@ -380,18 +380,13 @@ module idl_slice
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar p = 0; p < NUM_MEM_PORTS; p++) begin : g_mem_port
-    idl_slice_memmux u_memmux (
-        .clk  (gated_clk),
-        .rst_n(slice_rst_n),
-        .fetch(mshr_mem[p]),
-        .write(wbb_mem[p]),
-        .out  (mux_mem[p])
-    );
-
-    assign mem_req[p].valid = alive && mux_mem[p].valid;
-    assign mem_req_valid[p] = mem_req[p].valid;
-    assign mem_req[p].req   = mux_mem[p].req;
-    assign mux_mem[p].ready = alive && mem_req[p].ready;
+    assign mem_rd[p].valid = alive && mshr_mem[p].valid;
+    assign mem_rd[p].req = mshr_mem[p].req;
+    assign mshr_mem[p].ready = alive && mem_rd[p].ready;
+    assign mem_wr[p].valid = alive && wbb_mem[p].valid;
+    assign mem_wr[p].req = wbb_mem[p].req;
+    assign wbb_mem[p].ready = alive && mem_wr[p].ready;
+    assign mem_req_valid[p] = mem_rd[p].valid || mem_wr[p].valid;
   end
 
   // idle for the power sequencer

@@ -18,15 +18,19 @@ module tb_mem_port;
     int port;
     int mshr;
     logic poison;
+    logic drain;
     line_mask_t strobe;
     line_data_t data;
     line_data_t expect_data;
+    logic issued;
+    logic done;
+    longint done_cycle;
   } record_t;
 
   // downstream transaction in a memory model
   typedef struct {
     int record;
-    logic is_read;
+    int id;
     logic data_in;
     longint due;
     logic error;
@@ -36,21 +40,27 @@ module tb_mem_port;
   logic clk;
   logic rst_n;
 
-  // interfaces
-  idl_mem_req_if req_if[NumQueues] ();
+  // interfaces, reads at queues 0 to NumQueues - 1 and writes after them
+  localparam int NumDrivers = 2 * NumQueues;
+
+  idl_mem_req_if rd_if[NumQueues] ();
+  idl_mem_req_if wr_if[NumQueues] ();
   idl_mem_rsp_if rsp_if[NumSlices] ();
   idl_cfg_if cfg_if ();
 
-  logic [NumQueues-1:0] drv_valid;
-  mem_req_t drv_req[NumQueues];
-  logic [NumQueues-1:0] drv_ready;
+  logic [NumDrivers-1:0] drv_valid;
+  mem_req_t drv_req[NumDrivers];
+  logic [NumDrivers-1:0] drv_ready;
   logic [NumSlices-1:0] fill_valid;
   mem_rsp_t fill_rsp[NumSlices];
 
   for (genvar q = 0; q < NumQueues; q++) begin : g_req
-    assign req_if[q].valid = drv_valid[q];
-    assign req_if[q].req = drv_req[q];
-    assign drv_ready[q] = req_if[q].ready;
+    assign rd_if[q].valid = drv_valid[q];
+    assign rd_if[q].req = drv_req[q];
+    assign drv_ready[q] = rd_if[q].ready;
+    assign wr_if[q].valid = drv_valid[NumQueues+q];
+    assign wr_if[q].req = drv_req[NumQueues+q];
+    assign drv_ready[NumQueues+q] = wr_if[q].ready;
   end
 
   for (genvar s = 0; s < NumSlices; s++) begin : g_rsp
@@ -60,6 +70,7 @@ module tb_mem_port;
 
   logic drain_share_enable;
   logic [3:0] drain_share;
+  logic [7:0] drain_reserve;
   logic [MAX_SLICES-1:0] slice_draining;
 
   for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_mask
@@ -69,6 +80,7 @@ module tb_mem_port;
   assign cfg_if.rsv_enable = '0;
   assign cfg_if.drain_share_enable = drain_share_enable;
   assign cfg_if.drain_share = drain_share;
+  assign cfg_if.drain_reserve = drain_reserve;
   assign cfg_if.slice_draining = slice_draining;
 
   // downstream ports
@@ -120,7 +132,8 @@ module tb_mem_port;
   ) u_dut (
       .clk            (clk),
       .rst_n          (rst_n),
-      .req_in         (req_if),
+      .rd_in          (rd_if),
+      .wr_in          (wr_if),
       .rsp_out        (rsp_if),
       .cfg            (cfg_if),
       .m_axi_awvalid  (awvalid),
@@ -185,16 +198,16 @@ module tb_mem_port;
 
   int mshr_record[NumSlices][MshrCount];
   logic mshr_busy[NumSlices][MshrCount];
-  logic mshr_answered[NumSlices][MshrCount];
-  logic mshr_error[NumSlices][MshrCount];
 
-  txn_t txns[NumPorts][int];
-  int aw_waiting[NumPorts][$];
-  logic line_busy[NumPorts][line_addr_t];
-  int rsp_txn_r[NumPorts];
-  int rsp_txn_b[NumPorts];
+  // memory model: reads by ID, writes in AW order
+  txn_t reads_out[NumPorts][int];
+  txn_t writes_out[NumPorts][$];
+  int w_waiting[NumPorts];
+  int rsp_read[NumPorts];
   int ar_sent[line_addr_t];
   int aw_sent[line_addr_t];
+  longint last_b[line_addr_t];
+  longint last_r[line_addr_t];
 
   // traffic knobs
   int gen_rate;
@@ -205,8 +218,12 @@ module tb_mem_port;
   int write_error_permille;
   logic traffic_on;
 
-  // write data and read address stalls: held by a directed case, or random runs of stalled cycles
+  // stalls: held by a directed case, or random runs of stalled cycles
   logic [NumPorts-1:0] w_hold;
+  logic [NumPorts-1:0] b_hold;
+  logic [NumPorts-1:0] r_hold;
+  line_addr_t b_hold_line[NumPorts];
+  logic [NumPorts-1:0] b_hold_one;
   int w_stall_permille;
   int w_stall_left[NumPorts];
   int w_stalls;
@@ -218,15 +235,15 @@ module tb_mem_port;
   int issued;
   int fills;
   int write_acks;
+  int same_id_overlaps;
   int injected_write_errors;
   int logged_write_errors;
   int injected_read_errors;
-  int passes;
-  int last_issued[NumSlices][NumPorts];
   int drain_grants[NumPorts];
   int total_grants[NumPorts];
+  int normal_writes_open[NumPorts];
+  int drain_writes_open[NumPorts];
   longint last_progress;
-  logic [MEM_ID_W-1:0] pending_rid[NumPorts];
 
   // expected error report: a write error three cycles after its B handshake (B is registered on
   // input), a read error one cycle after its fill reaches the slice
@@ -240,7 +257,14 @@ module tb_mem_port;
   line_addr_t expect_rline[ReadReportDelay+1];
   int expect_rslice[ReadReportDelay+1];
   int expect_rport[ReadReportDelay+1];
-  int mshr_port[NumSlices][MSHR_ENTRIES];
+  // Reads of one line between the same writes are alike, and the port may send them in any order,
+  // so data is matched to fills per line: a line's responses all cross one port, in order.
+  typedef struct {
+    logic error;
+    int port;
+  } answer_t;
+
+  answer_t answers[line_addr_t][$];
 
   function automatic line_data_t initial_line(line_addr_t line);
     line_data_t data;
@@ -269,6 +293,15 @@ module tb_mem_port;
     return data;
   endfunction
 
+  // the write ID of a line, written out from the specification
+  function automatic int expected_awid(line_addr_t line);
+    logic [ADDR_W-1:0] addr;
+    logic [7:0] id;
+    addr = {line, 6'b0};
+    id = addr[15:8] ^ addr[23:16] ^ addr[31:24] ^ addr[39:32] ^ addr[47:40];
+    return int'(id);
+  endfunction
+
   function automatic void fail(string what);
     errors++;
     $error("cycle %0d: %s", cycle, what);
@@ -281,7 +314,6 @@ module tb_mem_port;
     end
   endfunction
 
-  // line number pick of port p
   function automatic line_addr_t fixed_line(int p, int unsigned pick);
     line_addr_t line;
     line = '0;
@@ -291,56 +323,52 @@ module tb_mem_port;
     return line;
   endfunction
 
-  // a line that maps to port p, from a pool of pool_size lines per port
   function automatic line_addr_t pick_line(int p, int pool_size);
     return fixed_line(p, $urandom_range(pool_size - 1));
   endfunction
 
-  // a request issued ahead of an older one of its slice and port
-  function automatic void note_issue(int idx);
-    int s;
-    int p;
-    s = records[idx].slice;
-    p = records[idx].port;
-    if (idx < last_issued[s][p]) begin
-      passes++;
-    end else begin
-      last_issued[s][p] = idx;
-    end
+  function automatic int read_queue(int s, int p);
+    return s * NumPorts + p;
+  endfunction
+
+  function automatic int write_queue(int s, int p);
+    return NumQueues + s * NumPorts + p;
   endfunction
 
   function automatic int free_mshr(int s);
-    int first;
     int start;
     start = $urandom_range(MshrCount - 1);
-    first = -1;
     for (int k = 0; k < MshrCount; k++) begin
       if (!mshr_busy[s][(start+k)%MshrCount]) begin
         return (start + k) % MshrCount;
       end
     end
-    return first;
+    return -1;
   endfunction
 
-  // new request for queue q of slice s and port p
-  function automatic void make_request(int q, int s, int p, line_addr_t line, logic is_write);
+  // new request of slice s for port p on its read or write queue; returns the queue
+  function automatic int make_request(int s, int p, line_addr_t line, logic is_write,
+                                      line_mask_t strobe = '1, logic random_strobe = 1'b1);
     mem_req_t req;
     int mshr;
+    int q;
     req = '0;
     req.line = line;
     if (is_write) begin
+      q = write_queue(s, p);
       req.op = MREQ_WRITE;
       req.data = random_line();
-      req.strobe = ($urandom_range(3) == 0) ? line_mask_t'({$urandom, $urandom}) : '1;
+      req.strobe = !random_strobe ? strobe :
+          (($urandom_range(3) == 0) ? line_mask_t'({$urandom, $urandom}) : '1);
       req.poison = ($urandom_range(15) == 0);
       req.mshr = mshr_idx_t'($urandom);
     end else begin
+      q = read_queue(s, p);
       mshr = free_mshr(s);
       if (mshr < 0) begin
-        return;
+        return -1;
       end
       mshr_busy[s][mshr] = 1'b1;
-      mshr_answered[s][mshr] = 1'b0;
       mshr_record[s][mshr] = -1;
       req.op = MREQ_READ;
       req.mshr = mshr_idx_t'(mshr);
@@ -349,27 +377,26 @@ module tb_mem_port;
     end
     drv_req[q]   <= req;
     drv_valid[q] <= 1'b1;
+    return q;
   endfunction
 
   function automatic void reset_model();
     records.delete();
     line_order.delete();
+    answers.delete();
     ref_image = mem_image;
     for (int s = 0; s < NumSlices; s++) begin
       for (int m = 0; m < MshrCount; m++) begin
         mshr_busy[s][m] = 1'b0;
-        mshr_answered[s][m] = 1'b0;
       end
     end
     for (int p = 0; p < NumPorts; p++) begin
-      txns[p].delete();
-      aw_waiting[p].delete();
-      line_busy[p].delete();
-      rsp_txn_r[p] = -1;
-      rsp_txn_b[p] = -1;
-      for (int s = 0; s < NumSlices; s++) begin
-        last_issued[s][p] = -1;
-      end
+      reads_out[p].delete();
+      writes_out[p].delete();
+      w_waiting[p] = 0;
+      rsp_read[p] = -1;
+      normal_writes_open[p] = 0;
+      drain_writes_open[p] = 0;
     end
     foreach (expect_werr[k]) begin
       expect_werr[k] = 1'b0;
@@ -380,7 +407,6 @@ module tb_mem_port;
   endfunction
 
   // one process: sample the handshakes of this edge, then drive the next cycle
-
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (!rst_n) begin
@@ -400,25 +426,39 @@ module tb_mem_port;
     end
   end
 
-  // accepted slice requests, lower slice first within a port
+  // Accepted requests in the order the port takes them: a write accepted in the cycle of a read
+  // of its line is the older one.
   task automatic sample_requests();
-    for (int q = 0; q < NumQueues; q++) begin
+    for (int k = 0; k < NumDrivers; k++) begin
+      int q;
+      q = (k + NumQueues) % NumDrivers;
       if (drv_valid[q] && drv_ready[q]) begin
         record_t rec;
         int idx;
+        int local_q;
+        local_q = q % NumQueues;
         rec.op = drv_req[q].op;
+        check((q >= NumQueues) == (rec.op == MREQ_WRITE), "request on the queue of the other kind");
         rec.line = drv_req[q].line;
-        rec.slice = q / NumPorts;
-        rec.port = q % NumPorts;
+        rec.slice = local_q / NumPorts;
+        rec.port = local_q % NumPorts;
         rec.mshr = int'(drv_req[q].mshr);
         rec.poison = drv_req[q].poison;
+        rec.drain = slice_draining[rec.slice] && drain_share_enable;
         rec.strobe = drv_req[q].strobe;
         rec.data = drv_req[q].data;
+        rec.issued = 1'b0;
+        rec.done = 1'b0;
         if (!ref_image.exists(rec.line)) begin
           ref_image[rec.line] = initial_line(rec.line);
         end
         if (rec.op == MREQ_WRITE) begin
           ref_image[rec.line] = merge(ref_image[rec.line], rec.data, rec.strobe);
+          if (rec.drain) begin
+            drain_writes_open[rec.port]++;
+          end else begin
+            normal_writes_open[rec.port]++;
+          end
         end
         rec.expect_data = ref_image[rec.line];
         idx = records.size();
@@ -433,7 +473,55 @@ module tb_mem_port;
     end
   endtask
 
-  // downstream handshakes against the order of acceptance per line
+  function automatic void prune(line_addr_t line);
+    while (line_order[line].size() > 0 && records[line_order[line][0]].done) begin
+      void'(line_order[line].pop_front());
+    end
+  endfunction
+
+  // Same-line rules against the order of acceptance: a read goes only after every older write of
+  // its line has its B, a write only after every older read of its line has its data and every
+  // older write of its line has gone.
+  function automatic int issue_read(int p, line_addr_t line);
+    for (int k = 0; k < line_order[line].size(); k++) begin
+      int idx;
+      idx = line_order[line][k];
+      if (records[idx].op == MREQ_READ && !records[idx].issued) begin
+        for (int j = 0; j < k; j++) begin
+          int older;
+          older = line_order[line][j];
+          check(records[older].op == MREQ_READ || records[older].done, $sformatf(
+                "AR line %h before the B of an older write", line));
+        end
+        check(records[idx].port == p, "AR on the wrong port");
+        records[idx].issued = 1'b1;
+        return idx;
+      end
+    end
+    fail($sformatf("AR line %h was never requested", line));
+    return -1;
+  endfunction
+
+  function automatic int issue_write(int p, line_addr_t line);
+    for (int k = 0; k < line_order[line].size(); k++) begin
+      int idx;
+      idx = line_order[line][k];
+      if (records[idx].op == MREQ_WRITE && !records[idx].issued) begin
+        for (int j = 0; j < k; j++) begin
+          int older;
+          older = line_order[line][j];
+          check(records[older].op == MREQ_WRITE ? records[older].issued : records[older].done,
+                $sformatf("AW line %h before the data of an older read", line));
+        end
+        check(records[idx].port == p, "AW on the wrong port");
+        records[idx].issued = 1'b1;
+        return idx;
+      end
+    end
+    fail($sformatf("AW line %h was never requested", line));
+    return -1;
+  endfunction
+
   task automatic sample_downstream();
     logic werr_any;
     for (int k = 0; k < WriteReportDelay; k++) begin
@@ -445,117 +533,92 @@ module tb_mem_port;
     werr_any = 1'b0;
 
     for (int p = 0; p < NumPorts; p++) begin
-      // read address
+      // write address first: an AW and an AR of one line in one cycle would break a rule either way
+      if (awvalid[p] && awready[p]) begin
+        line_addr_t line;
+        int idx;
+        line = awaddr[p][ADDR_W-1:OFFSET_W];
+        check(
+            awaddr[p][OFFSET_W-1:0] == '0 && awlen[p] == '0 && awsize[p] == 3'd6 &&
+                  awburst[p] == BURST_INCR && awcache[p] == 4'b0011 && awprot[p] == '0,
+            "AW attributes");
+        check(mem_port_of(line) == mem_port_idx_t'(p), $sformatf("AW line %h on port %0d", line, p));
+        check(int'(awid[p]) == expected_awid(line), $sformatf("AWID of line %h", line));
+        idx = issue_write(p, line);
+        if (idx >= 0) begin
+          txn_t txn;
+          check(awuser[p] == records[idx].poison, "AWUSER poison");
+          for (int k = 0; k < writes_out[p].size(); k++) begin
+            if (writes_out[p][k].id == int'(awid[p])) begin
+              same_id_overlaps++;
+              break;
+            end
+          end
+          txn.record = idx;
+          txn.id = int'(awid[p]);
+          txn.data_in = 1'b0;
+          txn.due = 0;
+          txn.error = ($urandom_range(999) < write_error_permille);
+          txn.data = '0;
+          writes_out[p].push_back(txn);
+          aw_sent[line] = aw_sent.exists(line) ? aw_sent[line] + 1 : 1;
+          issued++;
+          total_grants[p]++;
+          if (records[idx].drain) begin
+            drain_grants[p]++;
+          end
+        end
+      end
+
       if (arvalid[p] && arready[p]) begin
         line_addr_t line;
         int id;
+        int idx;
         line = araddr[p][ADDR_W-1:OFFSET_W];
         id   = int'(arid[p]);
         check(
             araddr[p][OFFSET_W-1:0] == '0 && arlen[p] == '0 && arsize[p] == 3'd6 &&
                   arburst[p] == BURST_INCR && arcache[p] == 4'b0011 && arprot[p] == '0,
             "AR attributes");
-        check(mem_port_of(line) == mem_port_idx_t'(p), $sformatf("AR line %h on port %0d", line, p
-              ));
-        check(!txns[p].exists(id), $sformatf("AR id %0d already in flight on port %0d", id, p));
-        check(!line_busy[p].exists(line), $sformatf("AR line %h overtakes an older access", line));
-        if (!line_order.exists(line) || line_order[line].size() == 0) begin
-          fail($sformatf("AR line %h was never requested", line));
-        end else begin
-          int   idx;
+        check(mem_port_of(line) == mem_port_idx_t'(p), $sformatf("AR line %h on port %0d", line, p));
+        check(!reads_out[p].exists(id), $sformatf("AR id %0d already in flight on port %0d", id, p));
+        idx = issue_read(p, line);
+        if (idx >= 0) begin
           txn_t txn;
-          idx = line_order[line][0];
-          check(records[idx].op == MREQ_READ && records[idx].port == p, $sformatf(
-                "AR line %h out of order (front is op %0d from slice %0d)",
-                line,
-                records[idx].op,
-                records[idx].slice
-                ));
-          void'(line_order[line].pop_front());
           if (!mem_image.exists(line)) begin
             mem_image[line] = initial_line(line);
           end
           txn.record = idx;
-          txn.is_read = 1'b1;
+          txn.id = id;
           txn.data_in = 1'b1;
           txn.due = cycle + longint'($urandom_range(MaxLatency, MinLatency));
           txn.error = ($urandom_range(999) < read_error_permille);
           txn.data = mem_image[line];
-          txns[p][id] = txn;
-          line_busy[p][line] = 1'b1;
+          reads_out[p][id] = txn;
           ar_sent[line] = ar_sent.exists(line) ? ar_sent[line] + 1 : 1;
-          note_issue(idx);
           issued++;
-          total_grants[p]++;
         end
-        check(txns[p].size() <= MEM_TRACKERS, "more than 256 transactions in flight");
-      end
-
-      // write address
-      if (awvalid[p] && awready[p]) begin
-        line_addr_t line;
-        int id;
-        line = awaddr[p][ADDR_W-1:OFFSET_W];
-        id   = int'(awid[p]);
-        check(
-            awaddr[p][OFFSET_W-1:0] == '0 && awlen[p] == '0 && awsize[p] == 3'd6 &&
-                  awburst[p] == BURST_INCR && awcache[p] == 4'b0011 && awprot[p] == '0,
-            "AW attributes");
-        check(mem_port_of(line) == mem_port_idx_t'(p), $sformatf("AW line %h on port %0d", line, p
-              ));
-        check(!txns[p].exists(id), $sformatf("AW id %0d already in flight on port %0d", id, p));
-        check(!line_busy[p].exists(line), $sformatf("AW line %h overtakes an older access", line));
-        if (!line_order.exists(line) || line_order[line].size() == 0) begin
-          fail($sformatf("AW line %h was never requested", line));
-        end else begin
-          int   idx;
-          txn_t txn;
-          idx = line_order[line][0];
-          check(records[idx].op == MREQ_WRITE && records[idx].port == p, $sformatf(
-                "AW line %h out of order (front is op %0d from slice %0d)",
-                line,
-                records[idx].op,
-                records[idx].slice
-                ));
-          check(awuser[p] == records[idx].poison, "AWUSER poison");
-          void'(line_order[line].pop_front());
-          txn.record = idx;
-          txn.is_read = 1'b0;
-          txn.data_in = 1'b0;
-          txn.due = 0;
-          txn.error = ($urandom_range(999) < write_error_permille);
-          txn.data = '0;
-          txns[p][id] = txn;
-          aw_waiting[p].push_back(id);
-          line_busy[p][line] = 1'b1;
-          aw_sent[line] = aw_sent.exists(line) ? aw_sent[line] + 1 : 1;
-          note_issue(idx);
-          issued++;
-          total_grants[p]++;
-          if (slice_draining[records[idx].slice] && drain_share_enable) begin
-            drain_grants[p]++;
-          end
-        end
-        check(txns[p].size() <= MEM_TRACKERS, "more than 256 transactions in flight");
+        check(reads_out[p].size() <= MEM_TRACKERS, "more than 256 reads in flight");
       end
 
       // write data, in AW order and never ahead of its AW
       if (wvalid[p] && wready[p]) begin
-        if (aw_waiting[p].size() == 0) begin
+        if (w_waiting[p] >= writes_out[p].size()) begin
           fail($sformatf("W before its AW on port %0d", p));
         end else begin
-          int id;
           int idx;
-          id  = aw_waiting[p].pop_front();
-          idx = txns[p][id].record;
+          int k;
+          k = w_waiting[p];
+          idx = writes_out[p][k].record;
           check(wdata[p] == records[idx].data && wstrb[p] == records[idx].strobe && wlast[p],
                 $sformatf("W data of line %h", records[idx].line));
           if (!mem_image.exists(records[idx].line)) begin
             mem_image[records[idx].line] = initial_line(records[idx].line);
           end
           mem_image[records[idx].line] = merge(mem_image[records[idx].line], wdata[p], wstrb[p]);
-          txns[p][id].data_in = 1'b1;
-          txns[p][id].due = cycle + longint'($urandom_range(MaxLatency, MinLatency));
+          writes_out[p][k].data_in = 1'b1;
+          writes_out[p][k].due = cycle + longint'($urandom_range(MaxLatency, MinLatency));
+          w_waiting[p]++;
         end
       end
 
@@ -564,16 +627,22 @@ module tb_mem_port;
         int id;
         int idx;
         id  = int'(rid[p]);
-        idx = txns[p][id].record;
-        line_busy[p].delete(records[idx].line);
-        mshr_answered[records[idx].slice][records[idx].mshr] = 1'b1;
-        mshr_error[records[idx].slice][records[idx].mshr] = txns[p][id].error;
-        mshr_port[records[idx].slice][records[idx].mshr] = p;
-        if (txns[p][id].error) begin
+        idx = reads_out[p][id].record;
+        records[idx].done = 1'b1;
+        records[idx].done_cycle = cycle;
+        last_r[records[idx].line] = cycle;
+        prune(records[idx].line);
+        begin
+          answer_t answer;
+          answer.error = reads_out[p][id].error;
+          answer.port = p;
+          answers[records[idx].line].push_back(answer);
+        end
+        if (reads_out[p][id].error) begin
           injected_read_errors++;
         end
-        txns[p].delete(id);
-        rsp_txn_r[p]  = -1;
+        reads_out[p].delete(id);
+        rsp_read[p] = -1;
         last_progress = cycle;
       end
     end
@@ -581,12 +650,26 @@ module tb_mem_port;
     // write responses, lowest port logged first
     for (int p = 0; p < NumPorts; p++) begin
       if (bvalid[p] && bready[p]) begin
-        int id;
+        int k;
         int idx;
-        id  = int'(bid[p]);
-        idx = txns[p][id].record;
-        line_busy[p].delete(records[idx].line);
-        if (txns[p][id].error) begin
+        k = -1;
+        for (int j = 0; j < writes_out[p].size(); j++) begin
+          if (writes_out[p][j].id == int'(bid[p])) begin
+            k = j;
+            break;
+          end
+        end
+        idx = writes_out[p][k].record;
+        records[idx].done = 1'b1;
+        records[idx].done_cycle = cycle;
+        last_b[records[idx].line] = cycle;
+        prune(records[idx].line);
+        if (records[idx].drain) begin
+          drain_writes_open[p]--;
+        end else begin
+          normal_writes_open[p]--;
+        end
+        if (writes_out[p][k].error) begin
           injected_write_errors++;
           if (!werr_any) begin
             expect_wline[WriteReportDelay]  = records[idx].line;
@@ -595,8 +678,8 @@ module tb_mem_port;
           end
           werr_any = 1'b1;
         end
-        txns[p].delete(id);
-        rsp_txn_b[p] = -1;
+        writes_out[p].delete(k);
+        w_waiting[p]--;
         write_acks++;
         last_progress = cycle;
       end
@@ -638,22 +721,26 @@ module tb_mem_port;
       if (fill_valid[s]) begin
         int m;
         m = int'(fill_rsp[s].mshr);
-        if (!mshr_busy[s][m] || !mshr_answered[s][m]) begin
+        if (!mshr_busy[s][m] || mshr_record[s][m] < 0 ||
+            !answers.exists(records[mshr_record[s][m]].line) ||
+            answers[records[mshr_record[s][m]].line].size() == 0) begin
           fail($sformatf("fill to slice %0d mshr %0d that waits for nothing", s, m));
         end else begin
           int idx;
+          answer_t answer;
           idx = mshr_record[s][m];
-          check(fill_rsp[s].error == mshr_error[s][m], $sformatf(
+          answer = answers[records[idx].line].pop_front();
+          check(fill_rsp[s].error == answer.error, $sformatf(
                 "fill error flag slice %0d mshr %0d", s, m));
           // of read errors leaving together, the lowest port is logged
-          if (mshr_error[s][m] && (!expect_rerr[ReadReportDelay] ||
-                                   mshr_port[s][m] < expect_rport[ReadReportDelay])) begin
+          if (answer.error && (!expect_rerr[ReadReportDelay] ||
+                               answer.port < expect_rport[ReadReportDelay])) begin
             expect_rerr[ReadReportDelay]   = 1'b1;
             expect_rline[ReadReportDelay]  = records[idx].line;
             expect_rslice[ReadReportDelay] = s;
-            expect_rport[ReadReportDelay]  = mshr_port[s][m];
+            expect_rport[ReadReportDelay]  = answer.port;
           end
-          if (!mshr_error[s][m]) begin
+          if (!answer.error) begin
             check(fill_rsp[s].data == records[idx].expect_data, $sformatf(
                   "fill data slice %0d mshr %0d line %h", s, m, records[idx].line));
           end
@@ -667,22 +754,26 @@ module tb_mem_port;
 
   // slice request generators; a request is held until taken
   task automatic drive_slices();
-    for (int q = 0; q < NumQueues; q++) begin
+    for (int q = 0; q < NumDrivers; q++) begin
       int s;
       int p;
-      s = q / NumPorts;
+      logic is_write;
+      is_write = (q >= NumQueues);
+      s = (q % NumQueues) / NumPorts;
       p = q % NumPorts;
       if (drv_valid[q] && drv_ready[q]) begin
         drv_valid[q] <= 1'b0;
       end
-      if ((!drv_valid[q] || drv_ready[q]) && traffic_on && ($urandom_range(99) < gen_rate)) begin
-        make_request(q, s, p, pick_line(p, line_pool), slice_draining[s] || ($urandom_range(99
-                     ) < write_percent));
+      if ((!drv_valid[q] || drv_ready[q]) && traffic_on &&
+          ($urandom_range(99) < (is_write ? write_percent : 100 - write_percent) * gen_rate / 50) &&
+          (is_write || !slice_draining[s])) begin
+        void'(make_request(s, p, pick_line(p, line_pool), is_write));
       end
     end
   endtask
 
-  // memory models: random ready, random latency, responses in any order
+  // memory models: random ready, random latency, reads answered in any order, writes in order
+  // per ID
   task automatic drive_memories();
     for (int p = 0; p < NumPorts; p++) begin
       if (w_stall_left[p] > 0) begin
@@ -700,48 +791,56 @@ module tb_mem_port;
       awready[p] <= ($urandom_range(99) < ready_percent);
       wready[p]  <= !w_hold[p] && (w_stall_left[p] == 0) && ($urandom_range(99) < ready_percent);
 
-      // read data: hold until taken, else pick a due read at random
       if (rvalid[p] && rready[p]) begin
         rvalid[p] <= 1'b0;
       end
-      if (!rvalid[p] || rready[p]) begin
+      if ((!rvalid[p] || rready[p]) && !r_hold[p]) begin
         int due_ids[$];
-        foreach (txns[p][id]) begin
-          if (txns[p][id].is_read && txns[p][id].due <= cycle && id != rsp_txn_r[p]) begin
-            due_ids.push_back(id);
-          end
+        int id;
+        if (reads_out[p].first(id)) begin
+          do begin
+            if (reads_out[p][id].due <= cycle && id != rsp_read[p]) begin
+              due_ids.push_back(id);
+            end
+          end while (reads_out[p].next(id));
         end
         if (due_ids.size() > 0 && $urandom_range(99) < ready_percent) begin
-          int id;
           id = due_ids[$urandom_range(due_ids.size()-1)];
           rvalid[p] <= 1'b1;
           rid[p] <= MEM_ID_W'(id);
-          rdata[p] <= txns[p][id].data;
-          rresp[p] <= txns[p][id].error ? RESP_SLVERR : RESP_OKAY;
+          rdata[p] <= reads_out[p][id].data;
+          rresp[p] <= reads_out[p][id].error ? RESP_SLVERR : RESP_OKAY;
           rlast[p] <= 1'b1;
-          rsp_txn_r[p] = id;
+          rsp_read[p] = id;
         end
       end
 
-      // write responses
+      // a B goes for the oldest write of its ID only
       if (bvalid[p] && bready[p]) begin
         bvalid[p] <= 1'b0;
       end
-      if (!bvalid[p] || bready[p]) begin
-        int due_ids[$];
-        foreach (txns[p][id]) begin
-          if (!txns[p][id].is_read && txns[p][id].data_in && txns[p][id].due <= cycle &&
-              id != rsp_txn_b[p]) begin
-            due_ids.push_back(id);
+      if ((!bvalid[p] || bready[p]) && !b_hold[p]) begin
+        int due[$];
+        int seen[int];
+        for (int k = 0; k < writes_out[p].size(); k++) begin
+          int id;
+          id = writes_out[p][k].id;
+          if (!seen.exists(id)) begin
+            seen[id] = 1;
+            if (writes_out[p][k].data_in && writes_out[p][k].due <= cycle &&
+                !(bvalid[p] && !bready[p]) &&
+                !(b_hold_one[p] && records[writes_out[p][k].record].line == b_hold_line[p]) &&
+                !(bvalid[p] && int'(bid[p]) == id)) begin
+              due.push_back(k);
+            end
           end
         end
-        if (due_ids.size() > 0 && $urandom_range(99) < ready_percent) begin
-          int id;
-          id = due_ids[$urandom_range(due_ids.size()-1)];
+        if (due.size() > 0 && $urandom_range(99) < ready_percent) begin
+          int k;
+          k = due[$urandom_range(due.size()-1)];
           bvalid[p] <= 1'b1;
-          bid[p] <= MEM_ID_W'(id);
-          bresp[p] <= txns[p][id].error ? RESP_SLVERR : RESP_OKAY;
-          rsp_txn_b[p] = id;
+          bid[p] <= MEM_ID_W'(writes_out[p][k].id);
+          bresp[p] <= writes_out[p][k].error ? RESP_SLVERR : RESP_OKAY;
         end
       end
     end
@@ -756,7 +855,7 @@ module tb_mem_port;
       busy |= (line_order[line].size() != 0);
     end
     for (int p = 0; p < NumPorts; p++) begin
-      busy |= (txns[p].size() != 0);
+      busy |= (reads_out[p].size() != 0) || (writes_out[p].size() != 0);
     end
     for (int s = 0; s < NumSlices; s++) begin
       for (int m = 0; m < MshrCount; m++) begin
@@ -800,20 +899,6 @@ module tb_mem_port;
     traffic_on = 1'b0;
   endtask
 
-  // every slice sends one access to one line on one port in the same cycle
-  task automatic same_line_burst(int p);
-    line_addr_t line;
-    line = pick_line(p, 1);
-    @(negedge clk);
-    for (int s = 0; s < NumSlices; s++) begin
-      int q;
-      q = s * NumPorts + p;
-      if (!drv_valid[q]) begin
-        make_request(q, s, p, line, (s % 2) == 0);
-      end
-    end
-  endtask
-
   task automatic wait_taken(int q);
     longint start;
     start = cycle;
@@ -824,124 +909,148 @@ module tb_mem_port;
     check(!drv_valid[q], $sformatf("request of queue %0d not taken in 1,000 cycles", q));
   endtask
 
-  // The holder sends a read of the busy line. Slice 1 then queues a write of that line, which
-  // waits for the read's response, a read of another line, which must go down while the write
-  // still waits, and a read of the busy line, which must follow the write. The holder is slice 0
-  // or slice 1 itself.
-  task automatic pass_waiting_head(int p, int holder);
-    line_addr_t busy_line;
-    line_addr_t other_line;
-    line_addr_t line;
-    int q_first;
-    int q_second;
-    logic passed;
-    logic write_seen;
-    logic reread_seen;
-    longint start;
-    busy_line = fixed_line(p, 1000 + 2 * holder);
-    other_line = fixed_line(p, 1001 + 2 * holder);
-    q_first = holder * NumPorts + p;
-    q_second = NumPorts + p;
-    passed = 1'b0;
-    write_seen = 1'b0;
-    reread_seen = 1'b0;
-
+  task automatic send(int s, int p, line_addr_t line, logic is_write,
+                      line_mask_t strobe = '1);
+    int q;
     @(negedge clk);
-    make_request(q_first, holder, p, busy_line, 1'b0);
-    start = cycle;
-    while (!line_busy[p].exists(busy_line) && (cycle - start < 1000)) begin
-      @(negedge clk);
-    end
-    check(line_busy[p].exists(busy_line), "pass: first read of the busy line was not sent");
-    make_request(q_second, 1, p, busy_line, 1'b1);
-    wait_taken(q_second);
-    make_request(q_second, 1, p, other_line, 1'b0);
-    wait_taken(q_second);
-    make_request(q_second, 1, p, busy_line, 1'b0);
-
-    start = cycle;
-    while (!(passed && write_seen && reread_seen) && (cycle - start < 5000)) begin
-      @(negedge clk);
-      if (arvalid[p] && arready[p]) begin
-        line = araddr[p][ADDR_W-1:OFFSET_W];
-        if (line == other_line) begin
-          check(line_busy[p].exists(busy_line) && !write_seen,
-                "pass: the other line went down only after the wait ended");
-          passed = 1'b1;
-        end
-        if (line == busy_line) begin
-          check(write_seen, "pass: the second read of the busy line passed the waiting write");
-          reread_seen = 1'b1;
-        end
-      end
-      if (awvalid[p] && awready[p] && (awaddr[p][ADDR_W-1:OFFSET_W] == busy_line)) begin
-        check(passed, "pass: the write went down before the other line");
-        write_seen = 1'b1;
-      end
-    end
-    check(passed && write_seen && reread_seen, "pass: not every request of the case was sent");
+    q = make_request(s, p, line, is_write, strobe, 1'b0);
+    check(q >= 0, "directed request without a free miss entry");
+    wait_taken(q);
   endtask
 
-  // write of one line with a given strobe
-  function automatic void make_write(int q, line_addr_t line, line_mask_t strobe);
-    mem_req_t req;
-    req = '0;
-    req.op = MREQ_WRITE;
-    req.line = line;
-    req.data = random_line();
-    req.strobe = strobe;
-    req.mshr = mshr_idx_t'($urandom);
-    drv_req[q] <= req;
-    drv_valid[q] <= 1'b1;
-  endfunction
+  task automatic wait_cycles(int n);
+    repeat (n) @(negedge clk);
+  endtask
 
-  // Two write-backs of one line from one slice while the write channel is stalled: the
-  // first has its AW taken and its data held. A read of another line and a read of the
-  // written line follow. The other line goes down during the stall, the second write
-  // only after the first one's response, and the read of the line after both.
+  // every slice sends one access to one line on one port in the same cycle
+  task automatic same_line_burst(int p);
+    line_addr_t line;
+    line = pick_line(p, 1);
+    @(negedge clk);
+    for (int s = 0; s < NumSlices; s++) begin
+      void'(make_request(s, p, line, (s % 2) == 0));
+    end
+  endtask
+
+  // A read of a line behind a write whose B is held waits for it, while the same slice's read and
+  // write of other lines and another slice's read go down.
+  task automatic read_after_write(int p);
+    line_addr_t line;
+    line_addr_t other;
+    line_addr_t third;
+    line_addr_t fourth;
+    line = fixed_line(p, 3000);
+    other = fixed_line(p, 3001);
+    third = fixed_line(p, 3002);
+    fourth = fixed_line(p, 3003);
+    b_hold_line[p] = line;
+    b_hold_one[p] = 1'b1;
+    send(2, p, line, 1'b1);
+    send(3, p, line, 1'b0);
+    send(3, p, other, 1'b0);
+    send(3, p, third, 1'b1);
+    send(4, p, fourth, 1'b0);
+    wait_cycles(400);
+    check(aw_sent.exists(line) && !ar_sent.exists(line), "read after write: the read did not wait");
+    check(ar_sent.exists(other) && aw_sent.exists(third) && ar_sent.exists(fourth),
+          "read after write: a request to another line waited behind the read");
+    b_hold_one[p] = 1'b0;
+    wait_idle("read after write");
+    check(ar_sent.exists(line) && last_b[line] < last_r[line], "read after write: order");
+  endtask
+
+  // A write behind a read whose data is held waits for it, while a write of another line from the
+  // same slice goes down.
+  task automatic write_after_read(int p);
+    line_addr_t line;
+    line_addr_t other;
+    line = fixed_line(p, 3100);
+    other = fixed_line(p, 3101);
+    r_hold[p] = 1'b1;
+    send(2, p, line, 1'b0);
+    send(5, p, line, 1'b1);
+    send(5, p, other, 1'b1);
+    wait_cycles(400);
+    check(ar_sent.exists(line) && !aw_sent.exists(line), "write after read: the write did not wait");
+    check(aw_sent.exists(other), "write after read: a write of another line waited");
+    r_hold[p] = 1'b0;
+    wait_idle("write after read");
+    check(aw_sent.exists(line), "write after read: the write was not sent");
+  endtask
+
+  // Writes of one line go down at once on one ID while the first one's B is held.
+  task automatic write_after_write(int p);
+    line_addr_t line;
+    int overlaps_before;
+    line = fixed_line(p, 3200);
+    overlaps_before = same_id_overlaps;
+    b_hold_line[p] = line;
+    b_hold_one[p] = 1'b1;
+    send(6, p, line, 1'b1);
+    send(7, p, line, 1'b1);
+    send(6, p, line, 1'b1, 64'h0000_0000_00FF_0000);
+    wait_cycles(400);
+    check(aw_sent.exists(line) && aw_sent[line] == 3, "write after write: not all writes went down");
+    check(same_id_overlaps >= overlaps_before + 2, "write after write: the writes did not overlap");
+    b_hold_one[p] = 1'b0;
+    wait_idle("write after write");
+  endtask
+
+  // Two write-backs of one line from one slice while the write channel is stalled, the second
+  // partial, then a read of another line and a read of the written line. Both writes reach
+  // memory in order, the read of the line follows their B and returns the merged line.
   task automatic stalled_write_pair(int p);
     line_addr_t busy_line;
     line_addr_t other_line;
     line_mask_t partial;
-    int q;
-    longint start;
     busy_line = fixed_line(p, 2000);
     other_line = fixed_line(p, 2001);
-    q = 3 * NumPorts + p;
     partial = '0;
     partial[23:16] = '1;
-    ar_sent.delete();
-    aw_sent.delete();
 
-    @(negedge clk);
     w_hold[p] = 1'b1;
-    make_write(q, busy_line, '1);
-    wait_taken(q);
-    make_write(q, busy_line, partial);
-    wait_taken(q);
-    make_request(q, 3, p, other_line, 1'b0);
-    wait_taken(q);
-    make_request(q, 3, p, busy_line, 1'b0);
-    wait_taken(q);
-
-    // stalled: one AW of the line and no data, while the other line goes down
-    repeat (400) @(negedge clk);
-    check(aw_sent.exists(busy_line) && aw_sent[busy_line] == 1,
-          "stalled pair: not exactly one AW of the line during the stall");
+    send(3, p, busy_line, 1'b1);
+    send(3, p, busy_line, 1'b1, partial);
+    send(3, p, other_line, 1'b0);
+    send(3, p, busy_line, 1'b0);
+    wait_cycles(400);
     check(ar_sent.exists(other_line), "stalled pair: the other line waited for the write channel");
     check(!ar_sent.exists(busy_line), "stalled pair: the read of the line went down in the stall");
-    check(line_busy[p].exists(busy_line) && aw_waiting[p].size() == 1,
-          "stalled pair: the first write's data was not held");
-
-    // Released, the second write and then the read follow in line order, which the
-    // downstream checks hold against acceptance order.
+    check(aw_sent.exists(busy_line), "stalled pair: no write of the line went down");
     w_hold[p] = 1'b0;
-    start = cycle;
-    while (!ar_sent.exists(busy_line) && (cycle - start < 5000)) begin
-      @(negedge clk);
-    end
+    wait_idle("stalled pair");
     check(ar_sent.exists(busy_line) && aw_sent[busy_line] == 2,
           "stalled pair: the second write or the read of the line was not sent");
+  endtask
+
+  // With every B of a port held, other slices' writes fill the trackers up to the reservation,
+  // and the draining slice's writes still find trackers.
+  task automatic drain_reservation(int p, int reserve);
+    int pick;
+    drain_reserve = 8'(reserve);
+    slice_draining = 16'h0020;
+    b_hold[p] = 1'b1;
+    wait_cycles(4);
+    pick = 0;
+    for (int round = 0; round < 80; round++) begin
+      @(negedge clk);
+      for (int s = 0; s < NumSlices; s++) begin
+        if (!drv_valid[write_queue(s, p)] && (s != 5 || round % 4 == 0)) begin
+          void'(make_request(s, p, fixed_line(p, 5000 + pick), 1'b1));
+          pick++;
+        end
+      end
+      wait_cycles(4);
+    end
+    wait_cycles(200);
+    $display("drain reserve %0d: normal writes open %0d, draining writes open %0d", reserve,
+             normal_writes_open[p], drain_writes_open[p]);
+    check(normal_writes_open[p] == MEM_TRACKERS - (reserve > 192 ? 192 : reserve),
+          "drain reserve: other slices did not stop at the reservation");
+    check(drain_writes_open[p] >= 10, "drain reserve: the draining slice found no tracker");
+    b_hold[p] = 1'b0;
+    wait_idle("drain reserve");
+    slice_draining = '0;
   endtask
 
   // stall watchdog and cycle limit
@@ -950,7 +1059,8 @@ module tb_mem_port;
       $error("cycle limit reached");
       $finish;
     end
-    if (rst_n && !idle() && (cycle - last_progress > StallLimit)) begin
+    if (rst_n && !idle() && (b_hold == '0) && (r_hold == '0) && (b_hold_one == '0) &&
+        (w_hold == '0) && (cycle - last_progress > StallLimit)) begin
       $error("no progress for %0d cycles", StallLimit);
       $finish;
     end
@@ -966,17 +1076,21 @@ module tb_mem_port;
     issued = 0;
     fills = 0;
     write_acks = 0;
+    same_id_overlaps = 0;
     injected_write_errors = 0;
     logged_write_errors = 0;
     injected_read_errors = 0;
-    passes = 0;
     w_hold = '0;
+    b_hold = '0;
+    r_hold = '0;
+    b_hold_one = '0;
     w_stall_permille = 0;
     w_stalls = 0;
     ar_stall_permille = 0;
     for (int p = 0; p < NumPorts; p++) begin
       w_stall_left[p]  = 0;
       ar_stall_left[p] = 0;
+      b_hold_line[p] = '0;
     end
     last_progress = 0;
     traffic_on = 1'b0;
@@ -987,9 +1101,10 @@ module tb_mem_port;
     read_error_permille = 30;
     write_error_permille = 30;
     drain_share_enable = 1'b1;
-    drain_share = 4'd4;
+    drain_share = 4'd3;
+    drain_reserve = 8'd96;
     slice_draining = '0;
-    for (int q = 0; q < NumQueues; q++) begin
+    for (int q = 0; q < NumDrivers; q++) begin
       drv_req[q] = '0;
     end
     drv_valid = '0;
@@ -1016,69 +1131,47 @@ module tb_mem_port;
     wait_idle("same line");
     $display("same line: accepted %0d issued %0d fills %0d", accepted, issued, fills);
 
-    // a request passes a waiting one of its slice to another line
+    // directed same-line rules, each with requests to other lines passing the waiting one
+    read_error_permille = 0;
+    write_error_permille = 0;
     for (int p = 0; p < NumPorts; p++) begin
-      for (int holder = 0; holder < 2; holder++) begin
-        int passes_before;
-        passes_before = passes;
-        pass_waiting_head(p, holder);
-        check(passes > passes_before, "pass: no request went ahead of an older one of its slice");
-      end
-    end
-    wait_idle("pass");
-    $display("pass: accepted %0d issued %0d passes %0d", accepted, issued, passes);
-
-    // two write-backs of a line behind a stalled write channel
-    for (int p = 0; p < NumPorts; p++) begin
+      read_after_write(p);
+      write_after_read(p);
+      write_after_write(p);
       stalled_write_pair(p);
     end
-    wait_idle("stalled pair");
-    $display("stalled pair: accepted %0d issued %0d", accepted, issued);
+    $display("directed: accepted %0d issued %0d same-ID overlaps %0d", accepted, issued,
+             same_id_overlaps);
+
+    // drain reservation, the default and one above the cap
+    drain_reservation(1, 96);
+    drain_reservation(2, 250);
+    read_error_permille = 30;
+    write_error_permille = 30;
 
     // random traffic on a small line pool, frequent collisions
     run_traffic(4000);
     wait_idle("collisions");
-    $display("collisions: accepted %0d issued %0d fills %0d", accepted, issued, fills);
-
-    // a few lines per port at a high rate, so most slices queue behind a busy line
-    begin
-      int passes_before;
-      passes_before = passes;
-      gen_rate = 70;
-      line_pool = 6;
-      run_traffic(4000);
-      wait_idle("slice collisions");
-      $display("slice collisions: accepted %0d issued %0d passes %0d", accepted, issued,
-               passes - passes_before);
-      check(passes > passes_before, "slice collisions: no request passed a waiting one");
-      gen_rate = 30;
-      line_pool = 16;
-    end
+    $display("collisions: accepted %0d issued %0d fills %0d overlaps %0d", accepted, issued, fills,
+             same_id_overlaps);
 
     // same-line collisions with runs of stalled write data and read addresses
-    begin
-      int passes_before;
-      passes_before = passes;
-      gen_rate = 60;
-      line_pool = 4;
-      write_percent = 60;
-      w_stall_permille = 20;
-      ar_stall_permille = 20;
-      run_traffic(6000);
-      w_stall_permille = 0;
-      ar_stall_permille = 0;
-      wait_idle("write stalls");
-      $display("write stalls: accepted %0d issued %0d passes %0d stalls %0d", accepted, issued,
-               passes - passes_before, w_stalls);
-      check(passes > passes_before, "write stalls: no request passed a waiting one");
-      check(w_stalls > 10, "write stalls: too few stalls");
-      gen_rate = 30;
-      line_pool = 16;
-      write_percent = 50;
-    end
+    gen_rate = 60;
+    line_pool = 4;
+    write_percent = 60;
+    w_stall_permille = 20;
+    ar_stall_permille = 20;
+    run_traffic(6000);
+    w_stall_permille = 0;
+    ar_stall_permille = 0;
+    wait_idle("write stalls");
+    $display("write stalls: accepted %0d issued %0d stalls %0d", accepted, issued, w_stalls);
+    check(w_stalls > 10, "write stalls: too few stalls");
+    gen_rate = 30;
+    line_pool = 16;
+    write_percent = 50;
 
-    // heavy traffic over many lines, slice 5 draining, with runs of stalled read addresses that
-    // fill the output queues
+    // heavy traffic over many lines, slice 5 draining, with runs of stalled read addresses
     gen_rate = 90;
     line_pool = 1 << 20;
     ready_percent = 90;
@@ -1095,8 +1188,9 @@ module tb_mem_port;
       drain_total += drain_grants[p];
       grant_total += total_grants[p];
     end
-    $display("drain share: %0d of %0d grants to the draining slice", drain_total, grant_total);
-    check(drain_total * 5 >= grant_total, "draining slice got less than one grant in five");
+    $display("drain share: %0d of %0d write grants to the draining slice", drain_total, grant_total);
+    check(drain_total * 3 >= grant_total - 3 * NumPorts,
+          "draining slice got less than one write grant in three");
     slice_draining = '0;
     ar_stall_permille = 0;
     wait_idle("heavy");

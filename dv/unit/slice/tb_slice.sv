@@ -15,7 +15,8 @@ module tb_slice;
   idl_line_req_if line_req ();
   idl_line_rsp_if line_rsp ();
   idl_retire_if retire ();
-  idl_mem_req_if mem_req[NUM_MEM_PORTS] ();
+  idl_mem_req_if mem_rd[NUM_MEM_PORTS] ();
+  idl_mem_req_if mem_wr[NUM_MEM_PORTS] ();
   idl_mem_rsp_if mem_rsp ();
   idl_cfg_if cfg ();
   idl_event_if events ();
@@ -37,7 +38,8 @@ module tb_slice;
       .line_req     (line_req.dst),
       .line_rsp     (line_rsp.slice_src),
       .retire_report(retire.src),
-      .mem_req      (mem_req),
+      .mem_rd       (mem_rd),
+      .mem_wr       (mem_wr),
       .mem_rsp      (mem_rsp.dst),
       .cfg          (cfg.dst),
       .events       (events.src),
@@ -143,9 +145,11 @@ module tb_slice;
   mem_req_t mem_reqs[NUM_MEM_PORTS];
 
   for (genvar p = 0; p < NUM_MEM_PORTS; p++) begin : g_mem
-    assign mem_valid[p] = mem_req[p].valid;
-    assign mem_reqs[p] = mem_req[p].req;
-    assign mem_req[p].ready = mem_ready[p];
+    // the bench's memory takes one request per port and cycle, a write first
+    assign mem_valid[p] = mem_rd[p].valid || mem_wr[p].valid;
+    assign mem_reqs[p] = mem_wr[p].valid ? mem_wr[p].req : mem_rd[p].req;
+    assign mem_wr[p].ready = mem_ready[p] && mem_wr[p].valid;
+    assign mem_rd[p].ready = mem_ready[p] && !mem_wr[p].valid;
   end
 
   // requests and their expected answers

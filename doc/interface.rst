@@ -48,6 +48,11 @@ The borders that this rule changed, and the cycles they add, are these.
    * - memory port to registers, error reports
      - the registers take the reports from a register
      - error log and interrupt one cycle later
+   * - slice to memory port, reads and writes
+     - the port grants from the requests it registered in the previous cycle and answers with ready from
+       a register, then registers the request it takes before it looks for the line in its trackers
+     - a request is taken two cycles after it is offered at the earliest, and a slice has at most one
+       request of each kind taken by a port every two cycles
    * - registers to the reconfiguration controller, remap period
      - the capped ``REMAP_PERIOD`` leaves the registers from a register
      - a write takes effect from the first period that starts two cycles or more after the write

@@ -371,7 +371,7 @@ Environment of the proofs
 * In the bucket map job, which has no crossbar, a routed increment never names a HELD bucket and a hold
   queue sends only after its bucket has flipped. These are the crossbar's and hold queue's own properties,
   checked in the other two jobs.
-* In the memory port job, one channel (``idl_mem_port_chan``) runs with two slices and four read and four
+* In the memory port job, one channel (``idl_mem_port_chan``) runs with two slices and two read and two
   write trackers. A slice holds a request until it is taken, and its line is one of four, which keeps the
   solver within its time. Lines 0 and 1 share a write ID and so do the other two, so the traces mix one
   line's writes with another's on one ID. Memory answers only an ID that is outstanding, a read with its
@@ -508,10 +508,13 @@ Run times were measured one or two jobs at a time on the shared eight-core machi
      - cover, smtbmc with yices, up to 16 cycles
      - reached at cycle 9, 162 to 203 s
    * - ``mem_chan.sby``, task ``bmc``
-     - ``idl_mem_port_chan`` with two slices
-     - every property of ``idl_mem_order_prop``
-     - bounded, abc bmc3, 13 cycles from reset
-     - no failure in 13 cycles, 281 s
+     - ``idl_mem_port_chan`` with two slices and two trackers of each kind
+     - every property of ``idl_mem_order_prop`` and ``idl_mem_port_track_chk``, and the harness's
+       ``reads_not_made_up``, ``writes_not_made_up``, ``reads_kept``, ``writes_kept`` and
+       ``write_id_in_range``
+     - bounded, abc bmc3, 12 cycles from reset
+     - no failure in 12 cycles, 122 s (with four trackers of each kind, 11 cycles took 300 s of solver
+       time and 12 did not finish in 600 s)
    * - ``mem_chan.sby``, task ``cover``
      - as ``bmc``
      - ``line_reissued``: a write to a line is sent after an earlier request to that line was answered

@@ -2,7 +2,7 @@ module idl_mem_chan_formal
   import idl_pkg::*;
 #(
     parameter int unsigned NUM_SLICES = 2,
-    parameter int unsigned TRACKERS = 4,
+    parameter int unsigned TRACKERS = 2,
     parameter int unsigned LineBits = 2
 ) (
     input logic clk,
@@ -193,7 +193,7 @@ module idl_mem_chan_formal
     if (bvalid) begin
       assume (u_order_prop.b_known && data_due == '0);
     end
-    assume (reserve_level < 2'd3);
+    assume (reserve_level < 2'd2);
   end
 
   // a slice holds its request until it is taken

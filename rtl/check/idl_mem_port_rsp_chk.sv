@@ -34,13 +34,21 @@ module idl_mem_port_rsp_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         fill_take[p] |-> int'(slice) < int'(NUM_SLICES) && grant[slice[SliceW-1:0]][p]);
 
+    // The values of the cycle before are kept in registers here, as below, because Verilator's
+    // $stable and $past in a generate loop of a bound checker compared against other cycles.
+    logic held_before;
+    slice_idx_t slice_before;
+    mem_rsp_t fill_before;
+
+    always_ff @(posedge clk) begin
+      held_before  <= rst_n && fill_valid[p] && !fill_take[p];
+      slice_before <= slice;
+      fill_before  <= held;
+    end
+
     fill_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-        fill_valid[p] && !fill_take[p] |=> fill_valid[p] && $stable(
-        slice
-    ) && $stable(
-        held
-    ));
+        held_before |-> fill_valid[p] && slice == slice_before && held == fill_before);
 
     // a held fill waits at most for the other ports of its slice, once each
     always_ff @(posedge clk) begin
@@ -72,14 +80,19 @@ module idl_mem_port_rsp_chk
         grant_valid[s] |-> fill_valid[idx] && fill_slice[idx] == slice_idx_t'(s));
 
     // one fill per slice per cycle, the one granted in the cycle before
+    logic ran_before;
+    logic granted_before;
+    mem_rsp_t grant_fill_before;
+
+    always_ff @(posedge clk) begin
+      ran_before <= rst_n;
+      granted_before <= grant_valid[s];
+      grant_fill_before <= granted_fill;
+    end
+
     rsp_follows_grant :
-    assert property (@(posedge clk) disable iff (!rst_n) $past(
-        rst_n
-    ) |-> rsp_valid[s] == $past(
-        grant_valid[s]
-    ) && (!rsp_valid[s] || out == $past(
-        granted_fill
-    )));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ran_before |-> rsp_valid[s] == granted_before && (!rsp_valid[s] || out == grant_fill_before));
   end
 
 endmodule

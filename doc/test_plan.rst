@@ -517,9 +517,11 @@ Run times were measured one or two jobs at a time on the shared eight-core machi
        time and 12 did not finish in 600 s)
    * - ``mem_chan.sby``, task ``cover``
      - as ``bmc``
-     - ``line_reissued``: a write to a line is sent after an earlier request to that line was answered
-     - cover, smtbmc with yices, up to 16 cycles
-     - reached at cycle 12, 82 s
+     - ``write_joins_write``: a write of a line is sent while an older write of it has no B;
+       ``read_passes_waiting_write``: a read is sent while a write of another line waits for its line
+     - cover, smtbmc with yices, up to 20 cycles
+     - not yet run to its end: a run under a loaded machine was stopped by the job's wall-clock limit
+       before the model was built
    * - ``mshr_index.sby``, task ``prove``
      - ``idl_mshr`` at 48 entries, with ``idl_atomic``
      - the three index properties
@@ -537,9 +539,10 @@ unbounded bucket map and hold queue proofs. An unbounded proof of ``flip_within_
 alone did not finish: with a bound of seven cycles, k-induction at depth 6 found an induction
 counterexample that flips on the eighth, which set the bound at eight, and with eight, PDR had not finished
 at a 400 s time-out. The tasks ``bmc_0`` and ``bmc_255`` watch buckets 0 and 255
-and are left out of the target. The memory port job is bounded as well. Its depth of 13 cycles covers two
-requests to one line one after the other, the second sent after the first was answered, as the cover trace
-shows.
+and are left out of the target. The memory port job is bounded as well. Its depth of 12 cycles covers a request
+taken, sent and answered, and a request of the same line taken behind it and waiting, but not yet the
+release of that request, which needs some 16 cycles; the release is shown by ``unit-mem_port`` and the
+top-level tests.
 
 Cover points
 ------------

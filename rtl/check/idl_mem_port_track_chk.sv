@@ -28,6 +28,8 @@ module idl_mem_port_track_chk
   // wide enough that no live entry is a wrap older than the newest
   localparam int unsigned SeqW = 32;
 
+  typedef logic [EntryW-1:0] entry_t;
+
   logic [SeqW-1:0] seq[Entries];
   logic [SeqW-1:0] next_seq;
 
@@ -48,35 +50,36 @@ module idl_mem_port_track_chk
     end
   end
 
-  function automatic logic older(input int unsigned first, input int unsigned second);
+  function automatic logic older(input entry_t first, input entry_t second);
     logic [SeqW-1:0] gap;
     gap = seq[second] - seq[first];
     return (gap != '0) && !gap[SeqW-1];
   endfunction
 
-  function automatic logic may_go(input int unsigned e);
+  function automatic logic may_go(input entry_t e);
     logic blocked;
     blocked = 1'b0;
     for (int unsigned f = 0; f < Entries; f++) begin
-      if (live[f] && (f / TRACKERS != e / TRACKERS) && line[f] == line[e] && older(f, e)) begin
+      if (live[f] && (entry_t'(f) >= entry_t'(TRACKERS)) != e[EntryW-1] && line[f] == line[e] &&
+          older(entry_t'(f), e)) begin
         blocked = 1'b1;
       end
     end
     return !blocked;
   endfunction
 
-  function automatic logic held_behind(input int unsigned e);
+  function automatic logic held_behind(input entry_t e);
     logic found;
     found = 1'b0;
     for (int unsigned f = TRACKERS; f < Entries; f++) begin
-      if (live[f] && !sent[f] && line[f] == line[e] && older(f, e)) begin
+      if (live[f] && !sent[f] && line[f] == line[e] && older(entry_t'(f), e)) begin
         found = 1'b1;
       end
     end
     return found;
   endfunction
 
-  function automatic int unsigned tails_of(input int unsigned e);
+  function automatic int unsigned tails_of(input entry_t e);
     int unsigned count;
     count = 0;
     for (int unsigned f = 0; f < Entries; f++) begin
@@ -116,10 +119,10 @@ module idl_mem_port_track_chk
 
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) begin
-      if (Every || e == {1'b0, rd_last_idx} || e == {1'b1, wr_last_idx}) begin
-        line_allows[e] = may_go(e);
-        older_write_unsent[e] = held_behind(e);
-        single_tail[e] = (tails_of(e) == 1);
+      if (Every || entry_t'(e) == {1'b0, rd_last_idx} || entry_t'(e) == {1'b1, wr_last_idx}) begin
+        line_allows[e] = may_go(entry_t'(e));
+        older_write_unsent[e] = held_behind(entry_t'(e));
+        single_tail[e] = (tails_of(entry_t'(e)) == 1);
       end else begin
         line_allows[e] = 1'b0;
         older_write_unsent[e] = 1'b0;

@@ -519,9 +519,8 @@ Run times were measured one or two jobs at a time on the shared eight-core machi
      - as ``bmc``
      - ``write_joins_write``: a write of a line is sent while an older write of it has no B;
        ``read_passes_waiting_write``: a read is sent while a write of another line waits for its line
-     - cover, smtbmc with yices, up to 20 cycles
-     - not yet run to its end: a run under a loaded machine was stopped by the job's wall-clock limit
-       before the model was built
+     - cover, smtbmc with yices, up to 16 cycles
+     - ``read_passes_waiting_write`` reached at cycle 9, ``write_joins_write`` at cycle 12, 27 s
    * - ``mshr_index.sby``, task ``prove``
      - ``idl_mshr`` at 48 entries, with ``idl_atomic``
      - the three index properties

@@ -6,7 +6,7 @@ cover
 bmc: mode bmc
 bmc: depth 12
 cover: mode cover
-cover: depth 20
+cover: depth 16
 timeout 600
 
 [engines]

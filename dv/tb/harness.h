@@ -182,9 +182,7 @@ class MemModel {
   // rules of the specification for the block's side
   bool distinct_arids = true;  // every outstanding read has an ARID of its own
   bool line_order = true;      // no read of a line before the B of its older writes, no write before the data of its older reads
-  // Writes carry the AWID of their line. Off by default because the memory port of this tree still gives each
-  // write a tracker ID, which the one-request-per-line rule it keeps makes safe; memport_awid_of_line holds it.
-  bool check_awid = false;
+  bool check_awid = true;      // every write carries the AWID of its line
   bool check_strobes = true;  // partial strobes only where the specification allows a write-through
   bool check_wdata = true;    // the data of each W beat is data the model knows for its write's line
   std::map<uint64_t, int> read_errors;   // line -> count of reads to answer with SLVERR

@@ -519,8 +519,9 @@ issues of the README.
        worst memory latency, 96 trackers per port by default, with one grant in three for the draining
        slice's write-backs (``DRAIN_RESERVE`` and ``DRAIN_SHARE`` in ``MEMPORT_CTRL``). The reservation
        caps the trackers that other slices' writes hold, whatever number the drain itself uses.
-     - top-level test ``drain_full_miss_background`` (a fully dirty reduced slice drained while the other
-       slices miss, memory at 300 cycles) and the reservation case of ``unit-mem_port``, in which other
+     - top-level tests ``drain_full_miss_background`` and ``dp1_drain_full_miss_max_latency`` (a fully
+       dirty reduced slice drained while the other slices miss, memory at 300 cycles), both known failures
+       with the separate read and write queues, and the reservation case of ``unit-mem_port``, in which other
        slices' writes stop at 160 trackers of a port whose B responses are held
    * - DP-2
      - W1 writes line X of a draining bucket and misses, and its write-through waits in the write-back
@@ -550,9 +551,9 @@ issues of the README.
        need about 60 miss entries of its 48.
      - medium
      - Lines stay valid until the invalidating walk (DP-5), so reads of a draining bucket hit through most of
-       the drain. A reopened miss entry serves later rounds from its fill buffer without a new fetch. The
-       plan also issues a line's write-throughs one after another on one AWID without waiting, which belongs
-       to the memory port and is not in the RTL yet.
+       the drain. The memory port issues a line's write-throughs one after
+       another on the line's AWID without waiting. A reopened miss entry should serve its later rounds from
+       its fill buffer without a new fetch, but in the RTL each round still fetches the line again.
      - top-level tests ``sr5_busy_line_drain``, ``drain_hot_line_atomics`` and ``hold_busy_bucket_return``
        (completion bound, known failures)
    * - DP-5

@@ -187,9 +187,57 @@ synth-two-slices`` the list is headed by the memory port's response to a slice (
 
 The borders changed the flip-flops of the request crossbar from 76,616 to 82,004, of the response crossbar
 from 140,568 to 149,176, of the bucket map from 7,812 to 7,912 and of the registers from 5,927 to 6,007 (``make
-synth-joined`` before and after). No array was moved behind the RAM wrappers in this round. The data array
-bank queues, the slice's read response slots, the replay table's requests and the memory port's request
-queues and tracker lines are still flip-flops.
+synth-joined`` before and after).
+
+Later changes were synthesized unit by unit, each unit alone with ``make synth-UNIT`` on its own RTL before
+and after the change, and not joined. The slice's read and MSHR response slots (16 and 8 lines of 530 bits)
+and the replay table's requests moved into RAMs behind an output stage that picks the next slot a cycle
+ahead. The ingress port takes the request crossbar's ready into a skid register instead of its grants. The
+response crossbar builds each port's grant one-hot, and the usage block registers its period end a cycle
+ahead, one copy per slice counter (in ``make synth-top`` the usage block's failing endpoints before
+buffering fell from 5,771, worst -401 ps, to 746, worst -192 ps). The slice was measured before the memory
+port change, which also altered its memory interface.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - flip-flops before and after
+     - cell area before and after (um2)
+     - macros before and after
+     - worst slack before and after (ps)
+     - make target
+   * - ``idl_slice``
+     - 78,616 and 61,605
+     - 46,829 and 39,120
+     - 248 and 287
+     - +4.0 and +1.0
+     - ``make synth-idl_slice``
+   * - ``idl_ingress``
+     - 17,472 and 18,132
+     - 9,858 and 10,251
+     - 8 and 8
+     - +10.0 and +1.5
+     - ``make synth-idl_ingress``
+   * - ``idl_xbar_rsp``
+     - 149,176 and 149,176
+     - 72,057 and 72,369
+     - 0 and 0
+     - +11.0 and +38.0
+     - ``make synth-idl_xbar_rsp``
+   * - top with the units as boxes
+     - 9,042 and 9,040
+     - 5,085 and 5,135
+     - 60 and 60
+     - -6.0 and +7.0
+     - ``make synth-top``
+
+Across 16 slices the response RAMs save some 272,000 flip-flops and add 624 ``fakeregfile_32x46`` macros.
+The response crossbar's queues are 1,060 bits each, below the RAM limit, and sharing a RAM between them
+would need up to 16 writes or 8 reads per cycle. The rewritten memory port keeps write data in a RAM between
+take and issue, but its line and run search arrays (some 26,000 flip-flops) and per-ID lists (some 8,400)
+need a parallel search. It was not synthesized: about 48,700 flip-flops per downstream port are counted
+from its declarations, against 40,405 by synthesis before. The data array bank queues are still flip-flops.
 
 Units alone
 ~~~~~~~~~~~

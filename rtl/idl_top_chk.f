@@ -12,6 +12,7 @@ rtl/check/idl_xbar_req_chk.sv
 rtl/check/idl_xbar_rsp_chk.sv
 rtl/check/idl_mem_port_chk.sv
 rtl/check/idl_mem_port_track_chk.sv
+rtl/check/idl_mem_port_issue_chk.sv
 rtl/check/idl_regs_chk.sv
 rtl/check/idl_mem_port_rsp_chk.sv
 rtl/check/idl_tag_pipe_chk.sv

@@ -279,6 +279,24 @@ module idl_wbb
   bucket_t [NUM_MEM_PORTS-1:0] out_bucket;
   logic [NUM_MEM_PORTS-1:0][RETIRE_COUNT_W-1:0] out_retire;
 
+  // Each port has two output slots, so the next entry is offered in the cycle after the port takes
+  // one. With a single slot the refill took three cycles on top of the port's two-cycle handshake.
+  localparam int unsigned OutDepth = 2;
+  localparam int unsigned OutCountW = $clog2(OutDepth + 1);
+
+  typedef struct packed {
+    mem_req_t req;
+    wbb_idx_t idx;
+    bucket_t bucket;
+    logic [RETIRE_COUNT_W-1:0] retire;
+  } out_entry_t;
+
+  out_entry_t out_push_data;
+  out_entry_t out_head[NUM_MEM_PORTS];
+  logic [NUM_MEM_PORTS-1:0] out_push;
+  logic [NUM_MEM_PORTS-1:0] out_empty;
+  logic [OutCountW-1:0] out_count[NUM_MEM_PORTS];
+
   for (genvar p = 0; p < NUM_MEM_PORTS; p++) begin : g_queue
     // one slot per entry, so a queue can never overflow
     /* verilator lint_off PINCONNECTEMPTY */
@@ -298,8 +316,8 @@ module idl_wbb
     );
     /* verilator lint_on PINCONNECTEMPTY */
 
-    assign head_request[p] = !queue_empty[p] && data_ready[queue_head[p]] && !out_valid[p] &&
-        !(capture_valid && capture_port == mem_port_idx_t'(p)) && !merge_fire &&
+    assign head_request[p] = !queue_empty[p] && data_ready[queue_head[p]] &&
+        ((out_count[p] + OutCountW'(out_push[p])) < OutCountW'(OutDepth)) && !merge_fire &&
         !read_blocked[queue_head[p]];
     assign queue_pop[p] = read_grant[p];
   end
@@ -331,36 +349,51 @@ module idl_wbb
     capture_idx  <= read_idx;
   end
 
-  for (genvar p = 0; p < NUM_MEM_PORTS; p++) begin : g_port
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        out_valid[p] <= 1'b0;
-      end else if (capture_valid && capture_port == mem_port_idx_t'(p)) begin
-        out_valid[p] <= 1'b1;
-      end else if (out_ready[p]) begin
-        out_valid[p] <= 1'b0;
-      end
+  // output slots
+  always_comb begin
+    out_push_data.req = '0;
+    out_push_data.req.op = MREQ_WRITE;
+    out_push_data.req.line = entry_line[capture_idx];
+    out_push_data.req.poison = entry_poison[capture_idx];
+    out_push_data.req.strobe = entry_overlay[capture_idx] ? '1 : alloc_rdata.strobe;
+    if (from_alloc[capture_idx]) begin
+      out_push_data.req.data = alloc_rdata.data;
+    end else if (entry_overlay[capture_idx]) begin
+      out_push_data.req.data = overlay_data;
+    end else begin
+      out_push_data.req.data = evict_rdata;
     end
+    out_push_data.idx = capture_idx;
+    out_push_data.bucket = entry_bucket[capture_idx];
+    out_push_data.retire = entry_retire[capture_idx];
+  end
 
-    always_ff @(posedge clk) begin
-      if (capture_valid && capture_port == mem_port_idx_t'(p)) begin
-        out_idx[p] <= capture_idx;
-        out_bucket[p] <= entry_bucket[capture_idx];
-        out_retire[p] <= entry_retire[capture_idx];
-        out_req[p].op <= MREQ_WRITE;
-        out_req[p].line <= entry_line[capture_idx];
-        out_req[p].mshr <= '0;
-        out_req[p].poison <= entry_poison[capture_idx];
-        out_req[p].strobe <= entry_overlay[capture_idx] ? '1 : alloc_rdata.strobe;
-        if (from_alloc[capture_idx]) begin
-          out_req[p].data <= alloc_rdata.data;
-        end else if (entry_overlay[capture_idx]) begin
-          out_req[p].data <= overlay_data;
-        end else begin
-          out_req[p].data <= evict_rdata;
-        end
-      end
-    end
+  for (genvar p = 0; p < NUM_MEM_PORTS; p++) begin : g_port
+    assign out_push[p] = capture_valid && (capture_port == mem_port_idx_t'(p));
+
+    // full is implied by the room check of the read request
+    /* verilator lint_off PINCONNECTEMPTY */
+    idl_fifo #(
+        .WIDTH($bits(out_entry_t)),
+        .DEPTH(OutDepth)
+    ) u_out (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .push     (out_push[p]),
+        .push_data(out_push_data),
+        .full     (),
+        .pop      (out_valid[p] && out_ready[p]),
+        .pop_data (out_head[p]),
+        .empty    (out_empty[p]),
+        .count    (out_count[p])
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    assign out_valid[p] = !out_empty[p];
+    assign out_req[p] = out_head[p].req;
+    assign out_idx[p] = out_head[p].idx;
+    assign out_bucket[p] = out_head[p].bucket;
+    assign out_retire[p] = out_head[p].retire;
 
     assign out_ready[p] = mem_req_if[p].ready;
     assign mem_req_if[p].valid = out_valid[p];

@@ -587,8 +587,10 @@ or the lines whose bucket is set in ``WALK_BUCKETS``. A range whose base is abov
 A reserve disable walk cleans and invalidates every
 reserve row of the slice and touches no normal way. Requests keep flowing during a walk, and a line written after
 its set was visited can be dirty again when the walk ends. A walk ends when its last slot has passed and the
-write-back buffer entries present then have been taken by the memory port, so at its end memory holds, for every
-covered line that was not written after its visit, the latest data. After a clean and invalidate every covered
+write-back buffer entries present then have been taken by the memory port. The port orders every later request
+to those lines behind these writes, so from the end of the walk a read of a covered line that was not written
+after its visit returns the latest data. Memory itself holds that data once the port has sent the writes and
+memory has answered them, which can be some hundreds of cycles after the walk ends. After a clean and invalidate every covered
 line that was not accessed after its visit misses.
 
 The walker presents one slot at a time, each at least STEAL cycles after the one before and once the result

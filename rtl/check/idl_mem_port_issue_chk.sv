@@ -73,8 +73,6 @@ module idl_mem_port_issue_chk
   logic [Entries-1:0] picked;
   logic [Entries-1:0] issued;
   line_addr_t line[Entries];
-  logic [SeqW-1:0] seq[Entries];
-  logic [SeqW-1:0] next_seq;
   logic [WaitW-1:0] waits[Entries];
   logic [WaitW-1:0] ahead[Entries];
   logic [PassW-1:0] passed[Entries];
@@ -113,7 +111,7 @@ module idl_mem_port_issue_chk
     return e >= TRACKERS;
   endfunction
 
-  function automatic logic allowed(input int unsigned e);
+  function automatic logic allowed(input entry_t e);
     return live[e] && !picked[e] && (waits[e] == '0) && (ahead[e] == '0);
   endfunction
 
@@ -151,14 +149,12 @@ module idl_mem_port_issue_chk
       live <= '0;
       picked <= '0;
       issued <= '0;
-      next_seq <= '0;
       next_aw_seq <= '0;
       rd_done_q <= 1'b0;
       wr_done_q <= 1'b0;
     end else begin
       rd_done_q <= rd_done;
       wr_done_q <= wr_done;
-      next_seq <= next_seq + SeqW'(wr_take) + SeqW'(rd_take);
       next_aw_seq <= next_aw_seq + SeqW'(aw_fire);
 
       // a response frees its entry and releases the younger entries of the other kind
@@ -180,7 +176,7 @@ module idl_mem_port_issue_chk
 
       // passes over a request that may go
       for (int unsigned f = 0; f < Entries; f++) begin
-        if (allowed(f) && (is_write(f) ? wr_room : rd_room) &&
+        if (allowed(entry_t'(f)) && (is_write(f) ? wr_room : rd_room) &&
             !(is_write(f) ? (wr_pick && entry_t'(f) == wr_pick_entry) :
                             (rd_pick && entry_t'(f) == rd_pick_entry)) &&
             (passed[f] != '1)) begin
@@ -208,7 +204,6 @@ module idl_mem_port_issue_chk
         picked[wr_entry] <= 1'b0;
         issued[wr_entry] <= 1'b0;
         line[wr_entry] <= wr_take_line;
-        seq[wr_entry] <= next_seq;
         waits[wr_entry] <= wr_take_waits;
         ahead[wr_entry] <= wr_take_ahead;
         passed[wr_entry] <= '0;
@@ -218,7 +213,6 @@ module idl_mem_port_issue_chk
         picked[rd_entry] <= 1'b0;
         issued[rd_entry] <= 1'b0;
         line[rd_entry] <= rd_take_line;
-        seq[rd_entry] <= next_seq + SeqW'(wr_take);
         waits[rd_entry] <= rd_take_waits;
         ahead[rd_entry] <= '0;
         passed[rd_entry] <= '0;
@@ -288,8 +282,8 @@ module idl_mem_port_issue_chk
 
   assign rd_take_free = !live[rd_entry];
   assign wr_take_free = !live[wr_entry];
-  assign rd_pick_legal = allowed(32'(rd_pick_entry));
-  assign wr_pick_legal = allowed(32'(wr_pick_entry));
+  assign rd_pick_legal = allowed(rd_pick_entry);
+  assign wr_pick_legal = allowed(wr_pick_entry);
   assign ar_once = live[{1'b0, ar_idx}] && picked[{1'b0, ar_idx}] && !issued[{1'b0, ar_idx}] &&
       (line[{1'b0, ar_idx}] == ar_line);
   assign aw_once = live[{1'b1, aw_idx}] && picked[{1'b1, aw_idx}] && !issued[{1'b1, aw_idx}] &&

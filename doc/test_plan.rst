@@ -167,7 +167,9 @@ on a port, a W beat ahead of its address, and a W beat
 that strobes a byte with a value the reference model never knew for that byte of its line (a beat taken under
 another write's address). The check that every write carries the AWID of its line is off by default and is
 applied by ``memport_awid_of_line``. Because writes take effect only when answered, a comparison of the
-downstream image first waits until memory has answered every write whose data it had taken. A write
+downstream image first waits until memory has answered every write whose data it had taken. A walk ends
+once the memory port has taken its write-backs, which the port may still hold, so the lines a walk wrote
+are counted, and the final image is compared, only after every memory model has been idle for 32 cycles. A write
 without every strobe is accepted only as a write-through that the specification names: of a bucket that a
 command drained (every bucket once the policy was enabled), of a line written by a partition whose allocation
 mask was empty at some time, or of a line whose fetch was answered with an error. It may strobe only bytes
@@ -284,7 +286,9 @@ again and travels with a move. The unit testbench of the data array uses the sam
      - eight ports keeping seven reads of one line outstanding each, in the second test with an AtomicLoad to
        each port's own word now and then, into the first 1,200 cycles of a power-down walk with memory
        answering in 300 cycles: completion bound on every transaction, read data and atomic results against
-       the reference model
+       the reference model, and the line in memory after the power-down. Requests held through the flip are
+       served by the bucket's new slice, which keeps an atomic's result dirty, so the atomics test cleans that
+       slice before it compares memory
    * - ``drain_write_update_hits``
      - during the cleaning walk of a move, a full-line write to a dirty line and a partial write to a clean
        line of the draining bucket, each followed by a read: every access hits in the old slice, reads return

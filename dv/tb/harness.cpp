@@ -1350,6 +1350,7 @@ void Sim::check_final_image(int port, bool readback) {
   }
   apb_write(IDL_REG_WALK_STATUS, 0xffffffff);
   apb_write(IDL_REG_IRQ_STATUS, IDL_IRQ_WALK_DONE);
+  settle_memory(*this, 20000);
   const std::vector<uint64_t> lines = model.touched_lines();
   const size_t checked = check_memory_latest(lines, start, "final image after clean walks");
   if (checked != lines.size()) fail("final image: %zu of %zu lines written during the check", lines.size() - checked, lines.size());
@@ -1399,6 +1400,21 @@ bool memory_quiet(const Sim& sim) {
     if (!m.idle()) return false;
   }
   return true;
+}
+
+// The memory port may still hold writes it took from the slices after memory has answered all it was
+// sent, so memory counts as settled only once it has stayed idle for longer than the port takes from a
+// pick to its write address.
+void settle_memory(Sim& sim, uint64_t limit) {
+  constexpr uint64_t kQuietCycles = 32;
+  uint64_t quiet = 0;
+  const uint64_t start = sim.now;
+  for (;;) {
+    quiet = memory_quiet(sim) ? quiet + 1 : 0;
+    if (quiet > kQuietCycles) return;
+    if (sim.now - start > limit) fail("memory not idle for %llu cycles within %llu cycles", (unsigned long long)kQuietCycles, (unsigned long long)limit);
+    sim.step();
+  }
 }
 
 void quiesce(Sim& sim, int tail) {

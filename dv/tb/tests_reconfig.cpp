@@ -1596,6 +1596,19 @@ void hot_line_drain(Sim& sim, int slice, uint64_t from, bool atomics_on, int ima
   check_after_power_down(sim, slice, service, "power-down under one hot line");
   quiesce(sim);
   if (reads < 500 || (atomics_on && atomics < 16)) fail("harness: only %d reads and %d atomics issued", reads, atomics);
+  // Requests held through the flip are served by the bucket's new slice, which installs the line and keeps
+  // an atomic's result dirty, so that slice is cleaned before memory is compared. Its copy was fetched after
+  // the drain, so a write-through that the drain lost still shows in memory.
+  if (atomics_on) {
+    const std::vector<BucketEntry> table = sim.read_bucket_table();
+    WalkSpec clean;
+    clean.op = IDL_WALK_OP_CLEAN;
+    clean.filter = IDL_WALK_FILTER_ALL;
+    clean.slice = table[bucket_of(x)].slice;
+    sim.start_walk(clean);
+    sim.wait_walk_done(clean.slice, kSequenceLimit);
+    quiesce(sim);
+  }
   const size_t checked = sim.check_memory_latest({x}, sim.now, "hot line after the drain");
   if (checked != 1) fail("harness: the hot line not checked");
   power_up_and_check(sim, slice, "power-up after the hot line");

@@ -63,7 +63,8 @@ void make_clean(Sim& sim, const std::vector<uint64_t>& lines) {
 }
 
 // lines written to memory at or after a cycle, with their counts
-std::map<uint64_t, int> memory_writes_since(const Sim& sim, uint64_t t) {
+std::map<uint64_t, int> memory_writes_since(Sim& sim, uint64_t t) {
+  settle_memory(sim, 20000);
   std::map<uint64_t, int> writes;
   for (const auto& mem : sim.mems) {
     for (size_t i = 0; i < mem.write_log.size(); i++) {

@@ -41,13 +41,16 @@ watchdog.
        ``sr2_mask_until_flip`` and ``sr3_hold_bound_in_crossbar`` at unit level
    * - ``unit-mem_port``
      - ``idl_mem_port``
-     - 16 slices by 4 ports of reads and writes with same-line collisions, 150 to 300 cycles of memory
-       latency, backpressure on every channel, out-of-order responses and injected errors, same-line order
-       downstream, trackers, drain share, error log, memory against the testbench's image after every
-       phase, a request sent ahead of an older one of its slice that waits on a tracker entry of its own
-       slice or another while a later request of that line stays behind it, two write-backs of one line
-       behind a write channel that holds the first one's data, and same-line traffic with runs of stalled
-       write data and read addresses
+     - 16 slices by 4 ports with reads and writes on queues of their own, same-line collisions, 150 to 300
+       cycles of memory latency, backpressure on every channel, reads answered in any order and writes in
+       order per AWID, injected errors, the same-line rules and the AWID of every write against the order
+       of acceptance, unique ARIDs, drain share, error log, memory against the testbench's image after
+       every phase, and directed cases: a read behind a write whose B is held while the same slice's read
+       and write and another slice's read of other lines go down, a write behind a read whose data is held
+       while a write of another line goes down, three writes of one line outstanding at once on one AWID,
+       two write-backs of one line (the second partial) and a read of it behind a write channel that holds
+       the first one's data, and the drain reservation at 96 and above its cap, with every B of the port
+       held
    * - ``unit-regs``
      - ``idl_regs``, ``idl_regs_status``
      - every register against a model of the specification: reset values, every writable bit under PSTRB,
@@ -166,7 +169,9 @@ on a port, a W beat ahead of its address, and a W beat
 that strobes a byte with a value the reference model never knew for that byte of its line (a beat taken under
 another write's address). The check that every write carries the AWID of its line is off by default and is
 applied by ``memport_awid_of_line``. Because writes take effect only when answered, a comparison of the
-downstream image first waits until memory has answered every write whose data it had taken. A write
+downstream image first waits until memory has answered every write whose data it had taken. A walk ends
+once the memory port has taken its write-backs, which the port may still hold, so the lines a walk wrote
+are counted, and the final image is compared, only after every memory model has been idle for 32 cycles. A write
 without every strobe is accepted only as a write-through that the specification names: of a bucket that a
 command drained (every bucket once the policy was enabled), of a line written by a partition whose allocation
 mask was empty at some time, or of a line whose fetch was answered with an error. It may strobe only bytes
@@ -283,7 +288,9 @@ again and travels with a move. The unit testbench of the data array uses the sam
      - eight ports keeping seven reads of one line outstanding each, in the second test with an AtomicLoad to
        each port's own word now and then, into the first 1,200 cycles of a power-down walk with memory
        answering in 300 cycles: completion bound on every transaction, read data and atomic results against
-       the reference model
+       the reference model, and the line in memory after the power-down. Requests held through the flip are
+       served by the bucket's new slice, which keeps an atomic's result dirty, so the atomics test cleans that
+       slice before it compares memory
    * - ``drain_write_update_hits``
      - during the cleaning walk of a move, a full-line write to a dirty line and a partial write to a clean
        line of the draining bucket, each followed by a read: every access hits in the old slice, reads return
@@ -480,11 +487,12 @@ Environment of the proofs
 * In the bucket map job, which has no crossbar, a routed increment never names a HELD bucket and a hold
   queue sends only after its bucket has flipped. These are the crossbar's and hold queue's own properties,
   checked in the other two jobs.
-* In the memory port job, one channel (``idl_mem_port_chan``) runs with two slices. A slice holds a request
-  until it is taken, and its line is one of four, which keeps the solver within its time. The channel
-  compares lines only for equality, so the traces still mix requests to one line with requests to others.
-  Memory answers only an ID that is outstanding, a read with its one beat, and a write only once every
-  write address sent has its data. Ready signals are free.
+* In the memory port job, one channel (``idl_mem_port_chan``) runs with two slices and two read and two
+  write trackers. A slice holds a request until it is taken, and its line is one of four, which keeps the
+  solver within its time. Lines 0 and 1 share a write ID and so do the other two, so the traces mix one
+  line's writes with another's on one ID. Memory answers only an ID that is outstanding, a read with its
+  one beat, and a write only as the oldest outstanding write of its ID and once every write address sent
+  has its data. Ready signals, the drain inputs and a reservation of up to two trackers are free.
 * In the MSHR job every input of the file is free, the pipe's reports included.
 
 RAMs are replaced in the MSHR job by ``formal/idl_ram_1r1w_cut.sv``, whose read data is free in every cycle,
@@ -547,21 +555,32 @@ drains to the new slice after the flip.
        request pushed before it has left, so nothing is lost, duplicated or reordered
    * - ``leaves_only_after_flip``, ``offers_head_after_flip``
      - a hold queue offers its head only after the flip, and within one cycle of it
-   * - ``read_waits_for_line``, ``write_waits_for_line``
-     - a read or write address is sent downstream only while no request to the same line is outstanding
-       (between its address and its response), so memory sees the requests to a line one at a time
-   * - ``read_id_free``, ``write_id_free``, ``one_request_per_line_and_id``
-     - every outstanding request has an ID of its own, and a read and a write sent in one cycle differ in
-       line and ID
+   * - ``read_waits_for_writes``, ``write_waits_for_reads``
+     - a read address is sent only while no write of its line is outstanding (between its address and its
+       B), and a write address only while no read of its line is outstanding (between its address and its
+       data); writes of one line may be outstanding together
+   * - ``write_id_of_line``
+     - every write address carries the XOR of the five bytes of address bits [47:8] as its ID, so the
+       writes of one line share an ID and memory keeps their order
+   * - ``read_id_free``, ``read_id_in_range``, ``write_response_known``, ``write_record_room``,
+       ``one_kind_per_line``
+     - every outstanding read has an ARID of its own, every B answers an outstanding write of its ID, at
+       most as many writes are outstanding as the port has trackers, and a read and a write sent in one
+       cycle differ in line
+   * - ``goes_exactly_when_line_allows``, ``write_after_older_writes``, ``one_tail_per_line``,
+       ``sent_after_go``
+     - in the tracker, an entry may go downstream exactly when no older live entry of its line is of the
+       other kind, so a request waits for its line and for nothing else (a waiting request holds back no
+       request to another line); a write is picked only after every older write of its line
+   * - ``reads_not_made_up``, ``writes_not_made_up``, ``reads_kept``, ``writes_kept``
+     - memory never sees more reads or writes of a line than the slices handed over, and the live tracker
+       entries equal the requests taken less those answered, so nothing is lost or duplicated
    * - ``final_index_in_range``, ``answer_index_in_range``, ``present_index_in_range``
      - a read of the MSHR file's storage names one of its 48 entries
 
-The memory port properties check the rules of Downstream AXI behaviour in the specification, under which a
-request to a line waits until the older request to that line has been answered, and are proven against the
-present memory port. The revised plan lets a write follow an older write of its line at once on the same
-AWID, which ``write_waits_for_line`` would refuse; that change is not in the RTL, and the property will
-need the same change when it is. The order in which requests of one line are taken from the slices is not
-checked against the order in which they are sent.
+The memory port properties check the rules of Downstream AXI behaviour in the specification as memory sees
+them (``idl_mem_order_prop``) and, in the tracker, against the order in which the requests were taken from
+the slices (``idl_mem_port_track_chk``, every entry in the proof and the newest entries in simulation).
 
 The bucket map job states ``counter_exact``, ``flip_with_nothing_in_flight`` and ``held_owns_queue`` of
 the bound checker ``idl_bucket_map_chk`` in the formal form, and that checker runs in every simulation. The
@@ -605,15 +624,19 @@ Run times were measured one or two jobs at a time on the shared eight-core machi
      - cover, smtbmc with yices, up to 16 cycles
      - reached at cycle 9, 162 to 203 s
    * - ``mem_chan.sby``, task ``bmc``
-     - ``idl_mem_port_chan`` with two slices
-     - every property of ``idl_mem_order_prop``
-     - bounded, abc bmc3, 13 cycles from reset
-     - no failure in 13 cycles, 281 s
+     - ``idl_mem_port_chan`` with two slices and two trackers of each kind
+     - every property of ``idl_mem_order_prop`` and ``idl_mem_port_track_chk``, and the harness's
+       ``reads_not_made_up``, ``writes_not_made_up``, ``reads_kept``, ``writes_kept`` and
+       ``write_id_in_range``
+     - bounded, abc bmc3, 12 cycles from reset
+     - no failure in 12 cycles, 122 s (with four trackers of each kind, 11 cycles took 300 s of solver
+       time and 12 did not finish in 600 s)
    * - ``mem_chan.sby``, task ``cover``
      - as ``bmc``
-     - ``line_reissued``: a write to a line is sent after an earlier request to that line was answered
+     - ``write_joins_write``: a write of a line is sent while an older write of it has no B;
+       ``read_passes_waiting_write``: a read is sent while a write of another line waits for its line
      - cover, smtbmc with yices, up to 16 cycles
-     - reached at cycle 12, 82 s
+     - ``read_passes_waiting_write`` reached at cycle 9, ``write_joins_write`` at cycle 12, 27 s
    * - ``mshr_index.sby``, task ``prove``
      - ``idl_mshr`` at 48 entries, with ``idl_atomic``
      - the three index properties
@@ -631,9 +654,10 @@ unbounded bucket map and hold queue proofs. An unbounded proof of ``flip_within_
 alone did not finish: with a bound of seven cycles, k-induction at depth 6 found an induction
 counterexample that flips on the eighth, which set the bound at eight, and with eight, PDR had not finished
 at a 400 s time-out. The tasks ``bmc_0`` and ``bmc_255`` watch buckets 0 and 255
-and are left out of the target. The memory port job is bounded as well. Its depth of 13 cycles covers two
-requests to one line one after the other, the second sent after the first was answered, as the cover trace
-shows.
+and are left out of the target. The memory port job is bounded as well. Its depth of 12 cycles covers a request
+taken, sent and answered, and a request of the same line taken behind it and waiting, but not yet the
+release of that request, which needs some 16 cycles; the release is shown by ``unit-mem_port`` and the
+top-level tests.
 
 Cover points
 ------------

@@ -743,7 +743,9 @@ IDL_TEST(dr3, 131, any) {
     sim.run(40);
     sim.apb_write(reg_part_mask(part), 0);
     sim.wait_until([&] { return x->done; }, 20000, "miss");
-    sim.wait_until([&] { for (auto& m : sim.mems) if (!m.idle()) return false; return true; }, 5000, "memory idle");
+    // the fill's write-through is sent some cycles after the fetch returns, and memory applies it when it
+    // answers it
+    settle_memory(sim, 5000);
     sim.run(100);
     for (auto& m : sim.mems) m.min_latency = 150;
     if (write) {

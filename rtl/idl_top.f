@@ -70,6 +70,7 @@ rtl/slice/idl_data_array_bank.sv
 rtl/slice/idl_data_array.sv
 rtl/slice/idl_atomic.sv
 rtl/reconfig/idl_qch_ctrl.sv
+rtl/reconfig/idl_reconfig_counter.sv
 rtl/reconfig/idl_reconfig_usage.sv
 rtl/reconfig/idl_reconfig_target.sv
 rtl/reconfig/idl_reconfig_cmd.sv

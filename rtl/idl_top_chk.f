@@ -29,6 +29,7 @@ rtl/check/idl_data_array_chk.sv
 rtl/check/idl_atomic_chk.sv
 rtl/check/idl_qch_ctrl_chk.sv
 rtl/check/idl_reconfig_chk.sv
+rtl/check/idl_reconfig_counter_chk.sv
 rtl/check/idl_reconfig_usage_chk.sv
 rtl/check/idl_rsv_store_chk.sv
 rtl/check/idl_mem_port_queue_chk.sv

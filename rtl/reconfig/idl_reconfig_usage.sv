@@ -41,6 +41,8 @@ module idl_reconfig_usage
   localparam int unsigned AccessSumW = $clog2(NUM_SLICES + 1);
   localparam int unsigned LiveW = SLICE_W + 1;
   localparam int unsigned ProductW = USAGE_W + PCT_W;
+  localparam int unsigned HalfW = USAGE_W / 2;
+  localparam int unsigned HalfProductW = HalfW + PCT_W;
   localparam int unsigned ScanW = $clog2(NUM_SLICES + 1);
   localparam int unsigned IndexW = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1;
   localparam logic [HYST_W-1:0] StreakMax = '1;
@@ -71,6 +73,9 @@ module idl_reconfig_usage
   // enable reaches every bit of the counters and their snapshots.
   logic [PERIOD_W-1:0] period_early;
   logic [PERIOD_W-1:0] period_count;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [PERIOD_W-1:0] period_count_next;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic period_first;
   logic period_last_cycle;
   logic period_next_last;
@@ -90,21 +95,30 @@ module idl_reconfig_usage
 
   assign period_next_last = !period_last_cycle && (period_count >= period_early);
 
+  idl_reconfig_counter #(
+      .WIDTH(PERIOD_W),
+      .ADD_W(1)
+  ) u_period_count (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (remap_restart || period_last_cycle),
+      .add       (1'b1),
+      .count     (period_count),
+      .count_next(period_count_next)
+  );
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      period_count <= '0;
       period_end <= 1'b0;
       period_first <= 1'b1;
       period_last_cycle <= 1'b0;
       slice_last_cycle <= '0;
     end else if (remap_restart) begin
-      period_count <= '0;
       period_end <= 1'b0;
       period_first <= 1'b1;
       period_last_cycle <= 1'b0;
       slice_last_cycle <= '0;
     end else begin
-      period_count <= period_last_cycle ? '0 : period_count + PERIOD_W'(1);
       period_end <= period_last_cycle;
       period_first <= period_last_cycle;
       period_last_cycle <= period_next_last;
@@ -113,46 +127,57 @@ module idl_reconfig_usage
   end
 
   // per-slice counters
+  // The counters are built in 8-bit segments with registered all-ones flags, so that no 32-bit
+  // carry chain lies between two registers, whatever form synthesis gives the adders.
   logic [USAGE_W-1:0] total_current;
   logic [USAGE_W-1:0] total_next;
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_count
     logic [USAGE_W-1:0] count_next;
 
-    assign count_next = usage_current[s] + USAGE_W'(access_qq[s]);
+    idl_reconfig_counter #(
+        .WIDTH(USAGE_W),
+        .ADD_W(1)
+    ) u_counter (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .clear     (remap_restart || slice_last_cycle[s]),
+        .add       (access_qq[s]),
+        .count     (usage_current[s]),
+        .count_next(count_next)
+    );
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        usage_current[s] <= '0;
         usage_last[s] <= '0;
-      end else if (remap_restart) begin
-        usage_current[s] <= '0;
-      end else if (slice_last_cycle[s]) begin
-        usage_current[s] <= '0;
+      end else if (!remap_restart && slice_last_cycle[s]) begin
         usage_last[s] <= count_next;
-      end else begin
-        usage_current[s] <= count_next;
       end
     end
   end
 
-  assign total_next = total_current + USAGE_W'(access_sum_q);
+  idl_reconfig_counter #(
+      .WIDTH(USAGE_W),
+      .ADD_W(AccessSumW)
+  ) u_total (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (remap_restart || period_last_cycle),
+      .add       (access_sum_q),
+      .count     (total_current),
+      .count_next(total_next)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      total_current <= '0;
       usage_total_last <= '0;
-    end else if (remap_restart) begin
-      total_current <= '0;
-    end else if (period_last_cycle) begin
-      total_current <= '0;
+    end else if (!remap_restart && period_last_cycle) begin
       usage_total_last <= total_next;
-    end else begin
-      total_current <= total_next;
     end
   end
 
   // settings at the period end
+  logic period_end_q;
   logic snap_enable;
   logic snap_total_zero;
   logic [HYST_W-1:0] snap_hysteresis;
@@ -166,15 +191,44 @@ module idl_reconfig_usage
       snap_total_zero <= 1'b1;
       snap_hysteresis <= HYST_W'(1);
       snap_min_live <= '0;
-      low_product <= '0;
-      high_product <= '0;
     end else if (period_end) begin
       snap_enable <= policy_enable;
       snap_total_zero <= (usage_total_last == '0);
       snap_hysteresis <= (policy_hysteresis == '0) ? HYST_W'(1) : policy_hysteresis;
       snap_min_live <= policy_min_live;
-      low_product <= ProductW'(policy_low_pct) * ProductW'(usage_total_last);
-      high_product <= ProductW'(policy_high_pct) * ProductW'(usage_total_last);
+    end
+  end
+
+  // thresholds times the total, over two cycles
+  // Each half of the total is multiplied at the period end and the halves are added in the
+  // next cycle. The scan compares against the products no earlier than three cycles after the
+  // period end, so the second cycle costs the decision nothing.
+  logic [HalfProductW-1:0] low_part_lo;
+  logic [HalfProductW-1:0] low_part_hi;
+  logic [HalfProductW-1:0] high_part_lo;
+  logic [HalfProductW-1:0] high_part_hi;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      low_part_lo  <= '0;
+      low_part_hi  <= '0;
+      high_part_lo <= '0;
+      high_part_hi <= '0;
+    end else if (period_end) begin
+      low_part_lo <= HalfProductW'(policy_low_pct) * HalfProductW'(usage_total_last[0+:HalfW]);
+      low_part_hi <= HalfProductW'(policy_low_pct) * HalfProductW'(usage_total_last[HalfW+:HalfW]);
+      high_part_lo <= HalfProductW'(policy_high_pct) * HalfProductW'(usage_total_last[0+:HalfW]);
+      high_part_hi <= HalfProductW'(policy_high_pct) * HalfProductW'(usage_total_last[HalfW+:HalfW]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      low_product  <= '0;
+      high_product <= '0;
+    end else if (period_end_q) begin
+      low_product  <= ProductW'(low_part_lo) + (ProductW'(low_part_hi) << HalfW);
+      high_product <= ProductW'(high_part_lo) + (ProductW'(high_part_hi) << HalfW);
     end
   end
 
@@ -182,7 +236,6 @@ module idl_reconfig_usage
   // A CMD write completed in the period's last cycle has raised seq_busy by then, so the
   // decision sees its sequence. The scan and the decision use only this sample,
   // so a sequence that ends during the scan cannot mix two views of the slices.
-  logic period_end_q;
   logic state_sample;
   logic snap_seq_busy;
   logic [NUM_SLICES-1:0] snap_in_service;

@@ -7,8 +7,18 @@ module idl_ingress_wr_gather_chk (
     input logic atomic_push,
     input logic atomic_full,
     input logic line_done,
-    input logic line_full
+    input logic line_full,
+    input logic aw_head_valid,
+    input logic aw_queue_empty,
+    input logic aw_pop
 );
+
+  // the queue behind the head register holds only entries younger than the head
+  head_before_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) !aw_queue_empty |-> aw_head_valid);
+
+  pop_only_head :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_pop |-> aw_head_valid);
 
   wlast_matches_len :
   assert property (@(posedge clk) disable iff (!rst_n) beat |-> (wlast == last_beat));
@@ -22,13 +32,16 @@ module idl_ingress_wr_gather_chk (
 endmodule
 
 bind idl_ingress_wr_gather idl_ingress_wr_gather_chk u_wr_gather_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .beat       (beat),
-    .last_beat  (last_beat),
-    .wlast      (wlast),
-    .atomic_push(atomic_push),
-    .atomic_full(atomic_full),
-    .line_done  (line_done),
-    .line_full  (line_full)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .beat          (beat),
+    .last_beat     (last_beat),
+    .wlast         (wlast),
+    .atomic_push   (atomic_push),
+    .atomic_full   (atomic_full),
+    .line_done     (line_done),
+    .line_full     (line_full),
+    .aw_head_valid (aw_head_valid),
+    .aw_queue_empty(aw_queue_empty),
+    .aw_pop        (aw_pop)
 );

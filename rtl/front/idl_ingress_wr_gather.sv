@@ -56,10 +56,10 @@ module idl_ingress_wr_gather
     output logic         req_atomic,
     output atomic_desc_t req_desc,
     output line_addr_t   req_line,
-    output part_t      req_part,
-    output wr_txn_t    req_txn,
-    output line_mask_t req_mask,
-    output line_data_t req_data
+    output part_t        req_part,
+    output wr_txn_t      req_txn,
+    output line_mask_t   req_mask,
+    output line_data_t   req_data
 );
 
   typedef struct packed {
@@ -115,13 +115,18 @@ module idl_ingress_wr_gather
 
   aw_entry_t aw_push;
   aw_entry_t aw_head;
-  logic [AwEntryW-1:0] aw_head_bits;
+  logic [AwEntryW-1:0] aw_queue_bits;
   logic aw_full;
   logic aw_empty;
   logic aw_pop;
+  logic aw_head_valid;
+  logic aw_head_load;
+  logic aw_queue_push;
+  logic aw_queue_pop;
+  logic aw_queue_empty;
   // queue occupancy is read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(AW_QUEUE_DEPTH+1)-1:0] aw_count;
+  logic [$clog2(AW_QUEUE_DEPTH)-1:0] aw_count;
   logic [$clog2(WRITE_QUEUE_DEPTH+1)-1:0] line_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -178,8 +183,9 @@ module idl_ingress_wr_gather
   assign atomic_read_reply = (awatop[AXI_ATOP_W-1-:$bits(
       ATOP_LOAD
   )] == ATOP_LOAD) || (awatop == ATOP_SWAP) || (awatop == ATOP_COMPARE);
-  assign atomic_kind_ok = (awatop[AXI_ATOP_W-1-:$bits(ATOP_STORE)] == ATOP_STORE) ||
-      atomic_read_reply;
+  assign atomic_kind_ok = (awatop[AXI_ATOP_W-1-:$bits(
+      ATOP_STORE
+  )] == ATOP_STORE) || atomic_read_reply;
   assign atomic_size_ok = (awatop == ATOP_COMPARE) ?
       ((awsize >= AXI_SIZE_W'(1)) && (awsize <= AXI_SIZE_W'(5))) : (awsize <= AXI_SIZE_W'(3));
   assign atomic_data_size = (awatop == ATOP_COMPARE) ? awsize - AXI_SIZE_W'(1) : awsize;
@@ -211,22 +217,43 @@ module idl_ingress_wr_gather
     aw_push.part = awuser;
   end
 
+  // address queue with its oldest entry in a register
+  // The head is loaded from the queue, or straight from the port when the queue is empty, so the
+  // beat logic starts from flip-flops instead of the queue's read mux. The register counts as one
+  // of the AW_QUEUE_DEPTH entries, and an entry is seen at the head in the same cycle as before.
+  assign aw_head_load = !aw_head_valid || aw_pop;
+  assign aw_queue_pop = aw_head_load && !aw_queue_empty;
+  assign aw_queue_push = aw_accept && !(aw_head_load && aw_queue_empty);
+  assign aw_empty = !aw_head_valid;
+
   idl_fifo #(
       .WIDTH(AwEntryW),
-      .DEPTH(AW_QUEUE_DEPTH)
+      .DEPTH(AW_QUEUE_DEPTH - 1)
   ) u_aw_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (aw_accept),
+      .push     (aw_queue_push),
       .push_data(aw_push),
       .full     (aw_full),
-      .pop      (aw_pop),
-      .pop_data (aw_head_bits),
-      .empty    (aw_empty),
+      .pop      (aw_queue_pop),
+      .pop_data (aw_queue_bits),
+      .empty    (aw_queue_empty),
       .count    (aw_count)
   );
 
-  assign aw_head = aw_entry_t'(aw_head_bits);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_head_valid <= 1'b0;
+    end else if (aw_head_load) begin
+      aw_head_valid <= !aw_queue_empty || aw_accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_head_load) begin
+      aw_head <= aw_queue_empty ? aw_push : aw_entry_t'(aw_queue_bits);
+    end
+  end
 
   // beat address and byte lanes
   assign wready = rst_n && !aw_empty && !line_full && !(aw_head.atomic_read && atomic_full);
@@ -296,7 +323,7 @@ module idl_ingress_wr_gather
     line_push.desc.offset = aw_head.atomic ? aw_head.addr[OFFSET_W-1:0] : '0;
     line_push.line = beat_addr[ADDR_W-1:OFFSET_W];
     line_push.part = aw_head.part;
-    line_push.txn  = aw_head.txn;
+    line_push.txn = aw_head.txn;
     line_push.mask = merged_mask;
     line_push.data = merged_data;
   end

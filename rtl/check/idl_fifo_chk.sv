@@ -1,5 +1,5 @@
 module idl_fifo_chk #(
-    parameter int unsigned DEPTH = 4,
+    parameter  int unsigned DEPTH  = 4,
     localparam int unsigned CountW = $clog2(DEPTH + 1)
 ) (
     input logic              clk,
@@ -17,8 +17,9 @@ module idl_fifo_chk #(
   no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> !empty);
 
+  // compared at 32 bits, as at a depth of 2^n - 1 the count cannot pass the bound in its own width
   count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= CountW'(DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(count) <= DEPTH);
 
 endmodule
 

@@ -50,7 +50,7 @@ SYNTH_REPORT = python3 tools/synth_report.py $(if $(4),--size="$(4)") $(1)/synth
 PNR_EXE ?= $(shell command -v laypnr)
 PNR_SYNTH_TOOL ?= gatesyn
 PNR_EQUIV_TOOL ?= eqcheck
-PNR_CORES ?= 3
+PNR_CORES ?= 2
 PNR_EQUIV_WALL ?= 3600
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
   BLOCK=$(1) WORK_HOME=$(abspath $(2)) NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$(PNR_EXE)

@@ -672,11 +672,12 @@ write-one-to-clear scopes), so under Verilator they check every scope against th
 Layout and gate-level checks
 ----------------------------
 
-``make pnr`` places and routes units of the fabric alone on ASAP7, each synthesized from the RTL with the
-RAM wrappers on the platform's macros (``IDL_RAM_MACROS``). All blocks share ``pnr/config.mk``, which takes
-the unit as ``BLOCK``, and ``pnr/idl.sdc``. A unit whose size follows the slice count is built at a
-reduced count. ``make pnr-BLOCK`` runs one block, and ``make pnr`` runs them in turn and prints the table
-of ``pnr/summary.py``.
+``make pnr`` places and routes the slice and units of the fabric alone on ASAP7, each synthesized from the RTL
+with the RAM wrappers on the platform's macros (``IDL_RAM_MACROS``). All blocks share ``pnr/config.mk``, which
+takes the unit as ``BLOCK``, and ``pnr/idl.sdc``. The slice is built at four sets, and a unit whose size
+follows the slice count is built for fewer slices. ``make pnr-BLOCK`` runs one block. ``make pnr`` runs every
+block in turn, one layout at a time even under ``-j``, goes on past a block that fails, and then prints the
+table of ``pnr/summary.py`` over all of them, so that it fails if any block failed.
 
 ============== ====================== ================================================
 Block          Top and parameters     Macros
@@ -692,6 +693,10 @@ Block          Top and parameters     Macros
                ``NUM_SLICES`` 2
 ``xbar_req``   ``idl_xbar_req``,      none
                ``NUM_SLICES`` 2
+``mem_port``   ``idl_mem_port``,      none
+               ``NUM_SLICES`` 2
+``slice``      ``idl_slice``,         ``fakeram7_256x256``, ``fakeregfile_64x64``,
+               ``SETS`` 4             ``fakeregfile_32x46``
 ============== ====================== ================================================
 
 The clock is 1,875 ps at both corners (``WC`` and ``BC``). Every port but the clock has a latest delay of

@@ -30,6 +30,9 @@ endif
 ifeq ($(BLOCK),mem_port)
 export VERILOG_TOP_PARAMS = NUM_SLICES 2
 endif
+ifeq ($(BLOCK),slice)
+export VERILOG_TOP_PARAMS = SETS 4
+endif
 # the whole design at its smallest, for the gate-level tests only
 ifeq ($(BLOCK),top)
 export VERILOG_TOP_PARAMS = NUM_SLICES 2 SETS 4
@@ -44,6 +47,9 @@ MACROS = fakeregfile_32x46
 endif
 ifeq ($(BLOCK),top)
 MACROS = fakeram7_2048x39 fakeram7_256x256 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+endif
+ifeq ($(BLOCK),slice)
+MACROS = fakeram7_256x256 fakeregfile_64x64 fakeregfile_32x46
 endif
 ifneq ($(MACROS),)
 export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)

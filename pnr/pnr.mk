@@ -2,12 +2,15 @@
 
 PNR_CONFIG := pnr/config.mk
 PNR_DIR := $(BUILD)/pnr
-PNR_BLOCKS := hold_queue reconfig regs bucket_map ingress xbar_rsp xbar_req
+PNR_BLOCKS := hold_queue reconfig regs bucket_map ingress xbar_rsp xbar_req mem_port slice
 
 .PHONY: pnr $(addprefix pnr-,$(PNR_BLOCKS))
 
-pnr: $(addprefix pnr-,$(PNR_BLOCKS))
-	set -o pipefail; python3 pnr/summary.py $(PNR_DIR) $(PNR_BLOCKS) | tee $(PNR_DIR)/summary.txt
+# one block at a time, whatever -j says, and the summary over all of them even when one has failed
+pnr: synth-check-flow
+	@mkdir -p $(PNR_DIR)
+	failed=0; for block in $(PNR_BLOCKS); do $(MAKE) --no-print-directory pnr-$$block || failed=1; done; \
+	  set -o pipefail; python3 pnr/summary.py $(PNR_DIR) $(PNR_BLOCKS) | tee $(PNR_DIR)/summary.txt && exit $$failed
 
 # every stage is run afresh, then the routed netlist is proved against the RTL
 $(addprefix pnr-,$(PNR_BLOCKS)): pnr-%: synth-check-flow

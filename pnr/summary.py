@@ -36,9 +36,11 @@ def read_checks(path):
         if match:
             section = (match.group(1), match.group(2))
             continue
-        match = re.fullmatch(r"clk\s+(-?\d+(?:\.\d+)?)", text)
-        if match and section and section not in slack:
-            slack[section] = float(match.group(1))
+        # one line per path group: the clock, and the clock gate checks of a block that gates it
+        match = re.fullmatch(r"(clk|gated clock)\s+(-?\d+(?:\.\d+)?)", text)
+        if match and section:
+            value = float(match.group(2))
+            slack[section] = min(value, slack.get(section, value))
             continue
         match = re.fullmatch(r"(signal|routed) nets (\d+)", text)
         if match:

@@ -64,6 +64,13 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Repair of the slice aims past zero. Its detailed routing took 43 ps of setup slack that global
+# routing had left, on input paths that already carry the hold padding of a 650 ps clock tree.
+ifeq ($(BLOCK),slice)
+export SETUP_SLACK_MARGIN = 50
+export HOLD_SLACK_MARGIN = 10
+endif
+
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
 

@@ -30,6 +30,9 @@ endif
 ifeq ($(BLOCK),mem_port)
 export VERILOG_TOP_PARAMS = NUM_SLICES 2
 endif
+ifeq ($(BLOCK),slice)
+export VERILOG_TOP_PARAMS = SETS 4
+endif
 # the whole design at its smallest, for the gate-level tests only
 ifeq ($(BLOCK),top)
 export VERILOG_TOP_PARAMS = NUM_SLICES 2 SETS 4
@@ -45,6 +48,9 @@ endif
 ifeq ($(BLOCK),top)
 MACROS = fakeram7_2048x39 fakeram7_256x256 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 endif
+ifeq ($(BLOCK),slice)
+MACROS = fakeram7_256x256 fakeregfile_64x64 fakeregfile_32x46
+endif
 ifneq ($(MACROS),)
 export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
@@ -57,6 +63,13 @@ export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Repair of the slice aims past zero. Its detailed routing took 43 ps of setup slack that global
+# routing had left, on input paths that already carry the hold padding of a 650 ps clock tree.
+ifeq ($(BLOCK),slice)
+export SETUP_SLACK_MARGIN = 50
+export HOLD_SLACK_MARGIN = 10
+endif
 
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55

@@ -11,14 +11,18 @@ module idl_fifo_chk #(
     input logic [CountW-1:0] count
 );
 
-  no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> (!full || pop));
-
-  no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> !empty);
-
-  count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= CountW'(DEPTH));
+  // The three rules share one assertion, because the simulator pays per assertion and instance
+  // for the many FIFOs of the design. The message names the rule that failed.
+  fifo_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!push || !full || pop) && (!pop || !empty) && count <= CountW'(DEPTH))
+  else
+    $error(
+        "fifo:%s%s%s",
+        $sampled(push && full && !pop) ? " overflow" : "",
+        $sampled(pop && empty) ? " underflow" : "",
+        $sampled(count > CountW'(DEPTH)) ? " count above depth" : ""
+    );
 
 endmodule
 

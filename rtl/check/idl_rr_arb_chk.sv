@@ -12,35 +12,31 @@ module idl_rr_arb_chk #(
     input logic [   N-1:0] priority_mask
 );
 
-  grant_one_hot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant));
-
-  grant_on_request :
-  assert property (@(posedge clk) disable iff (!rst_n) (grant & ~request) == '0);
-
-  grant_when_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_valid == (|request));
-
-  grant_index_matches :
+  // The rules of each cycle share one assertion, and those of the pointer another, because the
+  // simulator pays per assertion and instance for the many arbiters of the design. The messages
+  // name the rules that failed.
+  grant_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
-      grant_valid |-> grant == (N'(1) << grant_idx));
+      $onehot0(grant) && (grant & ~request) == '0 && grant_valid == (|request) &&
+      (!grant_valid || grant == (N'(1) << grant_idx)) &&
+      (!(|(request & priority_mask)) || (grant & priority_mask) != '0))
+  else
+    $error(
+        "arbiter:%s%s%s%s%s",
+        $sampled($onehot0(grant)) ? "" : " grant not one-hot",
+        $sampled((grant & ~request) == '0) ? "" : " grant without request",
+        $sampled(grant_valid == (|request)) ? "" : " grant valid without request",
+        $sampled(!grant_valid || grant == (N'(1) << grant_idx)) ? "" : " grant index mismatch",
+        $sampled(!(|(request & priority_mask)) || (grant & priority_mask) != '0) ? "" :
+            " requester at the pointer passed over"
+    );
 
   // the pointer moves only on a used grant, and then just past the winner
-  pointer_holds :
-  assert property (@(posedge clk) disable iff (!rst_n) !(advance && grant_valid) |=> $stable(
-      priority_mask
-  ));
-
-  pointer_passes_winner :
+  pointer_moves :
   assert property (@(posedge clk) disable iff (!rst_n)
-      advance && grant_valid |=> priority_mask == ~((N'(2) << $past(
-      grant_idx
-  )) - N'(1)));
-
-  // no requester at or above the pointer is passed over for one below it
-  grant_in_turn :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (|(request & priority_mask)) |-> (grant & priority_mask) != '0);
+      1'b1 |=> ($past(advance && grant_valid) ?
+                priority_mask == ~((N'(2) << $past(grant_idx)) - N'(1)) : $stable(priority_mask)))
+  else $error("arbiter: pointer moved without a used grant, or not just past the winner");
 
 endmodule
 

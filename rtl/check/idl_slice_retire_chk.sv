@@ -27,50 +27,146 @@ module idl_slice_retire_chk
 
   // Every retirement taken in must be either waiting in the event register, pending in
   // its bucket, in the report register or already reported, once.
+  localparam int unsigned Slots = SOURCES + 1;
+
+  typedef logic [NUM_BUCKETS-1:0][PENDING_W-1:0] pending_vec_t;
+
+  // The shadow sums change only at the buckets of this cycle's events, and the check compares the
+  // buckets without an event as whole vectors. The design's counters sit in one wide vector, so a
+  // scan of every bucket in every cycle cost more than the rest of the checker.
   int shadow[NUM_BUCKETS];
-  int held[NUM_BUCKETS];
+  pending_vec_t shadow_low;
+  int unsigned shadow_wide;
   logic mismatch;
   logic overflow;
+
+  function automatic logic out_of_range(int value);
+    return value < 0 || value > int'(MaxPending);
+  endfunction
+
+  // taken-in events and the report, as slots of one list
+  logic [Slots-1:0] in_valid;
+  bucket_t [Slots-1:0] in_bucket;
+  int in_amount[Slots];
+
+  always_comb begin
+    for (int s = 0; s < SOURCES; s++) begin
+      in_valid[s] = event_valid[s];
+      in_bucket[s] = event_bucket[s];
+      in_amount[s] = int'(event_count[s]);
+    end
+    in_valid[SOURCES] = out_valid;
+    in_bucket[SOURCES] = out_retire.bucket;
+    in_amount[SOURCES] = -int'(out_retire.count);
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int b = 0; b < NUM_BUCKETS; b++) begin
         shadow[b] <= 0;
       end
+      shadow_low  <= '0;
+      shadow_wide <= 0;
     end else begin
-      for (int b = 0; b < NUM_BUCKETS; b++) begin
-        automatic int next = shadow[b];
-        for (int s = 0; s < SOURCES; s++) begin
-          if (event_valid[s] && event_bucket[s] == bucket_t'(b)) begin
-            next += int'(event_count[s]);
+      automatic int unsigned wide = shadow_wide;
+      for (int k = 0; k < Slots; k++) begin
+        automatic logic first = in_valid[k];
+        automatic int next = shadow[in_bucket[k]];
+        for (int j = 0; j < k; j++) begin
+          if (in_valid[j] && in_bucket[j] == in_bucket[k]) begin
+            first = 1'b0;
           end
         end
-        if (out_valid && out_retire.bucket == bucket_t'(b)) begin
-          next -= int'(out_retire.count);
+        if (first) begin
+          for (int j = k; j < Slots; j++) begin
+            if (in_valid[j] && in_bucket[j] == in_bucket[k]) begin
+              next += in_amount[j];
+            end
+          end
+          wide = wide - int'(out_of_range(shadow[in_bucket[k]])) + int'(out_of_range(next));
+          shadow[in_bucket[k]] <= next;
+          shadow_low[in_bucket[k]] <= PENDING_W'(next);
         end
-        shadow[b] <= next;
       end
+      shadow_wide <= wide;
     end
   end
 
+  // pending, waiting and reported amounts against the shadow
+  logic [Slots-1:0] held_valid;
+  bucket_t [Slots-1:0] held_bucket;
+  int held_amount[Slots];
+
   always_comb begin
+    for (int s = 0; s < SOURCES; s++) begin
+      held_valid[s] = event_valid_q[s];
+      held_bucket[s] = event_bucket_q[s];
+      held_amount[s] = int'(event_count_q[s]);
+    end
+    held_valid[SOURCES] = out_valid;
+    held_bucket[SOURCES] = out_retire.bucket;
+    held_amount[SOURCES] = int'(out_retire.count);
+  end
+
+  always_comb begin
+    pending_vec_t seen;
+    logic [NUM_BUCKETS-1:0][INC_W-1:0] other_increment;
+    int unsigned touched_wide;
+    seen = count;
+    other_increment = increment;
+    touched_wide = 0;
     mismatch = 1'b0;
     overflow = 1'b0;
-    for (int b = 0; b < NUM_BUCKETS; b++) begin
-      held[b] = int'(count[b]);
-      for (int s = 0; s < SOURCES; s++) begin
-        if (event_valid_q[s] && event_bucket_q[s] == bucket_t'(b)) begin
-          held[b] += int'(event_count_q[s]);
+
+    // buckets with an amount in flight: summed exactly, then taken out of the vector compare
+    for (int k = 0; k < Slots; k++) begin
+      automatic logic first = held_valid[k];
+      automatic bucket_t b = held_bucket[k];
+      automatic int held = int'(count[b]);
+      for (int j = 0; j < k; j++) begin
+        if (held_valid[j] && held_bucket[j] == b) begin
+          first = 1'b0;
         end
       end
-      if (out_valid && out_retire.bucket == bucket_t'(b)) begin
-        held[b] += int'(out_retire.count);
+      if (first) begin
+        for (int j = k; j < Slots; j++) begin
+          if (held_valid[j] && held_bucket[j] == b) begin
+            held += held_amount[j];
+          end
+        end
+        if (held != shadow[b]) begin
+          mismatch = 1'b1;
+        end
+        if (out_of_range(shadow[b])) begin
+          touched_wide++;
+        end
+        seen[b] = shadow_low[b];
       end
-      if (held[b] != shadow[b]) begin
-        mismatch = 1'b1;
+    end
+
+    // every other bucket holds exactly its shadow, which must then be in range
+    if (seen != shadow_low || shadow_wide != touched_wide) begin
+      mismatch = 1'b1;
+    end
+
+    // The increment goes only to buckets of the event register, so those are checked alone. An
+    // increment anywhere else sends the check through every bucket.
+    for (int s = 0; s < SOURCES; s++) begin
+      if (event_valid_q[s]) begin
+        other_increment[event_bucket_q[s]] = '0;
       end
-      if (int'(count[b]) + int'(increment[b]) > int'(MaxPending)) begin
+    end
+    for (int s = 0; s < SOURCES; s++) begin
+      if (event_valid_q[s] &&
+          int'(count[event_bucket_q[s]]) + int'(increment[event_bucket_q[s]]) > int'(MaxPending)) begin
         overflow = 1'b1;
+      end
+    end
+    if (other_increment != '0) begin
+      for (int b = 0; b < NUM_BUCKETS; b++) begin
+        if (int'(count[b]) + int'(increment[b]) > int'(MaxPending)) begin
+          overflow = 1'b1;
+        end
       end
     end
   end

@@ -101,21 +101,33 @@ module idl_slice_rsp_chk
   stage_is_output :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid == stage_valid);
 
-  // a slot whose port keeps room leaves before any other slot leaves twice
-  for (genvar i = 0; i < SLOTS; i++) begin : g_slot
-    logic [WaitW-1:0] passed;
+  // A slot whose port keeps room leaves before any other slot leaves twice. The wait counts live
+  // in one array with one assertion, because a process and an assertion per slot cost the
+  // simulator far more than the loop.
+  logic [WaitW-1:0] passed[SLOTS];
+  logic unfair;
 
-    always_ff @(posedge clk) begin
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < SLOTS; i++) begin
       if (!rst_n || !eligible[i] || (select && grant[i])) begin
-        passed <= '0;
+        passed[i] <= '0;
       end else if (select) begin
-        passed <= passed + 1'b1;
+        passed[i] <= passed[i] + 1'b1;
       end
     end
-
-    slot_fair :
-    assert property (@(posedge clk) disable iff (!rst_n) int'(passed) < int'(SLOTS));
   end
+
+  always_comb begin
+    unfair = 1'b0;
+    for (int i = 0; i < SLOTS; i++) begin
+      if (int'(passed[i]) >= int'(SLOTS)) begin
+        unfair = 1'b1;
+      end
+    end
+  end
+
+  slot_fair :
+  assert property (@(posedge clk) disable iff (!rst_n) !unfair);
 
 endmodule
 

@@ -124,15 +124,22 @@ watchdog.
 Top-level tests
 ---------------
 
-``make top-tests`` runs them on three builds. The performance targets run on the full-size build. Tests
-whose point needs 16 slices run on the 16-slice reduced build (64 sets per slice): the policy, the many power
-rounds, the response path of every slice under load, the downstream outstanding count of ``dr11``, a fully
-dirty slice draining while the 15 others miss at their full rate, and the known failures whose figures were
-measured there. The four-slice build (four slices of 64 sets, every unit present and the 256 buckets over the
-four slices, bucket b in slice b mod 4 after reset) simulates two to four times as many cycles per CPU second,
-and the functional tests that have passed on it run there. The other tests stay on the 16-slice build until
-they have been run on it, and ``registers``, ``dp2_write_atomic_write`` and ``dp2_write_read_write`` name
-slices or moves that the four-slice build does not have. A test registers the build it needs (``IDL_TEST`` with ``true``, ``false`` or ``any``), and a
+``make top-tests`` runs them on three builds. The performance targets run on the full-size build. Tests whose
+point needs 16 slices run on the 16-slice reduced build (64 sets per slice): the policy, the many power
+rounds, the return of a slice's home buckets after its power-up (``power_down_up``, ``deny_then_return``,
+``access_after_flip``), the response path of every slice under load, the downstream outstanding count of
+``dr11``, a fully dirty slice draining while the 15 others miss at their full rate, and the known failures
+whose figures were measured there. ``registers``, ``dp2_write_atomic_write``, ``dp2_write_read_write``,
+``sr3_hold_bound_in_crossbar`` and ``walk_refused_busy`` name slices or moves that the four-slice build does
+not have. The four-slice build (four slices of 64 sets, every unit present and the 256 buckets over the four
+slices, bucket b in slice b mod 4 after reset) simulates three to four times as many cycles per CPU second, and
+every other test runs there once it has passed on it. ``walk_busy_set_bound``, ``write_in_flip_cycle``,
+``dr4_walker_wbb_reserve``, ``drain_hot_line_reads``, ``dr1_replay_reentry_ecc``,
+``fw_walk_races_power_down``, ``sr1_walk_unit_reserve_move``, ``random_reserve``, ``walk_clean_range``,
+``walk_clean_inv_range`` and ``walk_bucket_mask`` have not yet been run there and stay on the 16-slice build.
+``power_down_full_reserve`` stays there too, because with the traffic of eight ports on four slices a read
+during the power-down waits 2,084 cycles against the completion bound of 2,072.
+A test registers the build it needs (``IDL_TEST`` with ``true``, ``false`` or ``any``), and a
 test that names slices takes the slice of the same order in the build it runs on (``scaled_slice``). Every read's data and response, every write response and the final memory image are checked
 against the reference model, and every transaction against the completion bound. Every test starts from a
 random state of every flop and RAM. A test listed in ``dv/known_failures.txt`` still runs and is reported.

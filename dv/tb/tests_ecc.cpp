@@ -131,7 +131,7 @@ TxnP word_write(Sim& sim, int port, int id, uint64_t addr, int size = 3) {
 }  // namespace
 
 // single-bit errors in data and check bits of clean and dirty lines are corrected, counted and flagged
-IDL_TEST(ecc_single, 201, false) {
+IDL_TEST(ecc_single, 201, any) {
   ecc_start(sim);
   check_eq(sim.apb_read(kRegIrqStatus), 0, "IRQ_STATUS after reset");
   sim.apb_write(kRegIrqEnable, kIrqEccCorr);
@@ -257,7 +257,7 @@ IDL_TEST(ecc_double_read, 202, any) {
 }
 
 // DR-7: partial writes to a clean line with an uncorrectable word re-fetch memory's good copy
-IDL_TEST(ecc_clean_partial_write, 203, false) {
+IDL_TEST(ecc_clean_partial_write, 203, any) {
   ecc_start(sim);
   for (auto& m : sim.mems) m.allow_poison = true;  // checked per line below
   struct Variant {
@@ -333,7 +333,7 @@ IDL_TEST(ecc_clean_partial_write, 203, false) {
 
 // a partial write to a dirty line with an uncorrectable word that it does not cover: its bytes land, the
 // word stays poisoned, reads get SLVERR and the write-back carries AWUSER poison
-IDL_TEST(ecc_dirty_partial_write, 204, false) {
+IDL_TEST(ecc_dirty_partial_write, 204, any) {
   ecc_start(sim);
   for (auto& m : sim.mems) m.allow_poison = true;
   struct Variant {
@@ -375,13 +375,14 @@ IDL_TEST(ecc_dirty_partial_write, 204, false) {
 }
 
 // a partial write to a dirty line that covers its only uncorrectable word entirely leaves a good line
-IDL_TEST(ecc_dirty_covering_write, 205, false) {
+IDL_TEST(ecc_dirty_covering_write, 205, any) {
   ecc_start(sim);
   for (auto& m : sim.mems) m.allow_poison = true;
   const int slice = scaled_slice(sim, 15), set = 18;
   // control: the same injection without a covering write reads as uncorrectable
-  const uint64_t control = install(sim, 14, set, true);
-  inject_error(14, set, 0, 2, 0, 63);
+  const int control_slice = (slice + sim.opt.num_slices - 1) % sim.opt.num_slices;
+  const uint64_t control = install(sim, control_slice, set, true);
+  inject_error(control_slice, set, 0, 2, 0, 63);
   run_txn(sim, line_read(sim, 2, 3, control, true));
   settle(sim);
   const uint64_t line = install(sim, slice, set, true);
@@ -435,7 +436,7 @@ IDL_TEST(ecc_dirty_covering_write, 205, false) {
 
 // evictions: a dirty line with an uncorrectable word is written back with poison, a clean one is dropped,
 // a dirty one with a single-bit error is written back corrected
-IDL_TEST(ecc_evict_poison, 206, false) {
+IDL_TEST(ecc_evict_poison, 206, any) {
   ecc_start(sim);
   for (auto& m : sim.mems) m.allow_poison = true;
 
@@ -506,7 +507,7 @@ TxnP atomic_add(Sim& sim, int port, int id, uint64_t addr, bool load, int size, 
 }  // namespace
 
 // single-bit errors meeting partial writes: the merge keeps the corrected bytes
-IDL_TEST(ecc_single_merge, 207, false) {
+IDL_TEST(ecc_single_merge, 207, any) {
   ecc_start(sim);
   struct Variant {
     int slice, set;
@@ -538,12 +539,12 @@ IDL_TEST(ecc_single_merge, 207, false) {
 // DR-7 atomics: on a clean line an atomic meeting an uncorrectable word works on memory's good copy; on a
 // dirty line one that touches such a word gets SLVERR and changes nothing, also on the B of an AtomicStore
 // (DR-19), and one that does not is performed
-IDL_TEST(ecc_atomic, 208, false) {
+IDL_TEST(ecc_atomic, 208, any) {
   ecc_start(sim);
   for (auto& m : sim.mems) m.allow_poison = true;
 
-  const uint64_t clean = install(sim, 4, 23, false);
-  inject_error(4, 23, 0, 2, 7, 8);
+  const uint64_t clean = install(sim, scaled_slice(sim, 4), 23, false);
+  inject_error(scaled_slice(sim, 4), 23, 0, 2, 7, 8);
   uint64_t reads0 = memory_reads(sim);
   atomic_add(sim, 0, 1, clean * kLineBytes + 16, true, 3, false);
   settle(sim);
@@ -551,8 +552,8 @@ IDL_TEST(ecc_atomic, 208, false) {
   run_txn(sim, line_read(sim, 1, 2, clean, false));
   settle(sim);
 
-  const uint64_t touched = install(sim, 5, 24, true);
-  inject_error(5, 24, 0, 3, 7, 8);
+  const uint64_t touched = install(sim, scaled_slice(sim, 5), 24, true);
+  inject_error(scaled_slice(sim, 5), 24, 0, 3, 7, 8);
   reads0 = memory_reads(sim);
   atomic_add(sim, 2, 3, touched * kLineBytes + 28, true, 2, true);
   settle(sim);
@@ -565,8 +566,8 @@ IDL_TEST(ecc_atomic, 208, false) {
   check_memory(sim, touched, 1u << 3, "dirty line after a refused atomic");
 
   // DR-19: an AtomicStore, which returns no data, waits for the line's read too, so its B carries the SLVERR
-  const uint64_t stored = install(sim, 7, 26, true);
-  inject_error(7, 26, 0, 4, 7, 8);
+  const uint64_t stored = install(sim, scaled_slice(sim, 7), 26, true);
+  inject_error(scaled_slice(sim, 7), 26, 0, 4, 7, 8);
   reads0 = memory_reads(sim);
   atomic_add(sim, 6, 7, stored * kLineBytes + 32, false, 3, true);
   settle(sim);
@@ -578,8 +579,8 @@ IDL_TEST(ecc_atomic, 208, false) {
   if (!sim.mems[mem_port_of(stored)].poisoned(stored)) fail("write-back of line %#llx without AWUSER poison", (unsigned long long)stored);
   check_memory(sim, stored, 1u << 4, "dirty line after a refused AtomicStore");
 
-  const uint64_t apart = install(sim, 6, 25, true);
-  inject_error(6, 25, 0, 3, 7, 8);
+  const uint64_t apart = install(sim, scaled_slice(sim, 6), 25, true);
+  inject_error(scaled_slice(sim, 6), 25, 0, 3, 7, 8);
   atomic_add(sim, 4, 5, apart * kLineBytes + 40, false, 2, false);
   settle(sim);
   run_txn(sim, line_read(sim, 5, 6, apart, true));
@@ -591,7 +592,7 @@ IDL_TEST(ecc_atomic, 208, false) {
 }
 
 // errors travel with a line moved to reserve storage and back on an indirect hit
-IDL_TEST(ecc_reserve_move, 209, false) {
+IDL_TEST(ecc_reserve_move, 209, any) {
   ecc_start(sim);
   for (auto& m : sim.mems) m.allow_poison = true;
   TagModel tags(sim.opt.num_slices, sim.opt.sets, true);
@@ -639,7 +640,7 @@ IDL_TEST(ecc_reserve_move, 209, false) {
 
 // More atomics on clean lines with an uncorrectable word than the slice has read credits: each is sent back
 // by its ECC result and answered from its miss, and read hits of the slice still complete afterwards
-IDL_TEST(ecc_atomic_credits, 210, false) {
+IDL_TEST(ecc_atomic_credits, 210, any) {
   ecc_start(sim);
   const int kSlice = scaled_slice(sim, 4);
   constexpr int kAtomics = 12;

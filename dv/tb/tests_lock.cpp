@@ -262,25 +262,25 @@ void lock_victim_sweep(Sim& sim, const std::vector<LockRun>& runs, const char* t
 
 // The sweep runs in four parts, so that they can run side by side: the write offered around Y's read
 // address, across the early and the late half of Y's fill, and with Y a partial write.
-IDL_TEST(ecc_lock_victim_address, 301, false) {
+IDL_TEST(ecc_lock_victim_address, 301, any) {
   std::vector<LockRun> runs;
   for (int k : {-16, -4, -1, 0, 1, 4, 16}) runs.push_back({false, k, false});
   lock_victim_sweep(sim, runs, "ecc_lock_victim_address");
 }
 
-IDL_TEST(ecc_lock_victim_fill_early, 301, false) {
+IDL_TEST(ecc_lock_victim_fill_early, 301, any) {
   std::vector<LockRun> runs;
   for (int d = -24; d <= -7; d++) runs.push_back({true, d, false});
   lock_victim_sweep(sim, runs, "ecc_lock_victim_fill_early");
 }
 
-IDL_TEST(ecc_lock_victim_fill_late, 301, false) {
+IDL_TEST(ecc_lock_victim_fill_late, 301, any) {
   std::vector<LockRun> runs;
   for (int d = -6; d <= 12; d++) runs.push_back({true, d, false});
   lock_victim_sweep(sim, runs, "ecc_lock_victim_fill_late");
 }
 
-IDL_TEST(ecc_lock_victim_write, 301, false) {
+IDL_TEST(ecc_lock_victim_write, 301, any) {
   std::vector<LockRun> runs;
   for (int d = -6; d <= 4; d++) runs.push_back({true, d, true});
   lock_victim_sweep(sim, runs, "ecc_lock_victim_write");

@@ -140,7 +140,7 @@ std::vector<uint64_t> port0_lines(int count) {
 // The downstream memory model keeps AXI's order of one ID: writes of one AWID, issued back to back with
 // random latencies, take effect and get B in issue order, and so do reads of one ARID. Requests of different
 // IDs are seen to overtake each other, so the same latencies would break the order without the rule.
-IDL_TEST(mem_model_same_id_order, 901, false) {
+IDL_TEST(mem_model_same_id_order, 901, any) {
   MemDriver driver(sim);
   constexpr int kPairs = 60;  // first data bytes 4k to 4k + 3 stay distinct
   const std::vector<uint64_t> lines = port0_lines(2 * kPairs);
@@ -240,7 +240,7 @@ void expect_reject(const char* what, const std::function<void()>& check) {
 
 // The harness's stricter checks on faulty inputs, without the design: each must reject its fault and accept
 // the legal case next to it.
-IDL_TEST(harness_checks_reject, 902, false) {
+IDL_TEST(harness_checks_reject, 902, any) {
   // a read ordered after an earlier read of the line returns data older than that read did
   {
     RefMemory model(sim.opt.seed);

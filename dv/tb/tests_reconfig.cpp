@@ -473,7 +473,7 @@ IDL_TEST(remap_restart, 428, any) {
 }
 
 // firmware moves of single buckets under traffic, two in succession for one bucket, then all back home
-IDL_TEST(fw_move, 404, false) {
+IDL_TEST(fw_move, 404, any) {
   begin(sim);
   Rng r(sim.opt.seed);
   Traffic traffic(sim.opt.seed);
@@ -569,7 +569,7 @@ IDL_TEST(move_rejected, 405, any) {
 }
 
 // DR-8: a firmware move back to a slice in power-down, and to a slice in power-up, is rejected
-IDL_TEST(dr8_move_races_power_down, 406, false) {
+IDL_TEST(dr8_move_races_power_down, 406, any) {
   begin(sim);
   constexpr int kBucket = 32;  // home slice 0, flips to slice 1
   Traffic traffic(sim.opt.seed);
@@ -658,7 +658,7 @@ IDL_TEST(write_in_flip_cycle, 407, false) {
 // A read that follows a write-through of a draining bucket: issued before the write's B (either value) and
 // after it (the new value), with the write-through held in the write-back buffer by a stalled write channel.
 // A B may wait for the end of the stall, so each read after a B is issued as soon as that B arrives.
-IDL_TEST(read_after_write_through, 408, false) {
+IDL_TEST(read_after_write_through, 408, any) {
   begin(sim);
   constexpr int kBucket = 51;  // home slice 3
   const std::vector<uint64_t> lines = bucket_lines(kBucket, 12, kMoveLines);
@@ -669,7 +669,7 @@ IDL_TEST(read_after_write_through, 408, false) {
 
   stall_writes(sim, true);
   const uint64_t start = sim.now;
-  sim.move_bucket(kBucket, 4);
+  sim.move_bucket(kBucket, (kBucket + 1) % sim.opt.num_slices);
   while (sim.read_bucket(kBucket).state != IDL_BUCKET_STATE_DRAINING) {
     if (sim.now - start > 5000) fail("bucket %d never seen DRAINING", kBucket);
   }
@@ -759,7 +759,7 @@ IDL_TEST(deny_then_return, 409, false) {
 // DR-5: the walk's write-back fence. Dirty lines of a bucket are written back by the walk of a move while
 // the memory write channel is stalled; the flip waits, and no fetch of those lines reaches memory before
 // their write-back.
-IDL_TEST(dr5_walk_fence, 410, false) {
+IDL_TEST(dr5_walk_fence, 410, any) {
   begin(sim);
   constexpr int kBucket = 16;  // home slice 0
   const std::vector<uint64_t> lines = bucket_lines(kBucket, 16, kMoveLines);
@@ -1246,7 +1246,7 @@ IDL_TEST(sr5_busy_line_drain, 419, false) {
 
 // two reads of an uncached line join one miss entry, and the walk of a move passes the set before the fill:
 // the fill answers both and does not install, so no stale copy stays behind in the old slice
-IDL_TEST(drain_fill_mask_race, 420, false) {
+IDL_TEST(drain_fill_mask_race, 420, any) {
   begin(sim);
   for (auto& m : sim.mems) {
     m.min_latency = m.max_latency = 300;
@@ -1284,7 +1284,7 @@ IDL_TEST(drain_fill_mask_race, 420, false) {
 // DR-3: a partial and a full write (and, in a second form, four reads) join one miss entry and the bucket
 // starts draining before the fill: every target completes from the fill buffer, the line is written through
 // and the move finishes
-IDL_TEST(dr3_nonfill_targets, 421, false) {
+IDL_TEST(dr3_nonfill_targets, 421, any) {
   begin(sim);
   for (auto& m : sim.mems) {
     m.min_latency = m.max_latency = 300;
@@ -1321,7 +1321,7 @@ IDL_TEST(dr3_nonfill_targets, 421, false) {
 // The drain meets a double-bit error in a clean line and in a dirty line: the clean one is invalidated
 // without a write, the dirty one is written back with AWUSER poison and its good words, and the error is
 // logged with the dirty line's address.
-IDL_TEST(drain_double_error, 422, false) {
+IDL_TEST(drain_double_error, 422, any) {
   begin(sim);
   const int kSlice = scaled_slice(sim, 9);
   constexpr int kCleanSet = 5, kDirtySet = 6;
@@ -1450,7 +1450,7 @@ TxnP atomic_add(Sim& sim, int port, int id, uint64_t addr, bool returns, std::ve
 
 // A power-down begins while an atomic to one of the slice's buckets waits in a miss entry for its fill: the
 // atomic completes once, the power-down finishes, and memory holds the atomic's result.
-IDL_TEST(power_down_atomic_in_mshr, 424, false) {
+IDL_TEST(power_down_atomic_in_mshr, 424, any) {
   begin(sim);
   constexpr int kSlice = 3;
   for (auto& m : sim.mems) {
@@ -1488,7 +1488,7 @@ IDL_TEST(power_down_atomic_in_mshr, 424, false) {
 // another word of the line, while the bucket starts draining before the fill. The fill applies the atomic in
 // its buffer without install, answers every target, and writes the line through, and the second atomic
 // fetches the written line without install; the move finishes and memory holds both results.
-IDL_TEST(dr3_atomic_drain, 425, false) {
+IDL_TEST(dr3_atomic_drain, 425, any) {
   begin(sim);
   for (auto& m : sim.mems) {
     m.min_latency = m.max_latency = 300;

@@ -130,10 +130,10 @@ rounds, the return of a slice's home buckets after its power-up (``power_down_up
 ``access_after_flip``), the response path of every slice under load, the downstream outstanding count of
 ``dr11``, a fully dirty slice draining while the 15 others miss at their full rate, and the known failures
 whose figures were measured there. ``registers``, ``dp2_write_atomic_write``, ``dp2_write_read_write``,
-``sr3_hold_bound_in_crossbar`` and ``walk_refused_busy`` name slices or moves that the four-slice build does
-not have. The four-slice build (four slices of 64 sets, every unit present and the 256 buckets over the four
-slices, bucket b in slice b mod 4 after reset) simulates three to four times as many cycles per CPU second, and
-every other test runs there once it has passed on it. ``walk_busy_set_bound``, ``write_in_flip_cycle``,
+``sr3_hold_bound_in_crossbar``, ``write_in_flip_cycle`` and ``walk_refused_busy`` name slices or moves that
+the four-slice build does not have. The four-slice build (four slices of 64 sets, every unit present and the
+256 buckets over the four slices, bucket b in slice b mod 4 after reset) simulates three to four times as many
+cycles per CPU second, and every other test runs there once it has passed on it. ``walk_busy_set_bound``,
 ``dr4_walker_wbb_reserve``, ``drain_hot_line_reads``, ``dr1_replay_reentry_ecc``,
 ``fw_walk_races_power_down``, ``sr1_walk_unit_reserve_move``, ``random_reserve``, ``walk_clean_range``,
 ``walk_clean_inv_range`` and ``walk_bucket_mask`` have not yet been run there and stay on the 16-slice build.

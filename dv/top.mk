@@ -12,6 +12,9 @@ TOP_DEFS_full := -DIDL_TB_SLICES=16 -DIDL_TB_SETS=1024
 TOP_RTL_F ?= rtl/idl_top.f
 TOP_CHK_F ?= $(wildcard rtl/idl_top_chk.f)
 TOP_TB_SV := dv/tb/idl_tb_ecc_inject.sv
+# The harness takes about 0.1% of a test's time, so its C++ is compiled at -O1, which takes 40% less
+# compile time than -O2 and leaves the simulation time as it was.
+TOP_CXX_OPT ?= -O1
 TOP_CXX := $(abspath $(wildcard dv/tb/*.cpp dv/model/*.cpp))
 TOP_DEPS := $(wildcard dv/tb/*.cpp dv/tb/*.h dv/tb/*.sv dv/model/*.cpp dv/model/*.h rtl/*.f rtl/*.sv rtl/*/*.sv)
 # The C++ compile takes every core: the full-size build leads the longest chain of a CI run.
@@ -30,7 +33,7 @@ $(TOP_BUILD)/%/tb: $(TOP_DEPS)
 	@mkdir -p $(TOP_BUILD)/$*
 	$(CXX_SIM) $(TOP_SIM_FLAGS) -f $(TOP_RTL_F) $(addprefix -f ,$(TOP_CHK_F)) $(TOP_TB_SV) $(TOP_PARAMS_$*) \
 	  -Mdir $(TOP_BUILD)/$* -o tb $(TOP_CXX) \
-	  -CFLAGS "-O2 -I$(abspath dv/tb) -I$(abspath dv/model) -I$(abspath rtl/include) $(TOP_DEFS_$*)"
+	  -CFLAGS "$(TOP_CXX_OPT) -I$(abspath dv/tb) -I$(abspath dv/model) -I$(abspath rtl/include) $(TOP_DEFS_$*)"
 
 # Every test is a target of its own, so that the tests share the make job slots with the rest of a
 # run (make -jN) and no more than N processes compete for the cores. A failing test listed in the known
@@ -66,12 +69,12 @@ $(foreach c,$(TOP_CONFIGS),$(eval TOP_TESTS_$(c) := $(patsubst %:$(TOP_TAG_$(c))
 # throughput test and the full build before it are the longest chain of a run.
 TOP_FIRST_full ?= throughput reconfig_under_traffic
 # The policy test no longer waits out a first remap period of the reset length, so the power rounds lead.
-TOP_FIRST_small ?= power_cycle_many policy_skew power_down_full_reserve ecc_lock_victim_fill_early \
-  ecc_lock_victim_fill_late power_down_atomic_in_mshr
-# in the order of their CPU time on the four-slice build, about 650 s down to 150 s
-TOP_FIRST_four ?= move_rejected rsv_disable_under_traffic reset_mid_power_up hitclass_reserve_lru reset_mid_power_down \
-  rsv_enable_under_traffic hitclass_normal atomic_ecc_lock_walk walk_whole_slice rsv_enable_classes ecc_evict_log \
-  atomic_reserve hitclass
+TOP_FIRST_small ?= power_cycle_many policy_skew power_down_full_reserve
+# in the order of their CPU time on the four-slice build, about 730 s down to 150 s
+TOP_FIRST_four ?= power_down_atomic_in_mshr move_rejected rsv_disable_under_traffic reset_mid_power_up \
+  hitclass_reserve_lru reset_mid_power_down dr8_move_races_power_down rsv_enable_under_traffic hitclass_normal \
+  atomic_ecc_lock_walk walk_whole_slice drain_double_error rsv_enable_classes ecc_evict_log atomic_reserve \
+  hitclass
 TOP_KNOWN_NAMES := $(shell awk '{ print $$1 }' $(TOP_KNOWN))
 top_named = $(foreach t,$(TOP_FIRST_$(1)),$(filter $(t),$(TOP_TESTS_$(1))))
 top_known = $(filter-out $(TOP_FIRST_$(1)),$(filter $(TOP_KNOWN_NAMES),$(TOP_TESTS_$(1))))

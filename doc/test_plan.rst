@@ -565,6 +565,23 @@ Run times were measured one or two jobs at a time on the shared eight-core machi
      - ``move_complete``: bucket 1 drains, is held, flips and its first request reaches the other slice
      - cover, smtbmc with yices, up to 16 cycles
      - reached at cycle 9, 162 to 203 s
+   * - ``handoff.sby``, task ``cover_drain_1``
+     - as ``bmc_1``
+     - ``move_complete`` and ``move_after_drain``: a request of bucket 1 is in its home slice while the
+       bucket drains, the bucket is held and flips, and a request reaches the other slice
+     - cover, smtbmc with yices, up to 20 cycles
+     - not reached: no trace up to step 12, and step 13 undecided at the 600 s time-out
+   * - ``handoff.sby``, task ``prove_1``
+     - as ``bmc_1``
+     - as ``bmc_1``
+     - PDR, abc pdr
+     - undecided at the 600 s time-out in frame 12, with 8 of the 41 properties proven (``leaves_only_after_flip``
+       and ``offers_head_after_flip`` of each queue)
+   * - ``handoff.sby``, task ``induct_1``
+     - as ``bmc_1``
+     - as ``bmc_1``
+     - k-induction, smtbmc with yices, depth 4
+     - base case passes, the induction step fails on ``counter_exact`` and ``flip_within_bound``, 165 s
    * - ``mem_chan.sby``, task ``bmc``
      - ``idl_mem_port_chan`` with two slices
      - every property of ``idl_mem_order_prop``
@@ -592,7 +609,20 @@ unbounded bucket map and hold queue proofs. An unbounded proof of ``flip_within_
 alone did not finish: with a bound of seven cycles, k-induction at depth 6 found an induction
 counterexample that flips on the eighth, which set the bound at eight, and with eight, PDR had not finished
 at a 400 s time-out. The tasks ``bmc_0`` and ``bmc_255`` watch buckets 0 and 255
-and are left out of the target. The memory port job is bounded as well. Its depth of 13 cycles covers two
+and are left out of the target.
+
+An unbounded proof of the handoff job has not closed, so the tasks ``prove_1``, ``induct_1`` and
+``cover_drain_1`` are left out of ``make formal`` and are listed as known failures. PDR proves only the two
+hold queue properties that follow from the queue's own flip flag. K-induction without helper invariants fails
+in its first step, because from a free state the reference counters of the checker are not tied to the
+requests stored in the crossbar's stages and port queues and in the hold queues, nor to the counter
+pipeline of the map. The lemmas that would close it relate, for the watched bucket, the number of its
+requests in the lookup and route stages and the per-slice queues to ``direct`` and ``staged``, the hold
+queue count of its queue to ``queued``, the bucket of every stored hold queue entry to the queue's owner,
+and the age and zero flag of its queue to the checker's idle count. Each of them reads the contents of a
+FIFO or a hold queue store. A move in which the home slice holds a request of the bucket while the bucket
+drains needs more than 12 cycles from reset (``cover_drain_1``), which is past the 10 cycles of ``bmc_1``,
+so the bounded proof does not reach such a move. Simulation covers it. The memory port job is bounded as well. Its depth of 13 cycles covers two
 requests to one line one after the other, the second sent after the first was answered, as the cover trace
 shows.
 

@@ -252,6 +252,35 @@ module idl_fabric_formal
   move_complete :
   cover property (@(posedge clk) rst_n && moved_arrival);
 
+`ifdef COVER_DRAINED_MOVE
+  // The whole move with work in flight: a request of the bucket is in the home slice while the
+  // bucket drains, the bucket is held and flips, and a request reaches the new slice.
+  logic move_drained;
+  logic move_held;
+  logic move_flipped;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      move_drained <= 1'b0;
+      move_held <= 1'b0;
+      move_flipped <= 1'b0;
+    end else begin
+      if (ctl.state[watch] == BKT_DRAINING && u_handoff_prop.in_slice[home] != '0) begin
+        move_drained <= 1'b1;
+      end
+      if (move_drained && ctl.state[watch] == BKT_HELD) begin
+        move_held <= 1'b1;
+      end
+      if (move_held && ctl.flip_valid && ctl.flip_bucket == watch) begin
+        move_flipped <= 1'b1;
+      end
+    end
+  end
+
+  move_after_drain :
+  cover property (@(posedge clk) rst_n && move_flipped && moved_arrival);
+`endif
+
   // the sequencer's rules: known commands, slices that exist, a hold only of a DRAINING bucket
   always_comb begin
     if (cmd_valid) begin

@@ -581,7 +581,7 @@ Run times were measured one or two jobs at a time on the shared eight-core machi
      - as ``bmc_1``
      - as ``bmc_1``
      - k-induction, smtbmc with yices, depth 4
-     - base case passes, the induction step fails on ``counter_exact`` and ``flip_within_bound``, 165 s
+     - base case passes, the induction step fails on ``counter_exact`` and ``flip_within_bound``, 166 s
    * - ``mem_chan.sby``, task ``bmc``
      - ``idl_mem_port_chan`` with two slices
      - every property of ``idl_mem_order_prop``

@@ -12,6 +12,8 @@ bmc: mode bmc
 bmc: depth 10
 cover: mode cover
 cover: depth 16
+cover_long: mode cover
+cover_long: depth 20
 prove: mode prove
 induct: mode prove
 induct: depth 4

@@ -559,12 +559,12 @@ Run times were measured one or two jobs at a time on the shared eight-core machi
      - ``idl_bucket_map``, ``idl_xbar_req``, four ``idl_hold_queue``
      - every property of ``idl_handoff_prop`` and ``idl_hold_queue_prop``
      - bounded, abc bmc3, 10 cycles from reset
-     - no failure in 10 cycles, 344 s
+     - no failure in 10 cycles, 171 to 344 s
    * - ``handoff.sby``, task ``cover_1``
      - as ``bmc_1``
      - ``move_complete``: bucket 1 drains, is held, flips and its first request reaches the other slice
      - cover, smtbmc with yices, up to 16 cycles
-     - reached at cycle 9, 162 to 203 s
+     - reached at cycle 9, 87 to 203 s
    * - ``handoff.sby``, task ``cover_drain_1``
      - as ``bmc_1``
      - ``move_complete`` and ``move_after_drain``: a request of bucket 1 is in its home slice while the

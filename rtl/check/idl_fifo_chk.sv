@@ -11,19 +11,20 @@ module idl_fifo_chk #(
     input logic [CountW-1:0] count
 );
 
-  // The three rules share one assertion, because the simulator pays per assertion and instance
-  // for the many FIFOs of the design. The message names the rule that failed. The count is
-  // compared at 32 bits, as at a depth of 2^n - 1 it cannot pass the bound in its own width.
+  // The two handshake rules share one assertion, because the simulator pays per assertion and
+  // instance for the many FIFOs of the design. The message names the rule that failed.
   fifo_legal :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (!push || !full || pop) && (!pop || !empty) && 32'(count) <= DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n) (!push || !full || pop) && (!pop || !empty))
   else
     $error(
-        "fifo:%s%s%s",
+        "fifo:%s%s",
         $sampled(push && full && !pop) ? " overflow" : "",
-        $sampled(pop && empty) ? " underflow" : "",
-        $sampled(32'(count) > DEPTH) ? " count above depth" : ""
+        $sampled(pop && empty) ? " underflow" : ""
     );
+
+  // compared at 32 bits, as at a depth of 2^n - 1 the count cannot pass the bound in its own width
+  count_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(count) <= DEPTH);
 
 endmodule
 

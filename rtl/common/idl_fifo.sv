@@ -22,7 +22,18 @@ module idl_fifo #(
 
   assign full = (count == CountW'(DEPTH));
   assign empty = (count == '0);
-  assign pop_data = slots[head];
+  // A depth that is not a power of two reads through an and-or select, so that no read index can pass
+  // the last slot.
+  if ((2 ** PtrW) == DEPTH) begin : g_read_index
+    assign pop_data = slots[head];
+  end else begin : g_read_select
+    always_comb begin
+      pop_data = '0;
+      for (int unsigned slot = 0; slot < DEPTH; slot++) begin
+        pop_data |= slots[slot] & {WIDTH{head == PtrW'(slot)}};
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

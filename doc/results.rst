@@ -66,10 +66,12 @@ Paths between units
 
 ``make synth-joined`` synthesizes the full-size top with every unit but the slices kept, each slice as a
 black box whose pins are timed by a default guess (outputs valid at 40% of the period, inputs due at 60%).
-``make synth-two-slices`` synthesizes the whole design with two full-size slices and every unit kept. Both
-ran on the RTL of this round's unit borders (the bucket lookup over two cycles, the slice response
-registered at the response crossbar, the hold-queue pop and the register block's outputs from flops), before
-the per-port read response slots and the two drain walks were merged.
+``make synth-two-slices`` synthesizes the whole design with two full-size slices and every unit kept. The
+runs of this round timed commit ``5a18ba1``: the previous memory port with one queue per slice and port, the
+slice's response RAMs, and the usage block's counters in 8-bit segments with registered carry flags and the
+policy's threshold products over two cycles. They ran before the memory port's separate read and write
+queues, the write gather's head register, the write-back buffer's second output slot and the swap queue
+change were merged. {JOINED_FINAL}
 
 .. list-table::
    :header-rows: 1
@@ -80,36 +82,41 @@ the per-port read response slots and the two drain walks were merged.
      - macros
      - whole design
      - make target
-   * - full size, slices as boxes
+   * - full size, slices as boxes, before the usage counter change
      - 2,327,293
      - 563,850
      - 124
      - missed by 374 ps
      - ``make synth-joined``
-   * - full size, slices as boxes, usage counters cut
-     -
-     -
-     -
-     - missed by 268 ps
-     - ``make synth-joined SYNTH_CUT='u_reconfig.u_usage.*'``
-   * - two slices, all kept
-     - 1,974,441
-     - 456,715
-     - 620
-     - missed by 707 ps
+   * - full size, slices as boxes, ``5a18ba1``
+     - 2,364,799
+     - 571,936
+     - 124
+     - missed by 278 ps
+     - ``make synth-joined``
+   * - two slices, all kept, ``5a18ba1``
+     - 1,979,918
+     - 439,465
+     - 698
+     - missed by 271 ps
      - ``make synth-two-slices``
 
-In both runs the latest path of the whole is a counter of the policy's usage block
-(``u_reconfig.u_usage.usage_current`` to ``usage_last``), which meets the clock by some 830 ps when that
-block is synthesized alone. Once one path is out of reach, synthesis relaxes the whole clock, so the list of
-failing paths is built in three steps: the whole-design figure names the latest path, the estimate's worst
-paths of each module are counted per module, and the run is repeated with the latest path's endpoints cut
-(``SYNTH_CUT``), which gives the next path of the whole. With the usage counters cut, the next path is the
-write gather of ingress port 6 (``u_wr_gather.u_aw_queue.head[2]`` to ``cur_addr[42]``), and every module's
-estimate is within 23 ps of the clock. The ideal-clock endpoint list of the timer repairs no nets and
-overstates unbuffered wide nets by up to 1,450 ps, so it is not used.
+With the usage counters in segments, synthesis no longer reports the clock out of reach, so no run with a
+cut endpoint was needed. The latest path of ``make synth-joined`` is the write gather of ingress port 1
+(``u_wr_gather.u_aw_queue.head[3]`` to ``cur_addr[47]``), at -278 ps: the queue's head pointer fans out to
+every bit of the read select and the beat address increment. The write gather now keeps its oldest address
+entry in a register in front of its queue, which has not been synthesized. The latest path of ``make
+synth-two-slices`` runs inside a slice, from the MSHR file's entry state (``u_mshr.state[132]``) to the
+present-entry arbiter's priority mask (``u_present_arb.priority_mask[46]``), at -271 ps, while the slice's
+own estimate is +11.0 ps. The 20 worst estimate paths of ``make synth-joined`` lie between -18.1 and
+-14.7 ps, all from an ingress port's registered request (``out_req_q``) to its output ``line_req.req``.
+Those of ``make synth-two-slices`` lie between -24.5 and -14.0 ps: ingress ``out_valid_q`` and
+``out_req_q`` to ``line_req``, and the memory port's registered response to a slice (``u_rsp.rsp`` and
+``rsp_valid`` to ``rsp_out``, -19.2 to -17.5 ps). Each of these is a register driving a unit output, whose
+budget is set by the wire to the reading unit, so only another register stage would close it.
 
-The estimate per unit within these runs:
+The estimate per unit within the runs of ``5a18ba1`` (the units of ``make synth-two-slices`` are built at
+two slices, so the crossbars, bucket map, registers and memory port are smaller there):
 
 .. list-table::
    :header-rows: 1
@@ -122,68 +129,61 @@ The estimate per unit within these runs:
      - worst slack (ps), ``make synth-joined``
      - worst slack (ps), ``make synth-two-slices``
    * - ``idl_bucket_map``
-     - 101,770
-     - 10,943
+     - 98,582
+     - 10,732
      - 7,912
      - 0
-     - +7.2
-     - -9.2
+     - +1.1
+     - -8.4
    * - ``idl_ingress`` (each of 8)
-     - about 77,000
-     - about 9,870
-     - 17,472
+     - 79,869 to 80,533
+     - 10,184 to 10,213
+     - 18,132
      - 8
-     - -13.3 to -17.0
-     - -12.4 to -14.7
+     - -14.7 to -18.1
+     - -13.9 to -24.5
    * - ``idl_xbar_req``
-     - 343,446
-     - 46,204
-     - 82,004
+     - 344,826
+     - 46,385
+     - 82,020
      - 0
-     - +1.4
-     - -1.5
+     - +2.3
+     - +1.3
    * - ``idl_xbar_rsp``
-     - 470,203
-     - 71,732
+     - 475,813
+     - 72,048
      - 149,176
      - 0
-     - -11.1
-     - -12.9
+     - -12.6
+     - -6.1
    * - ``idl_mem_port``
-     - 721,442
-     - 94,687
+     - 721,532
+     - 94,659
      - 169,938
      - 0
      - -14.6
-     - -22.8
+     - -19.2
    * - ``idl_regs``
-     - 30,294
-     - 3,605
-     - 6,007
+     - 30,206
+     - 3,606
+     - 6,009
      - 0
-     - -5.1
-     - -3.6
+     - -8.6
+     - -10.1
    * - top's own logic
-     - 42,829
-     - 5,242
-     - 9,037
+     - 52,294
+     - 6,589
+     - 11,825
      - 60
-     - -9.4
-     -
+     - -8.3
+     - -8.1
    * - ``idl_slice`` (two slices)
-     - 334,080 and 335,994
-     - 43,360 and 43,531
-     - 74,255 each
-     - 248 each
+     - 319,606 and 320,351
+     - 39,492 and 39,533
+     - 61,609 each
+     - 287 each
      - boxed
-     - +18.3 and +35.5
-
-The 20 worst estimate paths of ``make synth-joined`` lie between -17.0 and -14.2 ps. Eighteen run from an
-ingress port's registered request (``out_req_q``) to its output ``line_req.req``, which the request
-crossbar's ready reaches at about 1,295 ps and the ingress takes deep into its logic. The other two are the
-memory port's ``mem_write_error`` (-14.6 ps) and ``mem_error_valid`` (-14.3 ps). In ``make
-synth-two-slices`` the list is headed by the memory port's response to a slice (``u_rsp.rsp`` to
-``rsp_out``, -22.8 ps), then the same ingress paths at -14.7 to -13.5 ps.
+     - +13.8 and +11.0
 
 The borders changed the flip-flops of the request crossbar from 76,616 to 82,004, of the response crossbar
 from 140,568 to 149,176, of the bucket map from 7,812 to 7,912 and of the registers from 5,927 to 6,007 (``make
@@ -490,16 +490,37 @@ Cells are standard cells after layout, with buffers and taps and without fill.
      - 279,836 of 279,836
      - 0
      - equal
+   * - ``idl_slice``
+     - 4 sets
+     - 457,038
+     - 55,653
+     - 97 (29,615)
+     - 45.6%
+     - +37.8 / +13.2
+     - +561.4 / -1.1
+     - 446,229 of 446,229
+     - 0
+     - equal
 
-These layouts ran on the RTL before this round's unit borders, the per-port read response slots and the two
-drain walks were merged. The memory port (390,091 cells at two slices by the synthesis estimate) and the slice
-(343,760 cells at four sets, whose estimate misses the clock by 29 ps in the MSHR's atomic unit) have not been
-laid out.
+The seven fabric blocks ran on the RTL before the last two rounds' merges and were not run again. The slice
+ran on this tree's RTL before the write-back buffer's second output slot and the swap queue change, with its
+RAMs on 6 ``fakeram7_256x256``, 27 ``fakeregfile_64x64`` and 64 ``fakeregfile_32x46`` macros (``make
+pnr-slice``). It misses hold at the fast corner by 1.1 ps after two attempts, on a register-to-register path
+in the tag pipeline (``u_tag_pipe.u_lookup.s2_op`` to ``s3_op``) with 41 ps of clock skew and no logic
+between, so ``pnr/summary.py`` fails the block. The slice gates its clock, and its clock tree has 407 to 711 ps
+of latency while its ports are timed against an ideal clock, so the clock tree step inserted 67,102 hold
+buffers. The first attempt missed setup at the slow corner by 28.4 ps on the input ``ctl.walk_op`` through 46
+of them into the walker's bucket filter. The second attempt reran from global routing with 50 ps of setup
+and 10 ps of hold margin in the timing repair. At placement, the path from a data array RAM's read data
+through the ECC decoders and the answer FIFO's room check into the bank's issue grant was 164 ps late, and
+repair after the clock tree closed it. The memory port (``make pnr-mem_port``, two slices) was not run.
+``make pnr`` runs every block in turn, goes on past a failed block and prints the summary of all. It has not
+been run as one command.
 
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
 
-``make x-reset`` and ``make gl-test`` were run on the RTL before this round's merges. They use the
+``make x-reset`` and ``make gl-test`` were run on the RTL before the last two rounds' merges, and not again. They use the
 synthesized netlist of ``idl_top`` with two slices of four sets and every RAM on macros (2,030,528 cells, 459,621 registers, 60 ps to spare by the synthesis estimate). In
 ``make x-reset`` every register starts unknown and reset is held for 16 cycles with idle inputs. Every ready
 and valid, ``qreqn``, ``qactive``, ``irq`` and every APB output is known from the first edge in reset to 256

@@ -49,8 +49,8 @@ watchdog.
        and write and another slice's read of other lines go down, a write behind a read whose data is held
        while a write of another line goes down, three writes of one line outstanding at once on one AWID,
        two write-backs of one line (the second partial) and a read of it behind a write channel that holds
-       the first one's data, and the drain reservation at 96 and above its cap, with every B of the port
-       held
+       the first one's data, the drain reservation at 96 and above its cap, with every B of the port
+       held, and all 256 trackers open to every slice when no slice drains or the drain share is off
    * - ``unit-regs``
      - ``idl_regs``, ``idl_regs_status``
      - every register against a model of the specification: reset values, every writable bit under PSTRB,

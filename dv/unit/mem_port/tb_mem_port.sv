@@ -1053,6 +1053,37 @@ module tb_mem_port;
     slice_draining = '0;
   endtask
 
+  // With no draining slice, or with the drain share off, no tracker is kept back and the writes of
+  // every slice fill all of them.
+  task automatic no_reservation(int p, logic enable, logic [MAX_SLICES-1:0] draining, int base);
+    int pick;
+    drain_share_enable = enable;
+    drain_reserve = 8'd96;
+    slice_draining = draining;
+    b_hold[p] = 1'b1;
+    wait_cycles(4);
+    pick = 0;
+    for (int round = 0; round < 80; round++) begin
+      @(negedge clk);
+      for (int s = 0; s < NumSlices; s++) begin
+        if (!drv_valid[write_queue(s, p)]) begin
+          void'(make_request(s, p, fixed_line(p, base + pick), 1'b1));
+          pick++;
+        end
+      end
+      wait_cycles(4);
+    end
+    wait_cycles(200);
+    $display("no reservation, share enable %0d: normal writes open %0d, draining writes open %0d",
+             enable, normal_writes_open[p], drain_writes_open[p]);
+    check(normal_writes_open[p] == MEM_TRACKERS && drain_writes_open[p] == 0,
+          "no reservation: the writes did not fill every tracker");
+    b_hold[p] = 1'b0;
+    wait_idle("no reservation");
+    slice_draining = '0;
+    drain_share_enable = 1'b1;
+  endtask
+
   // stall watchdog and cycle limit
   always @(posedge clk) begin
     if (cycle > MaxCycles) begin
@@ -1146,6 +1177,8 @@ module tb_mem_port;
     // drain reservation, the default and one above the cap
     drain_reservation(1, 96);
     drain_reservation(2, 250);
+    no_reservation(3, 1'b1, '0, 7000);
+    no_reservation(0, 1'b0, 16'h0020, 9000);
     read_error_permille = 30;
     write_error_permille = 30;
 

@@ -50,6 +50,12 @@ module tb_mem_port;
 
   logic [NumDrivers-1:0] drv_valid;
   mem_req_t drv_req[NumDrivers];
+
+  // Requests are posted here and driven by the clocked process, which alone writes drv_valid and
+  // drv_req. Verilator applies a nonblocking write of one bit from a second, suspended process as a
+  // write of the whole vector, which set again the valid of a request just taken.
+  logic post_valid[NumDrivers];
+  mem_req_t post_req[NumDrivers];
   logic [NumDrivers-1:0] drv_ready;
   logic [NumSlices-1:0] fill_valid;
   mem_rsp_t fill_rsp[NumSlices];
@@ -375,8 +381,8 @@ module tb_mem_port;
       req.data = random_line();
       req.strobe = line_mask_t'({$urandom, $urandom});
     end
-    drv_req[q]   <= req;
-    drv_valid[q] <= 1'b1;
+    post_req[q]   = req;
+    post_valid[q] = 1'b1;
     return q;
   endfunction
 
@@ -411,6 +417,7 @@ module tb_mem_port;
     cycle <= cycle + 1;
     if (!rst_n) begin
       drv_valid <= '0;
+      drive_posts();
       awready <= '0;
       wready <= '0;
       arready <= '0;
@@ -764,10 +771,22 @@ module tb_mem_port;
       if (drv_valid[q] && drv_ready[q]) begin
         drv_valid[q] <= 1'b0;
       end
-      if ((!drv_valid[q] || drv_ready[q]) && traffic_on &&
+      if ((!drv_valid[q] || drv_ready[q]) && !post_valid[q] && traffic_on &&
           ($urandom_range(99) < (is_write ? write_percent : 100 - write_percent) * gen_rate / 50) &&
           (is_write || !slice_draining[s])) begin
         void'(make_request(s, p, pick_line(p, line_pool), is_write));
+      end
+    end
+    drive_posts();
+  endtask
+
+  // posted requests into free queue slots
+  task automatic drive_posts();
+    for (int q = 0; q < NumDrivers; q++) begin
+      if (post_valid[q] && (!rst_n || !drv_valid[q] || drv_ready[q])) begin
+        drv_req[q]   <= post_req[q];
+        drv_valid[q] <= 1'b1;
+        post_valid[q] = 1'b0;
       end
     end
   endtask
@@ -851,6 +870,9 @@ module tb_mem_port;
   function automatic logic idle();
     logic busy;
     busy = (drv_valid != '0);
+    foreach (post_valid[q]) begin
+      busy |= post_valid[q];
+    end
     foreach (line_order[line]) begin
       busy |= (line_order[line].size() != 0);
     end
@@ -903,10 +925,10 @@ module tb_mem_port;
     longint start;
     start = cycle;
     @(negedge clk);
-    while (drv_valid[q] && (cycle - start < 1000)) begin
+    while ((drv_valid[q] || post_valid[q]) && (cycle - start < 1000)) begin
       @(negedge clk);
     end
-    check(!drv_valid[q], $sformatf("request of queue %0d not taken in 1,000 cycles", q));
+    check(!drv_valid[q] && !post_valid[q], $sformatf("request of queue %0d not taken in 1,000 cycles", q));
   endtask
 
   task automatic send(int s, int p, line_addr_t line, logic is_write,
@@ -1035,7 +1057,8 @@ module tb_mem_port;
     for (int round = 0; round < 80; round++) begin
       @(negedge clk);
       for (int s = 0; s < NumSlices; s++) begin
-        if (!drv_valid[write_queue(s, p)] && (s != 5 || round % 4 == 0)) begin
+        if (!drv_valid[write_queue(s, p)] && !post_valid[write_queue(s, p)] &&
+            (s != 5 || round % 4 == 0)) begin
           void'(make_request(s, p, fixed_line(p, 5000 + pick), 1'b1));
           pick++;
         end
@@ -1066,7 +1089,7 @@ module tb_mem_port;
     for (int round = 0; round < 80; round++) begin
       @(negedge clk);
       for (int s = 0; s < NumSlices; s++) begin
-        if (!drv_valid[write_queue(s, p)]) begin
+        if (!drv_valid[write_queue(s, p)] && !post_valid[write_queue(s, p)]) begin
           void'(make_request(s, p, fixed_line(p, base + pick), 1'b1));
           pick++;
         end
@@ -1110,6 +1133,9 @@ module tb_mem_port;
     same_id_overlaps = 0;
     injected_write_errors = 0;
     logged_write_errors = 0;
+    foreach (post_valid[q]) begin
+      post_valid[q] = 1'b0;
+    end
     injected_read_errors = 0;
     w_hold = '0;
     b_hold = '0;

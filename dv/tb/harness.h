@@ -463,6 +463,8 @@ uint64_t slice_set_line(const Sim& sim, int slice, int set, int k, uint64_t from
 bool memory_quiet(const Sim& sim);
 // masters done and memory idle
 void settle_memory(Sim& sim, uint64_t limit);
+// every normal way and reserve entry of the slice filled with a dirty line from base on, checked by reading back
+std::vector<uint64_t> fill_slice_dirty(Sim& sim, int slice, uint64_t base);
 void quiesce(Sim& sim, int tail = 200);
 TxnP finish_txn(Sim& sim, const TxnP& txn, uint64_t limit = 40000);
 size_t memory_writes_of(const Sim& sim, uint64_t line);

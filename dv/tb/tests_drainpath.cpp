@@ -14,7 +14,6 @@ constexpr uint64_t kFillBase = 0x700000000ull / kLineBytes;    // lines that fil
 constexpr uint64_t kStreamBase = 0x740000000ull / kLineBytes;  // miss streams, never read twice
 constexpr uint64_t kLineBase = 0x780000000ull / kLineBytes;    // lines of the directed cases
 
-constexpr int kWays = 12;
 constexpr int kReservePerSet = 4;  // 16 reserve entries per fellow group of four sets
 constexpr uint64_t kSequenceLimit = 200000;
 constexpr uint64_t kStallCycles = 2500;
@@ -43,42 +42,6 @@ bool all_done(const std::vector<TxnP>& txns) {
   return std::all_of(txns.begin(), txns.end(), [](const TxnP& x) { return x->done; });
 }
 
-// Empties the slice with a clean-and-invalidate walk, then writes whole lines until every normal way and the
-// reserve entries of every set hold a dirty line. Reading them all back without a miss or a write-back shows
-// that the slice holds every one.
-std::vector<uint64_t> fill_slice_dirty(Sim& sim, int slice) {
-  WalkSpec empty;
-  empty.op = IDL_WALK_OP_CLEAN_INV;
-  empty.filter = IDL_WALK_FILTER_ALL;
-  empty.slice = slice;
-  sim.start_walk(empty);
-  sim.wait_walk_done(slice, kSequenceLimit);
-  std::vector<uint64_t> fill;
-  for (int k = 0; k < kWays + kReservePerSet; k++) {
-    for (int set = 0; set < sim.opt.sets; set++) fill.push_back(slice_set_line(sim, slice, set, k, kFillBase));
-  }
-  for (size_t i = 0; i < fill.size(); i++) {
-    const int port = static_cast<int>(i % kPorts);
-    while (sim.masters[port].outstanding() >= 32) sim.step();
-    sim.submit(sim.write(port, static_cast<int>(i % 16), fill[i] * kLineBytes, 1, 5, kIncr, 0, sim.rng, 100));
-  }
-  quiesce(sim);
-  const uint32_t misses = sim.apb_read(reg_event(slice, IDL_EVENT_MISS));
-  const uint32_t writebacks = sim.apb_read(reg_event(slice, IDL_EVENT_WRITEBACK));
-  for (size_t i = 0; i < fill.size(); i++) {
-    const int port = static_cast<int>(i % kPorts);
-    while (sim.masters[port].outstanding() >= 32) sim.step();
-    sim.submit(sim.read(port, static_cast<int>(i % 16), fill[i] * kLineBytes, 1, 5));
-  }
-  quiesce(sim);
-  const uint32_t new_misses = sim.apb_read(reg_event(slice, IDL_EVENT_MISS)) - misses;
-  const uint32_t new_writebacks = sim.apb_read(reg_event(slice, IDL_EVENT_WRITEBACK)) - writebacks;
-  if (new_misses || new_writebacks) {
-    fail("slice %d is not full of dirty lines: reading its %zu lines back missed %u times and wrote back %u", slice,
-         fill.size(), new_misses, new_writebacks);
-  }
-  return fill;
-}
 
 // Reads, and a share of whole-line writes, of lines never touched before, in four-line bursts whose lines all
 // live outside one slice, so that every access misses. Each port keeps its 64 transactions outstanding.
@@ -121,6 +84,43 @@ struct MissStream {
 
 }  // namespace
 
+// Empties the slice with a clean-and-invalidate walk, then writes whole lines until every normal way and the
+// reserve entries of every set hold a dirty line. Reading them all back without a miss or a write-back shows
+// that the slice holds every one.
+std::vector<uint64_t> fill_slice_dirty(Sim& sim, int slice, uint64_t base) {
+  WalkSpec empty;
+  empty.op = IDL_WALK_OP_CLEAN_INV;
+  empty.filter = IDL_WALK_FILTER_ALL;
+  empty.slice = slice;
+  sim.start_walk(empty);
+  sim.wait_walk_done(slice, kSequenceLimit);
+  std::vector<uint64_t> fill;
+  for (int k = 0; k < kWays + kReservePerSet; k++) {
+    for (int set = 0; set < sim.opt.sets; set++) fill.push_back(slice_set_line(sim, slice, set, k, base));
+  }
+  for (size_t i = 0; i < fill.size(); i++) {
+    const int port = static_cast<int>(i % kPorts);
+    while (sim.masters[port].outstanding() >= 32) sim.step();
+    sim.submit(sim.write(port, static_cast<int>(i % 16), fill[i] * kLineBytes, 1, 5, kIncr, 0, sim.rng, 100));
+  }
+  quiesce(sim);
+  const uint32_t misses = sim.apb_read(reg_event(slice, IDL_EVENT_MISS));
+  const uint32_t writebacks = sim.apb_read(reg_event(slice, IDL_EVENT_WRITEBACK));
+  for (size_t i = 0; i < fill.size(); i++) {
+    const int port = static_cast<int>(i % kPorts);
+    while (sim.masters[port].outstanding() >= 32) sim.step();
+    sim.submit(sim.read(port, static_cast<int>(i % 16), fill[i] * kLineBytes, 1, 5));
+  }
+  quiesce(sim);
+  const uint32_t new_misses = sim.apb_read(reg_event(slice, IDL_EVENT_MISS)) - misses;
+  const uint32_t new_writebacks = sim.apb_read(reg_event(slice, IDL_EVENT_WRITEBACK)) - writebacks;
+  if (new_misses || new_writebacks) {
+    fail("slice %d is not full of dirty lines: reading its %zu lines back missed %u times and wrote back %u", slice,
+         fill.size(), new_misses, new_writebacks);
+  }
+  return fill;
+}
+
 // DP-1: a fully dirty slice drains and powers down while every other slice misses at its full rate, with
 // every memory request answered at the 300-cycle maximum latency. The eight ports keep 64 four-line reads
 // (and some writes) of new lines outstanding each, 2,048 lines, more than the 15 other slices' 720 miss
@@ -130,7 +130,7 @@ IDL_TEST(drain_full_miss_background, 431, false) {
   constexpr int kSlice = 9;
   begin(sim);
   for (auto& m : sim.mems) m.min_latency = m.max_latency = 300;
-  const std::vector<uint64_t> fill = fill_slice_dirty(sim, kSlice);
+  const std::vector<uint64_t> fill = fill_slice_dirty(sim, kSlice, kFillBase);
 
   MissStream stream(sim.opt.seed, kSlice);
   sim.per_cycle = [&] { stream.tick(sim); };

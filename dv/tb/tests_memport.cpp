@@ -214,33 +214,7 @@ IDL_TEST(dp1_drain_full_miss_max_latency, 443, false) {
   for (auto& m : sim.mems) m.min_latency = m.max_latency = 300;
 
   // fill the slice with dirty lines, then read them all back without a miss or a write-back
-  WalkSpec empty;
-  empty.op = IDL_WALK_OP_CLEAN_INV;
-  empty.filter = IDL_WALK_FILTER_ALL;
-  empty.slice = kSlice;
-  sim.start_walk(empty);
-  sim.wait_walk_done(kSlice, kSequenceLimit);
-  std::vector<uint64_t> fill;
-  for (int k = 0; k < kWays + kReservePerSet; k++) {
-    for (int set = 0; set < sim.opt.sets; set++) fill.push_back(slice_set_line(sim, kSlice, set, k, kFillBase));
-  }
-  for (size_t i = 0; i < fill.size(); i++) {
-    const int port = static_cast<int>(i % kPorts);
-    while (sim.masters[port].outstanding() >= 32) sim.step();
-    sim.submit(sim.write(port, static_cast<int>(i % 16), fill[i] * kLineBytes, 1, 5, kIncr, 0, sim.rng, 100));
-  }
-  quiesce(sim);
-  const uint32_t misses0 = sim.apb_read(reg_event(kSlice, IDL_EVENT_MISS));
-  const uint32_t writebacks0 = sim.apb_read(reg_event(kSlice, IDL_EVENT_WRITEBACK));
-  for (size_t i = 0; i < fill.size(); i++) {
-    const int port = static_cast<int>(i % kPorts);
-    while (sim.masters[port].outstanding() >= 32) sim.step();
-    sim.submit(sim.read(port, static_cast<int>(i % 16), fill[i] * kLineBytes, 1, 5));
-  }
-  quiesce(sim);
-  const uint32_t misses = sim.apb_read(reg_event(kSlice, IDL_EVENT_MISS)) - misses0;
-  const uint32_t writebacks = sim.apb_read(reg_event(kSlice, IDL_EVENT_WRITEBACK)) - writebacks0;
-  if (misses || writebacks) fail("slice %d not full of dirty lines: reading back missed %u times, wrote back %u", kSlice, misses, writebacks);
+  const std::vector<uint64_t> fill = fill_slice_dirty(sim, kSlice, kFillBase);
 
   FullMissLoad load(sim.opt.seed, kSlice);
   sim.per_cycle = [&] { load.tick(sim); };

@@ -71,7 +71,11 @@ runs of this round timed commit ``5a18ba1``: the previous memory port with one q
 slice's response RAMs, and the usage block's counters in 8-bit segments with registered carry flags and the
 policy's threshold products over two cycles. They ran before the memory port's separate read and write
 queues, the write gather's head register, the write-back buffer's second output slot and the swap queue
-change were merged. {JOINED_FINAL}
+change were merged. ``make synth-joined`` was run once more on commit ``02ae64e``, with all of these: it missed by 4,262 ps
+with the clock out of reach, in 3,203,784 cells and 604,272 flip-flops, of which the memory port has
+1,554,851 cells, 202,266 flip-flops, 80 ``fakeregfile_128x64`` macros and an estimate of -3,637 ps (from its
+write error line into the trackers' per-ID list tails), while every other unit was within 20 ps as before.
+Its latest path runs inside the memory port from the write tracker allocation index to the tracker state.
 
 .. list-table::
    :header-rows: 1
@@ -236,8 +240,8 @@ Across 16 slices the response RAMs save some 272,000 flip-flops and add 624 ``fa
 The response crossbar's queues are 1,060 bits each, below the RAM limit, and sharing a RAM between them
 would need up to 16 writes or 8 reads per cycle. The rewritten memory port keeps write data in a RAM between
 take and issue, but its line and run search arrays (some 26,000 flip-flops) and per-ID lists (some 8,400)
-need a parallel search. It was not synthesized: about 48,700 flip-flops per downstream port are counted
-from its declarations, against 40,405 by synthesis before. The data array bank queues are still flip-flops.
+need a parallel search. ``make synth-joined`` gives it 202,266 flip-flops (about 50,600 per downstream
+port), against 169,949 before. The data array bank queues are still flip-flops.
 
 Units alone
 ~~~~~~~~~~~

@@ -605,26 +605,10 @@ Downstream AXI behaviour
 Every downstream transfer is one 512-bit beat of a whole line. Reads are always whole lines. Writes carry
 ``wstrb`` of all ones for a write-back and the written bytes for a write-through. The write address is sent in
 the same cycle as its data or before it. ``awuser`` is set when the line holds an uncorrectable or poisoned
-word.
-
-Each port keeps up to 256 reads and 256 writes outstanding. Every outstanding read has an ``arid`` of its own,
-and reads may complete in any order. The ``awid`` of a write is a function of its line address alone, the XOR
-of the five bytes of address bits [47:8], so every write of one line carries the same ID and memory applies
-and answers them in order, as AXI requires of writes with one ID. Writes of other lines may share the ID and
-are then ordered too.
-
-Memory sees the requests to a line in the order of the cache:
-
-* a read of a line is issued only after every older write of that line has received its B response;
-* a write of a line is issued only after every older read of that line has received its data;
-* a write behind an older write of its line is issued without waiting, on the same ``awid``.
-
-A request that waits for its line in this way holds back no request to another line, from its own slice or
-from any other. Each slice offers its reads and its writes to each port on separate queues, and the port
-grants the slices round-robin on each channel. The write channel gives a draining slice (one being walked out
-of its buckets or powered down) at least one grant in ``DRAIN_SHARE`` while ``DRAIN_SHARE_EN`` is set, and
-keeps ``DRAIN_RESERVE`` of each port's 256 write trackers for the writes of draining slices, so that a drain
-keeps its pace while every other slice misses at its full rate. ``DRAIN_RESERVE`` is capped at 192.
+word. Up to 256 requests are outstanding per port, each with a distinct ID, and responses may return in any
+order. Requests to one line are never outstanding twice at once: a request waits until the older request to
+the same line has been answered, so memory sees the requests to a line in the order of the cache. A request
+that waits in this way holds back no request to another line, from its own slice or from any other.
 
 Q-channel
 ---------
@@ -700,9 +684,8 @@ and registers of the slices it leaves out read zero.
    * - 0x024
      - MEMPORT_CTRL
      - RW
-     - 0x6031
-     - [0] DRAIN_SHARE_EN, [7:4] DRAIN_SHARE (one grant in DRAIN_SHARE for a draining slice's writes),
-       [15:8] DRAIN_RESERVE (write trackers per port kept for draining slices, values above 192 act as 192)
+     - 0x41
+     - [0] DRAIN_SHARE_EN, [7:4] DRAIN_SHARE (one grant in DRAIN_SHARE for a draining slice's write-backs)
    * - 0x028
      - SLICE_SERVICE
      - RO

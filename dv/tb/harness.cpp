@@ -1417,6 +1417,28 @@ void settle_memory(Sim& sim, uint64_t limit) {
   }
 }
 
+void stall_writes(Sim& sim, bool on) {
+  for (auto& m : sim.mems) m.stall_writes = on;
+  sim.bound_check = !on && !sim.opt.no_bound;
+  if (!on) sim.bound_restart = sim.now;
+}
+
+void hold_draining(Sim& sim, int bucket, int target) {
+  sim.apb_write(IDL_REG_SEQ_CTRL, 15);
+  WalkSpec slow;
+  slow.op = IDL_WALK_OP_CLEAN;
+  slow.filter = IDL_WALK_FILTER_ALL;
+  slow.slice = bucket % sim.opt.num_slices;
+  slow.steal = 15;
+  sim.start_walk(slow);
+  stall_writes(sim, true);
+  sim.move_bucket(bucket, target);
+  const uint64_t start = sim.now;
+  while (sim.read_bucket(bucket).state != IDL_BUCKET_STATE_DRAINING) {
+    if (sim.now - start > 2000) fail("bucket %d never seen DRAINING", bucket);
+  }
+}
+
 void quiesce(Sim& sim, int tail) {
   sim.drain();
   sim.wait_until([&] { return memory_quiet(sim); }, 20000, "memory idle");

@@ -463,6 +463,11 @@ uint64_t slice_set_line(const Sim& sim, int slice, int set, int k, uint64_t from
 bool memory_quiet(const Sim& sim);
 // masters done and memory idle
 void settle_memory(Sim& sim, uint64_t limit);
+// memory's write channels held (and the completion bound off) or released
+void stall_writes(Sim& sim, bool on);
+// a move of the bucket started and seen DRAINING, kept there by a slow firmware walk of its home slice run
+// first, with memory's write channels stalled
+void hold_draining(Sim& sim, int bucket, int target);
 // every normal way and reserve entry of the slice filled with a dirty line from base on, checked by reading back
 std::vector<uint64_t> fill_slice_dirty(Sim& sim, int slice, uint64_t base);
 void quiesce(Sim& sim, int tail = 200);

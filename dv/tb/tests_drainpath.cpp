@@ -32,12 +32,6 @@ uint64_t drain_budget(const Sim& sim) { return 30000ull * static_cast<uint64_t>(
 
 // The completion bound of the specification does not hold while a memory write channel is stalled, and
 // counts again from the end of the stall.
-void stall_writes(Sim& sim, bool on) {
-  for (auto& m : sim.mems) m.stall_writes = on;
-  sim.bound_check = !on && !sim.opt.no_bound;
-  if (!on) sim.bound_restart = sim.now;
-}
-
 bool all_done(const std::vector<TxnP>& txns) {
   return std::all_of(txns.begin(), txns.end(), [](const TxnP& x) { return x->done; });
 }
@@ -206,19 +200,7 @@ void dp2_case(Sim& sim, bool atomic) {
 
   // The bucket stays DRAINING through the case: the move's walk waits for a slow firmware walk of the slice
   // and then runs at one slot in 15 cycles.
-  sim.apb_write(IDL_REG_SEQ_CTRL, 15);
-  WalkSpec slow;
-  slow.op = IDL_WALK_OP_CLEAN;
-  slow.filter = IDL_WALK_FILTER_ALL;
-  slow.slice = home;
-  slow.steal = 15;
-  sim.start_walk(slow);
-  stall_writes(sim, true);
-  sim.move_bucket(kBucket, kTarget);
-  const uint64_t start = sim.now;
-  while (sim.read_bucket(kBucket).state != IDL_BUCKET_STATE_DRAINING) {
-    if (sim.now - start > 2000) fail("bucket %d never seen DRAINING", kBucket);
-  }
+  hold_draining(sim, kBucket, kTarget);
 
   TxnP w1 = sim.write(0, 1, base, 0, 4, kIncr, 0, sim.rng, 100);
   sim.submit(w1);

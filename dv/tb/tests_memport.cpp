@@ -27,12 +27,6 @@ void begin(Sim& sim) {
 }
 
 // The completion bound does not hold while a memory write channel is stalled, and counts again from its end.
-void stall_writes(Sim& sim, bool on) {
-  for (auto& m : sim.mems) m.stall_writes = on;
-  sim.bound_check = !on && !sim.opt.no_bound;
-  if (!on) sim.bound_restart = sim.now;
-}
-
 uint32_t lane_mask(int first, int last) {
   uint32_t mask = 0;
   for (int lane = first; lane <= last; lane++) mask |= 1u << lane;
@@ -74,19 +68,7 @@ void ordered_case(Sim& sim, bool atomic) {
   for (auto& m : sim.mems) m.ready_percent = 100;
 
   // a slow firmware walk of the home slice holds the move's walk back, so the bucket stays DRAINING
-  sim.apb_write(IDL_REG_SEQ_CTRL, 15);
-  WalkSpec slow;
-  slow.op = IDL_WALK_OP_CLEAN;
-  slow.filter = IDL_WALK_FILTER_ALL;
-  slow.slice = home;
-  slow.steal = 15;
-  sim.start_walk(slow);
-  stall_writes(sim, true);
-  sim.move_bucket(kBucket, target);
-  const uint64_t start = sim.now;
-  while (sim.read_bucket(kBucket).state != IDL_BUCKET_STATE_DRAINING) {
-    if (sim.now - start > 2000) fail("bucket %d never seen DRAINING", kBucket);
-  }
+  hold_draining(sim, kBucket, target);
 
   TxnP w1 = sim.write(0, 1, base, 0, 4, kIncr, 0, sim.rng, 100);
   w1->wstrb[0] = lane_mask(0, 15);

@@ -205,12 +205,6 @@ void quiet_traffic(Sim& sim, Traffic& traffic) {
 
 // Stalls the memory write channel. The completion bound assumes ready at least one cycle in two, so it is off
 // during the stall and counts from its end for the transactions already accepted.
-void stall_writes(Sim& sim, bool on) {
-  for (auto& m : sim.mems) m.stall_writes = on;
-  sim.bound_check = !on && !sim.opt.no_bound;
-  if (!on) sim.bound_restart = sim.now;
-}
-
 }  // namespace
 
 // Power-down of one slice under random traffic from eight ports, then its power-up and the return of its

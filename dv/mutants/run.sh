@@ -128,8 +128,18 @@ run_row() {
     echo "timed out$moved: $test ran past ${limit}s" >"$copy/result"
   else
     echo "killed$moved: $test failed in $took" >"$copy/result"
-    rm -rf "$copy/rtl" "$copy/dv" "$copy/tools" "$copy/model" "$copy/formal" "$copy/build"
   fi
+}
+
+# the copy's sources and builds go once a row has its outcome, so that the table fits the disk of a CI
+# machine; the logs, the result and the applied file's diff stay
+run_and_clean() {
+  local id=$1 file=$2
+  run_row "$@"
+  local copy=$work/$id
+  [ -f "$copy/rtl/${file#rtl/}" ] && diff -u "$root/$file" "$copy/$file" >"$copy/fault.diff" 2>/dev/null
+  rm -rf "$copy/rtl" "$copy/dv" "$copy/tools" "$copy/model" "$copy/formal" "$copy/build" "$copy/Makefile" \
+    "$copy/equivalence"
 }
 
 # Slots of make's job server: the first row runs in the slot of the make recipe that started this
@@ -170,7 +180,7 @@ while IFS=$'\t' read -r id file line kind old new test; do
     wait -n
   done
   take_slot
-  run_row "$id" "$file" "$line" "$old" "$new" "$test" &
+  run_and_clean "$id" "$file" "$line" "$old" "$new" "$test" &
 done <"$table"
 wait
 if [ -n "$fifo" ]; then

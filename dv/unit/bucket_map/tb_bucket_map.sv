@@ -200,6 +200,8 @@ module tb_bucket_map;
     $error("cycle %0d: %s", cycle, what);
   endtask
 
+`include "bucket_table_checks.svh"
+
   // checks before the cycle's inputs are applied
   task automatic check_counters();
     int expected;
@@ -224,50 +226,9 @@ module tb_bucket_map;
     flip_seen = ctl.flip_valid;
     flip_seen_bucket = ctl.flip_bucket;
     for (int b = 0; b < NUM_BUCKETS; b++) begin
-      checks++;
-      if (ctl.state[b] != model_state[b] || ctl.slice[b] != model_slice[b]) begin
-        fail($sformatf(
-             "bucket %0d reads state %0d slice %0d, expected state %0d slice %0d",
-             b,
-             ctl.state[b],
-             ctl.slice[b],
-             model_state[b],
-             model_slice[b]
-             ));
-      end
-      if (draining[b] != model_mask[b]) begin
-        fail($sformatf("bucket %0d mask bit %0b, expected %0b", b, draining[b], model_mask[b]));
-      end
-
-      // a HELD bucket with nothing in flight must flip soon
-      if (model_state[b] == BKT_HELD && !model_flipped[b] && model[b] == 0) begin
-        if (flip_wait[b] < 0) begin
-          flip_wait[b] = (cycle > hold_cycle[b] + SETTLE) ? cycle : hold_cycle[b] + SETTLE;
-        end
-        if (cycle > flip_wait[b] + int'(FLIP_SLACK) && !(flip_seen && flip_seen_bucket == b)) begin
-          fail($sformatf("bucket %0d held with nothing in flight since cycle %0d", b, flip_wait[b]
-               ));
-          flip_wait[b] = cycle;
-        end
-      end else begin
-        flip_wait[b] = -1;
-      end
+      check_bucket(b, draining[b], int'(SETTLE), int'(FLIP_SLACK));
     end
-    if (flip_seen) begin
-      checks++;
-      if (model_state[flip_seen_bucket] != BKT_HELD || model_flipped[flip_seen_bucket]) begin
-        fail($sformatf("bucket %0d flipped without a hold", flip_seen_bucket));
-      end else if (model[flip_seen_bucket] != 0) begin
-        fail($sformatf(
-             "bucket %0d flipped with %0d in flight", flip_seen_bucket, model[flip_seen_bucket]));
-      end else if (cycle - hold_cycle[flip_seen_bucket] < int'(LATENCY)) begin
-        fail($sformatf(
-             "bucket %0d flipped %0d cycles after its hold",
-             flip_seen_bucket,
-             cycle - hold_cycle[flip_seen_bucket]
-             ));
-      end
-    end
+    check_flip();
   endtask
 
   // The map answers a lookup in the next cycle, from the table as it was in the cycle of the
@@ -347,11 +308,6 @@ module tb_bucket_map;
 
   // a legal command for the model's table, or none
   task automatic drive_command();
-    int choice;
-    int start;
-    bucket_t bucket;
-    bit found;
-
     ctl.cmd_valid = 1'b0;
     ctl.cmd_op = bucket_cmd_e'($urandom_range(2, 0));
     ctl.cmd_bucket = bucket_t'($urandom);
@@ -367,32 +323,7 @@ module tb_bucket_map;
       return;
     end
 
-    choice = $urandom_range(99, 0);
-    if (choice < 8) begin
-      ctl.cmd_valid = 1'b1;
-      ctl.cmd_op = BCMD_DRAIN_SLICE;
-      return;
-    end
-
-    found = 1'b0;
-    start = $urandom_range(NUM_BUCKETS - 1, 0);
-    for (int k = 0; k < NUM_BUCKETS && !found; k++) begin
-      bucket = bucket_t'(start + k);
-      if ((choice < 45 && model_state[bucket] == BKT_NORMAL) ||
-          (choice >= 45 && model_state[bucket] == BKT_DRAINING)) begin
-        found = 1'b1;
-      end
-    end
-    if (!found) begin
-      return;
-    end
-    ctl.cmd_valid  = 1'b1;
-    ctl.cmd_op     = (choice < 45) ? BCMD_DRAIN : BCMD_HOLD;
-    ctl.cmd_bucket = bucket;
-    if (ctl.cmd_op == BCMD_HOLD) begin
-      ctl.cmd_slice =
-          slice_idx_t'((int'(model_slice[bucket]) + $urandom_range(SLICES - 1, 1)) % SLICES);
-    end
+    random_command(8, 0);
   endtask
 
   // a retirement only takes requests counted before this cycle

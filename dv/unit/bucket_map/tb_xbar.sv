@@ -303,6 +303,8 @@ module tb_xbar;
     $error("cycle %0d: %s", cycle, what);
   endtask
 
+`include "bucket_table_checks.svh"
+
   // requests offered during the reset stay known, so a late copy of one is still caught
   function automatic void model_reset();
     for (int b = 0; b < NUM_BUCKETS; b++) begin
@@ -390,34 +392,9 @@ module tb_xbar;
     flip_seen = ctl.flip_valid;
     flip_seen_bucket = ctl.flip_bucket;
     for (int b = 0; b < NUM_BUCKETS; b++) begin
-      checks++;
-      if (ctl.state[b] != model_state[b] || ctl.slice[b] != model_slice[b]) begin
-        fail($sformatf(
-             "bucket %0d reads state %0d slice %0d, expected state %0d slice %0d",
-             b,
-             ctl.state[b],
-             ctl.slice[b],
-             model_state[b],
-             model_slice[b]
-             ));
-      end
-      if (ctl.draining[b] != model_mask[b]) begin
-        fail($sformatf("bucket %0d mask bit %0b, expected %0b", b, ctl.draining[b], model_mask[b]));
-      end
+      check_bucket(b, ctl.draining[b], 4, int'(FLIP_LIMIT));
       if (model_state[b] != BKT_HELD && bound[b] != 0) begin
         fail($sformatf("bucket %0d has %0d hold-bound requests but is not HELD", b, bound[b]));
-      end
-      if (model_state[b] == BKT_HELD && !model_flipped[b] && model[b] == 0) begin
-        if (flip_wait[b] < 0) begin
-          flip_wait[b] = (cycle > hold_cycle[b] + 4) ? cycle : hold_cycle[b] + 4;
-        end
-        if (cycle > flip_wait[b] + int'(FLIP_LIMIT) && !(flip_seen && flip_seen_bucket == b)) begin
-          fail($sformatf("bucket %0d held with nothing in flight since cycle %0d", b, flip_wait[b]
-               ));
-          flip_wait[b] = cycle;
-        end
-      end else begin
-        flip_wait[b] = -1;
       end
     end
 
@@ -439,21 +416,7 @@ module tb_xbar;
       end
     end
 
-    if (flip_seen) begin
-      checks++;
-      if (model_state[flip_seen_bucket] != BKT_HELD || model_flipped[flip_seen_bucket]) begin
-        fail($sformatf("bucket %0d flipped without a hold", flip_seen_bucket));
-      end else if (model[flip_seen_bucket] != 0) begin
-        fail($sformatf(
-             "bucket %0d flipped with %0d in flight", flip_seen_bucket, model[flip_seen_bucket]));
-      end else if (cycle - hold_cycle[flip_seen_bucket] < int'(LATENCY)) begin
-        fail($sformatf(
-             "bucket %0d flipped %0d cycles after its hold",
-             flip_seen_bucket,
-             cycle - hold_cycle[flip_seen_bucket]
-             ));
-      end
-    end
+    check_flip();
 
     checks++;
     if (ctl.cmd_ready != (ctl.cmd_op != BCMD_HOLD || held_count < int'(HOLDS))) begin
@@ -868,11 +831,6 @@ module tb_xbar;
 
   // a legal command for the model's table: the directed one if any, else a random one
   task automatic drive_command();
-    int choice;
-    int start;
-    bucket_t bucket;
-    bit found;
-
     ctl.cmd_valid = 1'b0;
     ctl.cmd_op = bucket_cmd_e'($urandom_range(2, 0));
     ctl.cmd_bucket = bucket_t'($urandom);
@@ -888,38 +846,7 @@ module tb_xbar;
       return;
     end
 
-    choice = $urandom_range(99, 0);
-    if (choice < 4) begin
-      ctl.cmd_valid = 1'b1;
-      ctl.cmd_op = BCMD_DRAIN_SLICE;
-      return;
-    end
-
-    // moves favour the hot buckets, where the traffic is
-    found = 1'b0;
-    if (int'($urandom_range(99, 0)) < 70) begin
-      bucket = hot[$urandom_range(HOT_BUCKETS-1, 0)];
-      found  = (choice < 45) ? (model_state[bucket] == BKT_NORMAL) :
-          (model_state[bucket] == BKT_DRAINING);
-    end
-    start = $urandom_range(NUM_BUCKETS - 1, 0);
-    for (int k = 0; k < NUM_BUCKETS && !found; k++) begin
-      bucket = bucket_t'(start + k);
-      if ((choice < 45 && model_state[bucket] == BKT_NORMAL) ||
-          (choice >= 45 && model_state[bucket] == BKT_DRAINING)) begin
-        found = 1'b1;
-      end
-    end
-    if (!found) begin
-      return;
-    end
-    ctl.cmd_valid  = 1'b1;
-    ctl.cmd_op     = (choice < 45) ? BCMD_DRAIN : BCMD_HOLD;
-    ctl.cmd_bucket = bucket;
-    if (ctl.cmd_op == BCMD_HOLD) begin
-      ctl.cmd_slice =
-          slice_idx_t'((int'(model_slice[bucket]) + $urandom_range(SLICES - 1, 1)) % SLICES);
-    end
+    random_command(4, 70);
   endtask
 
   // new inputs for the next cycle, right after the clock edge

@@ -1,4 +1,4 @@
-// included in the bucket map and crossbar testbenches, whose models and flip state it reads
+// included in the bucket map and crossbar testbenches, whose models, flip state and step task it uses
 
   // readback, mask bit and the flip deadline of one bucket
   task automatic check_bucket(input int b, input bit mask_bit, input int settle, input int flip_limit);
@@ -89,3 +89,29 @@
           slice_idx_t'((int'(model_slice[bucket]) + $urandom_range(SLICES - 1, 1)) % SLICES);
     end
   endtask
+
+  task automatic run(input int cycles);
+    for (int n = 0; n < cycles; n++) begin
+      step(1'b0);
+    end
+  endtask
+
+  task automatic reset_for(input int cycles);
+    for (int n = 0; n < cycles; n++) begin
+      step(1'b1);
+    end
+  endtask
+
+  // cycle watchdog
+  initial begin
+    int watchdog;
+    watchdog = 0;
+    forever begin
+      @(posedge clk);
+      watchdog++;
+      if (watchdog > WATCHDOG_CYCLES) begin
+        $error("watchdog: no finish after %0d cycles", WATCHDOG_CYCLES);
+        $finish;
+      end
+    end
+  end

@@ -482,18 +482,6 @@ module tb_bucket_map;
     cycle++;
   endtask
 
-  task automatic run(input int cycles);
-    for (int n = 0; n < cycles; n++) begin
-      step(1'b0);
-    end
-  endtask
-
-  task automatic reset_for(input int cycles);
-    for (int n = 0; n < cycles; n++) begin
-      step(1'b1);
-    end
-  endtask
-
   // reset mapping over every bucket, eight per cycle
   task automatic sweep_mapping();
     lookup_random = 1'b0;
@@ -607,19 +595,6 @@ module tb_bucket_map;
     run(40);
     drain_all();
   endtask
-
-  initial begin
-    int watchdog;
-    watchdog = 0;
-    forever begin
-      @(posedge clk);
-      watchdog++;
-      if (watchdog > WATCHDOG_CYCLES) begin
-        $error("watchdog: no finish after %0d cycles", WATCHDOG_CYCLES);
-        $finish;
-      end
-    end
-  end
 
   initial begin
     cycle = 0;

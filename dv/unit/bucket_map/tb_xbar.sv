@@ -1006,18 +1006,6 @@ module tb_xbar;
     cycle++;
   endtask
 
-  task automatic run(input int cycles);
-    for (int n = 0; n < cycles; n++) begin
-      step(1'b0);
-    end
-  endtask
-
-  task automatic reset_for(input int cycles);
-    for (int n = 0; n < cycles; n++) begin
-      step(1'b1);
-    end
-  endtask
-
   // a directed command, issued until it is taken
   task automatic command(input bucket_cmd_e op, input int bucket, input int slice);
     order_valid = 1'b1;
@@ -1429,19 +1417,6 @@ module tb_xbar;
     hot_percent = 40;
     drain(2000);
   endtask
-
-  initial begin
-    int watchdog;
-    watchdog = 0;
-    forever begin
-      @(posedge clk);
-      watchdog++;
-      if (watchdog > WATCHDOG_CYCLES) begin
-        $error("watchdog: no finish after %0d cycles", WATCHDOG_CYCLES);
-        $finish;
-      end
-    end
-  end
 
   initial begin
     cycle = 0;

@@ -9,8 +9,8 @@ map, usage policy, sequencer, walks, hold queues and atomics. Rows DR-29, DR-31,
 and rows DR-30 and DR-34 to DR-37 come from the analysis of failing tests. Rows DP-1 to DP-5 come from the
 review of the revised drain path, after target 3 was missed, and rows DR-38 and DR-39 from the review of the
 registers added at the unit borders for the clock, row DR-40 from a later review of the response path, and row DR-41 from the analysis of a failing test. ``make model`` runs the Murphi models, and each fix
-in them has a constant that reproduces its counterexample when turned off. Tests named as planned are directed
-top-level tests that are not yet in the suite. A fix that the RTL does not carry yet is listed among the known
+in them has a constant that reproduces its counterexample when turned off. A test named as planned is not yet in
+the suite. A fix that the RTL does not carry yet is listed among the known
 issues of the README.
 
 .. list-table::
@@ -37,7 +37,8 @@ issues of the README.
        write-back and merges into old memory data, and the dirty bytes are lost.
      - high
      - A fetching miss (read, partial write, atomic) waits while its line is in the write-back buffer.
-     - ``make model`` (``slice_pipe``, ``FIX_DR2``), top-level test ``dr2``
+     - ``make model`` (``slice_pipe``, ``FIX_DR2``), top-level tests ``dr2`` (partial write) and
+       ``dr2_atomic_behind_writeback`` (AtomicLoad and AtomicStore)
    * - DR-3
      - Reads merged into one miss entry of a draining bucket. The fill does not install, answers the first
        read, and the others replay against their own locked entry forever. An AtomicLoad to a draining bucket
@@ -46,7 +47,8 @@ issues of the README.
      - A fill that does not install completes every target from its fill buffer in order and writes the line
        through if a write was applied. An atomic miss to a draining bucket fetches without install.
      - ``make model`` (``slice_pipe``, ``FIX_DR3``) for merged targets, top-level test ``dr3`` (mask emptied
-       in flight), ``dr3_nonfill_targets``, ``dr3_atomic_drain``, ``unit-mshr`` (atomics in the fill buffer)
+       in flight), ``dr3_nonfill_targets``, ``dr3_atomic_drain``, ``power_down_atomic_in_mshr``, ``unit-mshr``
+       (atomics in the fill buffer)
    * - DR-4
      - One walker visit of a set and its reserve row can find 28 dirty lines for 16 write-back entries, so the
        walk either hangs or holds dirty lines outside the hazard check.
@@ -62,7 +64,8 @@ issues of the README.
      - The walk finishes only when every write-back entry present at its last slot has been taken by the
        memory port. Each of the two walks of a drain keeps this fence.
      - ``make model`` (``handoff``, ``FIX_DR5``), ``unit-slice`` (memory checked at every walk end), top-level
-       test ``dr5_walk_fence``
+       tests ``dr5_walk_fence`` (a move) and ``dr5_return_evictions`` (a return, with the bucket's dirty
+       lines evicted by other buckets' fills into a stalled write channel)
    * - DR-6
      - Requests leaving a hold queue were not counted, so their retirements drove the in-flight counter below
        zero and a later move of the bucket hung or flipped early.
@@ -78,7 +81,8 @@ issues of the README.
        only its own bytes.
      - top-level tests ``ecc_clean_partial_write``, ``ecc_dirty_partial_write``, ``ecc_evict_poison``; the
        atomic cases in ``unit-data_array``; atomics at the top in ``ecc_atomic``; the drain in
-       ``drain_double_error``
+       ``drain_double_error``; partial writes and an atomic to a clean line of a draining bucket in
+       ``dr7_drain_write_clean_uncorrectable``
    * - DR-8
      - A firmware move targets a slice that is being powered down, so the slice powers off owning the bucket
        and its lines, or a move targets a slice still initializing its tags.
@@ -205,7 +209,8 @@ issues of the README.
        0.85 lines per cycle that the memory port takes from it, so the drain stays near 22,500 cycles.
      - ``make model`` (``drain_line``, ``FIX_DR13``), ``reconfig_under_traffic`` and
        ``perf_drain_under_traffic`` (completion bound on every transaction), ``unit-tag_pipe`` (walker slots
-       and draining writes waiting for entries), planned ``dr13_wbb_turns``
+       and draining writes waiting for entries), ``dr13_wbb_turns`` (partial writes and misses of the
+       draining slice's buckets on the four-slice build)
    * - DR-14
      - A power-up returns bucket b first, and after the flip eight ports keep writing one line of b. Every
        lookup sees HELD and joins the hold queue, which drains into the new slice at most one request per
@@ -402,8 +407,8 @@ issues of the README.
        waits for a held B and while a write waits for held read data, two write-backs of one line behind a
        stalled write channel, same-line traffic with write stalls), the property
        ``goes_exactly_when_line_allows`` in ``mem_chan.bmc``, ``dr2`` and ``access_after_flip``.
-       ``dr6_hold_departure_count`` and ``sr3_hold_bound_in_crossbar`` still miss the completion bound by up
-       to 40 cycles, as before the change, so their overrun does not come from the head-of-line wait
+       ``dr6_hold_departure_count`` still misses the completion bound by up to 40 cycles, as before the
+       change, so its overrun does not come from the head-of-line wait
    * - DR-31
      - Firmware writes ``WALK_CTRL`` and reads ``SLICE_SERVICE`` at once to see the walk running. The write
        passes a register stage in the register block and one in the controller before the walk is owned, and
@@ -486,7 +491,8 @@ issues of the README.
        in the table, and the checks of stages 4 and 5 keep them in order in the pipeline. An entry that
        replayed only on the operation ahead of it re-enters after one cycle.
      - ``unit-tag_pipe`` (ordered replays, same set and line, busy line), ``sr5_busy_line_drain`` and
-       ``drain_hot_line_atomics`` (completion bound on every transaction, still missed during the drain)
+       ``drain_hot_line_atomics`` (completion bound on every transaction, still missed during the drain in
+       ``sr5_busy_line_drain``)
    * - DR-38
      - The bucket map answers a lookup from a register in the next cycle. A read of bucket b is looked up in
        the cycle in which the sequencer's hold of b is taken, sees DRAINING and is counted toward the old
@@ -520,9 +526,9 @@ issues of the README.
        slice's write-backs (``DRAIN_RESERVE`` and ``DRAIN_SHARE`` in ``MEMPORT_CTRL``). The reservation
        caps the trackers that other slices' writes hold, whatever number the drain itself uses.
      - top-level tests ``drain_full_miss_background`` and ``dp1_drain_full_miss_max_latency`` (a fully
-       dirty reduced slice drained while the other slices miss, memory at 300 cycles), both known failures
-       with the separate read and write queues, and the reservation case of ``unit-mem_port``, in which other
-       slices' writes stop at 160 trackers of a port whose B responses are held
+       dirty reduced slice drained while the other slices miss, memory at 300 cycles), and the reservation
+       case of ``unit-mem_port``, in which other slices' writes stop at 160 trackers of a port whose B
+       responses are held
    * - DP-2
      - W1 writes line X of a draining bucket and misses, and its write-through waits in the write-back
        buffer. An atomic to X misses and its fetch waits behind the write-through. W3 writes X after the
@@ -535,7 +541,9 @@ issues of the README.
        W3 then replays behind it in the replay table (DR-1), so W3 reaches stage 4 only after the atomic.
        This was found by reading the RTL.
      - top-level tests ``dp2_write_atomic_write`` and ``dp2_write_read_write`` (the sequence with the memory
-       write channel stalled, and with a read in the atomic's place; read data and memory image checked)
+       write channel stalled, and with a read in the atomic's place; read data and memory image checked),
+       and ``dp2_ordered_atomic_overlap`` and ``dp2_ordered_read_overlap``, in which W3 overwrites part of
+       the atomic's bytes on its port and ID, so that a W3 applied ahead of the atomic shows in memory
    * - DP-3
      - A bucket-mask walk passes a group's reserve row, then a fill in a member set not yet walked moves a
        dirty line of the walked bucket into the row as a victim. The set's slot does not find it and the
@@ -555,7 +563,7 @@ issues of the README.
        another on the line's AWID without waiting. A reopened miss entry should serve its later rounds from
        its fill buffer without a new fetch, but in the RTL each round still fetches the line again.
      - top-level tests ``sr5_busy_line_drain``, ``drain_hot_line_atomics`` and ``hold_busy_bucket_return``
-       (completion bound, known failures)
+       (completion bound, a known failure in ``sr5_busy_line_drain``)
    * - DP-5
      - With write-through-and-invalidate and one clean and invalidate walk, every read of a draining slice
        misses for the whole drain, each miss takes 300 to 430 cycles, and through per-ID response order

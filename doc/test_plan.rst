@@ -214,6 +214,12 @@ again and travels with a move. The unit testbench of the data array uses the sam
        causes and is a known failure until the controller is built)
    * - ``reset``, ``rand_init``
      - global reset in mid-traffic with an access in the first cycle after it, random start state
+   * - ``reset_idle_first_cycle``
+     - global reset of 16 and of 2 cycles with the block idle, and a read and a write on every port offered
+       in the first cycle after it, each taken in that cycle
+   * - ``slice_power_cycle_alone``
+     - a power-down and power-up of one slice with no other traffic, with reads and writes of its home
+       buckets' lines on every port in each of the 16 cycles after ``qacceptn`` rises
    * - ``hitclass``, ``hitclass_normal``
      - exact hit class and miss count on serialized traffic, partition masks changed and emptied
    * - ``hitclass_reserve_lru``
@@ -229,6 +235,21 @@ again and travels with a move. The unit testbench of the data array uses the sam
        disable walk in between: exact classes and counters against the tag model, indirect hits while off
    * - ``dr1``, ``dr2``, ``dr3``, ``dr11``, ``dr12``
      - the design review cases of the same names
+   * - ``dr2_atomic_behind_writeback``
+     - DR-2 with an AtomicLoad and an AtomicStore ADD in place of the partial write: the returned value, no
+       fetch of the line before its write-back, and the sum in memory
+   * - ``dr5_return_evictions``
+     - DR-5 on a return: with the memory write channel stalled and slow walks, fills of other buckets push
+       the returning bucket's dirty lines out of its host, and reads follow the flip; no fetch of a line
+       before its write-back, and the dirty data read back
+   * - ``dr7_drain_write_clean_uncorrectable``
+     - DR-7 under a drain: partial writes beside and over an uncorrectable word of a clean line of a
+       draining bucket, and an AtomicLoad beside one; memory's copy without poison or the bad word,
+       ``ECC_UNCORR`` counting the two merge reads, and clean reads afterwards
+   * - ``dr13_wbb_turns``
+     - DR-13 on the four-slice build: a slice full of dirty lines powers down while eight ports send half
+       writes, most of them partial, to its lines, to uncached lines of its buckets and to other slices;
+       completion bound on every transaction and memory after the drain
    * - ``dr1_replay_reentry_ecc``
      - a partial write to a clean line with an uncorrectable word that it does not cover, sent back by its ECC
        result to run as a miss, then a read issued 0 to 15 cycles after its B or a same-ID write to its bytes

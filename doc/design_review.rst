@@ -116,7 +116,9 @@ issues of the README.
      - 12 increments per cycle, and each slice queues its retirements and reports one (bucket, count) per
        cycle, a queued decrement counting as in flight.
      - ``make model`` (``handoff``) for the exact-counter invariant, the bucket map testbench and its bound
-       checker for the update pipeline, top-level test ``dr12``
+       checker for the update pipeline, top-level tests ``dr12`` (no moves) and ``dr12_counts_under_moves``
+       (three moves in succession of a bucket that eight ports keep busy, a known failure for the
+       completion bound)
    * - SR-1
      - A line of a moving bucket moves between normal and reserve storage between two walker slots of its
        group, by an indirect-hit swap or a victim move, and escapes the walk.
@@ -551,7 +553,8 @@ issues of the README.
      - high
      - The walk unit of SR-1 (a fellow group's four sets and reserve row walked as one unit, with no moves
        inside it meanwhile), which each of the two walks of a drain keeps.
-     - ``make model`` (``handoff``, ``FIX_WALK_UNIT``), top-level test ``sr1_walk_unit_reserve_move``
+     - ``make model`` (``handoff``, ``FIX_WALK_UNIT``), top-level tests ``sr1_walk_unit_reserve_move`` (whole
+       slice walks) and ``dp3_mask_walk_reserve_moves`` (the bucket-mask walks of a move)
    * - DP-4
      - Eight ports read and write one hot line of a draining bucket after the walk has invalidated it. Every
        read waits for the line's last write-through and then for its own fetch, two round trips per round of

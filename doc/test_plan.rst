@@ -219,7 +219,8 @@ again and travels with a move. The unit testbench of the data array uses the sam
        in the first cycle after it, each taken in that cycle
    * - ``slice_power_cycle_alone``
      - a power-down and power-up of one slice with no other traffic, with reads and writes of its home
-       buckets' lines on every port in each of the 16 cycles after ``qacceptn`` rises
+       buckets' lines on every port in each of the 16 cycles after ``qacceptn`` rises, and on the first two
+       buckets to return as soon as a table poll shows them back
    * - ``hitclass``, ``hitclass_normal``
      - exact hit class and miss count on serialized traffic, partition masks changed and emptied
    * - ``hitclass_reserve_lru``
@@ -246,6 +247,14 @@ again and travels with a move. The unit testbench of the data array uses the sam
      - DR-7 under a drain: partial writes beside and over an uncorrectable word of a clean line of a
        draining bucket, and an AtomicLoad beside one; memory's copy without poison or the bad word,
        ``ECC_UNCORR`` counting the two merge reads, and clean reads afterwards
+   * - ``dr12_counts_under_moves``
+     - DR-12 at the top: eight ports keep 16 transactions each on 24 lines of one bucket while it moves three
+       times in succession; every move finishes, reads and the final image against the model, and the
+       completion bound
+   * - ``dp3_mask_walk_reserve_moves``
+     - DP-3 on the bucket-mask walks of a move: 14 dirty lines of the bucket in each set of one fellow
+       group, misses of other buckets into those sets during the move, memory after it, and every read
+       missing in the old slice after the bucket is written elsewhere and moved back
    * - ``dr13_wbb_turns``
      - DR-13 on the four-slice build: a slice full of dirty lines powers down while eight ports send half
        writes, most of them partial, to its lines, to uncached lines of its buckets and to other slices;

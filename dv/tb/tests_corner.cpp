@@ -315,7 +315,8 @@ IDL_TEST(reset_idle_first_cycle, 614, any) {
 
 // The slice reset alone: a power-down and power-up of one slice with no other traffic, with reads and writes
 // of its home buckets' lines offered on every port in each of the 16 cycles after qacceptn rises, which
-// covers the first cycle after the slice leaves reset. Every home bucket comes back and keeps its data.
+// covers the first cycle after the slice leaves reset, and on the first two buckets to come back as soon as
+// they are seen back. Every home bucket returns and keeps its data.
 IDL_TEST(slice_power_cycle_alone, 615, any) {
   begin(sim);
   const int slice = scaled_slice(sim, 8);
@@ -343,6 +344,14 @@ IDL_TEST(slice_power_cycle_alone, 615, any) {
     sim.step();
   }
   sim.wait_until([&] { return all_accepted(around); }, 200, "addresses offered as the slice left reset");
+
+  // the first two buckets to return, read and written as soon as a table poll shows them back
+  for (int b = slice; b < slice + 2 * sim.opt.num_slices; b += sim.opt.num_slices) {
+    sim.wait_until([&] { return sim.read_bucket(b).slice == slice; }, kSequenceLimit, "a home bucket back");
+    const uint64_t line = markers[b / sim.opt.num_slices];
+    sim.submit(sim.read(6, 6, line * kLineBytes, 1, 5));
+    sim.submit(sim.write(7, 7, line * kLineBytes + 8, 0, 3, kIncr, 0, sim.rng, 100));
+  }
   wait_done(sim, "power-up");
   sim.drain();
   if (!((sim.powered() >> slice) & 1)) fail("slice %d not shown powered after its power-up", slice);
@@ -387,6 +396,104 @@ IDL_TEST(dr13_wbb_turns, 616, any) {
   wait_done(sim, "power-up");
   sim.check_home_table("after the power-up");
   sim.check_final_image(5);
+}
+
+// DR-12 at the top. Eight ports keep 16 reads and writes each on 24 lines of one bucket, so that its slice
+// retires several of them in one cycle while the crossbar routes more, and the bucket moves three times in
+// succession under that load, each move started once the previous one ends, so that requests leave its hold
+// queue into the new slice before the next drain. A counter that dropped an update would hang a move or flip
+// it with a request still in the old slice, which the model's read checks and the final image would show.
+IDL_TEST(dr12_counts_under_moves, 617, any) {
+  begin(sim);
+  constexpr int kBucket = 45;
+  const int home = kBucket % sim.opt.num_slices;
+  Traffic traffic(sim.opt.seed);
+  traffic.lines = bucket_lines(kBucket, 24, kCornerLines + 0x700000);
+  traffic.write_percent = 40;
+  traffic.max_outstanding = 16;
+  sim.per_cycle = [&] { traffic.tick(sim); };
+  sim.run(1500);
+
+  int held_seen = 0;
+  const int route[] = {(home + 1) % sim.opt.num_slices, (home + 2) % sim.opt.num_slices, home};
+  for (int target : route) {
+    sim.move_bucket(kBucket, target);
+    const uint64_t start = sim.now;
+    for (;;) {
+      const BucketEntry entry = sim.read_bucket(kBucket);
+      if (entry.state == IDL_BUCKET_STATE_HELD) held_seen++;
+      if (entry.slice == target && entry.state == IDL_BUCKET_STATE_NORMAL) break;
+      if (sim.now - start > kSequenceLimit) fail("move of bucket %d to slice %d did not finish", kBucket, target);
+    }
+    printf("move to slice %d: command at cycle %llu, NORMAL there at cycle %llu\n", target, (unsigned long long)start,
+           (unsigned long long)sim.now);
+    wait_done(sim, "move under load");
+  }
+  printf("table polls that saw the bucket HELD: %d, transactions issued: %llu\n", held_seen, (unsigned long long)traffic.issued);
+  if (!held_seen) fail("bucket %d never seen HELD under its load", kBucket);
+  traffic.enabled = false;
+  quiesce(sim);
+  sim.per_cycle = nullptr;
+  sim.check_home_table("after the moves");
+  sim.check_final_image(6);
+}
+
+// DP-3 on a bucket-mask walk. Four sets of one fellow group hold 14 dirty lines each of one bucket, two of
+// them in the group's reserve row, and the bucket moves with slow walks while seven ports send misses of other
+// buckets into the same four sets, whose victims move into the row or leave it around the walk. Memory must
+// hold every line after the move. The lines are then written at the new slice and the bucket moves back, and
+// every read of them must miss in the old slice, which a line left behind there would answer.
+IDL_TEST(dp3_mask_walk_reserve_moves, 618, any) {
+  begin(sim);
+  constexpr int kBucket = 26;
+  constexpr int kGroup = 7;
+  const int home = kBucket % sim.opt.num_slices;
+  const int target = (home + 1) % sim.opt.num_slices;
+  const int stride = sim.opt.sets / 4;
+  std::vector<uint64_t> lines, flood;
+  for (int k = 0; k < 4; k++) {
+    const int set = kGroup + k * stride;
+    const std::vector<uint64_t> own = bucket_set_lines(sim, kBucket, set, 14, kCornerLines + 0x800000);
+    lines.insert(lines.end(), own.begin(), own.end());
+    for (int i = 0; static_cast<int>(flood.size()) < 40 * (k + 1); i++) {
+      const uint64_t other = slice_set_line(sim, home, set, i, kPusherLines + 0x800000);
+      if (bucket_of(other) != kBucket) flood.push_back(other);
+    }
+  }
+  for (size_t i = 0; i < lines.size(); i++) sim.submit(sim.write(static_cast<int>(i % kPorts), 1, lines[i] * kLineBytes, 1, 5, kIncr, 0, sim.rng, 100));
+  quiesce(sim);
+
+  sim.apb_write(IDL_REG_SEQ_CTRL, 15);
+  const uint32_t moves0 = sim.apb_read(reg_event(home, IDL_EVENT_MOVE));
+  const uint64_t t0 = sim.now;
+  sim.move_bucket(kBucket, target);
+  size_t next = 0;
+  sim.per_cycle = [&] {
+    for (int p = 1; p < kPorts; p++) {
+      if (sim.masters[p].outstanding() >= 8 || next >= flood.size()) continue;
+      sim.submit(sim.read(p, static_cast<int>(next % 8), flood[next] * kLineBytes, 1, 5));
+      next++;
+    }
+  };
+  wait_done(sim, "move over the group");
+  sim.per_cycle = nullptr;
+  quiesce(sim);
+  sim.apb_write(IDL_REG_SEQ_CTRL, 1);
+  const uint32_t moves = sim.apb_read(reg_event(home, IDL_EVENT_MOVE)) - moves0;
+  printf("%u victims moved into reserve storage of slice %d during the move, %zu of %zu misses sent\n", moves, home, next, flood.size());
+  if (moves == 0) fail("harness: no victim moved into the reserve row during the move");
+  if (sim.check_memory_latest(lines, t0, "memory after the move") != lines.size()) fail("harness: lines written during the move");
+
+  for (size_t i = 0; i < lines.size(); i++) sim.submit(sim.write(static_cast<int>(i % kPorts), 2, lines[i] * kLineBytes, 1, 5, kIncr, 0, sim.rng, 100));
+  quiesce(sim);
+  sim.move_bucket(kBucket, home);
+  wait_done(sim, "move back");
+  const uint32_t misses0 = sim.apb_read(reg_event(home, IDL_EVENT_MISS));
+  for (size_t i = 0; i < lines.size(); i++) finish_txn(sim, sim.read(static_cast<int>(i % kPorts), 3, lines[i] * kLineBytes, 1, 5));
+  quiesce(sim);
+  const uint32_t misses = sim.apb_read(reg_event(home, IDL_EVENT_MISS)) - misses0;
+  if (misses != lines.size()) fail("%u of %zu reads after the return missed in slice %d", misses, lines.size(), home);
+  sim.check_final_image(7);
 }
 
 }  // namespace idl

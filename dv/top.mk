@@ -71,7 +71,7 @@ TOP_FIRST_full ?= throughput reconfig_under_traffic
 # The policy test no longer waits out a first remap period of the reset length, so the power rounds lead.
 TOP_FIRST_small ?= power_cycle_many policy_skew power_down_full_reserve
 # in the order of their CPU time on the four-slice build, about 730 s down to 150 s
-TOP_FIRST_four ?= power_down_atomic_in_mshr move_rejected rsv_disable_under_traffic reset_mid_power_up \
+TOP_FIRST_four ?= power_down_atomic_in_mshr dr13_wbb_turns move_rejected rsv_disable_under_traffic reset_mid_power_up \
   hitclass_reserve_lru reset_mid_power_down dr8_move_races_power_down rsv_enable_under_traffic hitclass_normal \
   atomic_ecc_lock_walk walk_whole_slice drain_double_error rsv_enable_classes ecc_evict_log atomic_reserve \
   hitclass

@@ -114,7 +114,11 @@ run_row() {
     local module unmatched
     IFS=$'\t' read -r _ module unmatched _ < <(awk -F'\t' -v id="$id" '$1 == id' "$equivalent" 2>/dev/null)
     if [[ ${module:-} == formal-* ]]; then
-      if (cd "$copy" && $make --no-print-directory BUILD=build "$module") >"$copy/proof.log" 2>&1; then
+      local proved=0
+      (cd "$copy" && $make --no-print-directory BUILD=build "$module") >"$copy/proof.log" 2>&1 && proved=1
+      # the proof tool's own log names the files of the copy that it read
+      cp "$copy/build/formal/${module#formal-}.log" "$copy/proof_tool.log" 2>/dev/null
+      if [ $proved -eq 1 ]; then
         echo "equivalent$moved: $test passed in $took, $module proved the changed expression unused" >"$copy/result"
       else
         echo "survived$moved: $test passed in $took, $module did not pass" >"$copy/result"

@@ -6,22 +6,22 @@ module idl_mshr_reset_formal
     input logic clk,
 
     // pipe side
-    input logic                         cmd_valid,
-    input mshr_cmd_t                    cmd,
-    input logic                         fill_ready,
-    input logic                         fill_done_valid,
-    input mshr_idx_t                    fill_done_idx,
-    input logic                         fill_done_installed,
-    input logic                         fill_retry,
-    input logic [(1<<MSHR_IDX_W)-1:0]   batch_open,
-    input logic                         batch_close,
-    input mshr_idx_t                    batch_close_idx,
-    input line_status_t [WBB_ENTRIES-1:0] wbb_status,
+    input logic                               cmd_valid,
+    input mshr_cmd_t                          cmd,
+    input logic                               fill_ready,
+    input logic                               fill_done_valid,
+    input mshr_idx_t                          fill_done_idx,
+    input logic                               fill_done_installed,
+    input logic                               fill_retry,
+    input logic         [(1<<MSHR_IDX_W)-1:0] batch_open,
+    input logic                               batch_close,
+    input mshr_idx_t                          batch_close_idx,
+    input line_status_t [    WBB_ENTRIES-1:0] wbb_status,
 
     // memory port side
-    input logic [NUM_MEM_PORTS-1:0] mem_ready,
-    input logic                     mem_rsp_valid,
-    input mem_rsp_t                 mem_rsp,
+    input logic     [NUM_MEM_PORTS-1:0] mem_ready,
+    input logic                         mem_rsp_valid,
+    input mem_rsp_t                     mem_rsp,
 
     // response side
     input logic rsp_ready,
@@ -133,9 +133,9 @@ module idl_mshr_reset_formal
   logic answering;
 
   assign done_count = u_mshr.u_done_fifo.count;
-  assign done_head = u_mshr.u_done_fifo.head;
-  assign done_tail = u_mshr.u_done_fifo.tail;
-  assign answering = (u_mshr.answer_state != 2'd0);
+  assign done_head  = u_mshr.u_done_fifo.head;
+  assign done_tail  = u_mshr.u_done_fifo.tail;
+  assign answering  = (u_mshr.answer_state != 2'd0);
 
   always_comb begin
     for (int s = 0; s < DoneDepth; s++) begin

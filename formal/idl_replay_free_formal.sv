@@ -5,30 +5,30 @@ module idl_replay_free_formal
     input logic clk,
 
     // stage 3 search
-    input line_addr_t                search_line,
-    input logic                      search_from_table,
-    input logic [REPLAY_IDX_W-1:0]   search_idx,
-    input logic [REPLAY_IDX_W-1:0]   ahead_idx,
-    input logic [REPLAY_IDX_W-1:0]   s3_idx,
-    input logic [REPLAY_IDX_W-1:0]   s4_idx,
+    input line_addr_t                    search_line,
+    input logic                          search_from_table,
+    input logic       [REPLAY_IDX_W-1:0] search_idx,
+    input logic       [REPLAY_IDX_W-1:0] ahead_idx,
+    input logic       [REPLAY_IDX_W-1:0] s3_idx,
+    input logic       [REPLAY_IDX_W-1:0] s4_idx,
 
     // stage 4 outcome
-    input logic                      insert,
-    input line_req_t                 insert_req,
-    input logic                      requeue,
-    input logic [REPLAY_IDX_W-1:0]   requeue_idx,
-    input logic                      requeue_now,
-    input logic                      release_entry,
-    input logic [REPLAY_IDX_W-1:0]   release_idx,
-    input logic                      insert_wbb_wait,
-    input logic                      requeue_wbb_wait,
+    input logic                         insert,
+    input line_req_t                    insert_req,
+    input logic                         requeue,
+    input logic      [REPLAY_IDX_W-1:0] requeue_idx,
+    input logic                         requeue_now,
+    input logic                         release_entry,
+    input logic      [REPLAY_IDX_W-1:0] release_idx,
+    input logic                         insert_wbb_wait,
+    input logic                         requeue_wbb_wait,
 
     // batches and issue
-    input logic                      batch_mark,
-    input mshr_idx_t                 batch_mark_idx,
-    input logic [(1<<MSHR_IDX_W)-1:0] batch_drop,
-    input logic [(1<<MSHR_IDX_W)-1:0] batch_ready,
-    input logic                      issue_take
+    input logic                            batch_mark,
+    input mshr_idx_t                       batch_mark_idx,
+    input logic      [(1<<MSHR_IDX_W)-1:0] batch_drop,
+    input logic      [(1<<MSHR_IDX_W)-1:0] batch_ready,
+    input logic                            issue_take
 );
 
   localparam int unsigned Entries = 8;

@@ -500,9 +500,14 @@ Environment of the proofs
   line's writes with another's on one ID. Memory answers only an ID that is outstanding, a read with its
   one beat, and a write only as the oldest outstanding write of its ID and once every write address sent
   has its data. Ready signals, the drain inputs and a reservation of up to two trackers are free.
-* In the MSHR job every input of the file is free, the pipe's reports included.
+* In the MSHR index job every input of the file is free, the pipe's reports included.
+* In the MSHR reset job the pipe reports a fill done only for an entry in ``ENT_PIPE``, that is for a fill
+  that it took and has not yet reported, which ``done_expected`` of the MSHR checker asserts in every
+  simulation. The other inputs are free. The file's entries are one generate loop, and the job runs at 8
+  of them (task ``prove_8``), because at 48 the induction step did not finish.
+* In the replay table job every input of the table is free.
 
-RAMs are replaced in the MSHR job by ``formal/idl_ram_1r1w_cut.sv``, whose read data is free in every cycle,
+RAMs are replaced in the MSHR and replay table jobs by ``formal/idl_ram_1r1w_cut.sv``, whose read data is free in every cycle,
 so the proof holds whatever the arrays contain. The hold queue store keeps its behavioural model.
 
 Properties
@@ -584,6 +589,12 @@ drains to the new slice after the flip.
        entries equal the requests taken less those answered, so nothing is lost or duplicated
    * - ``final_index_in_range``, ``answer_index_in_range``, ``present_index_in_range``
      - a read of the MSHR file's storage names one of its 48 entries
+   * - ``free_until_allocated``, ``fetch_pending_read_allocated``, ``fill_error_settle_allocated``,
+       ``fill_error_capture_allocated``, ``fill_error_answer_allocated``
+     - an MSHR entry stays free until an allocation has written its flags, and every read of its
+       fetch-pending and fill-error flags names an entry so written
+   * - ``insert_names_free_entry``, ``ram_write_names_free_entry``
+     - a write into the replay table and into its request RAM names an entry that is not valid
 
 The memory port properties check the rules of Downstream AXI behaviour in the specification as memory sees
 them (``idl_mem_order_prop``) and, in the tracker, against the order in which the requests were taken from
@@ -592,8 +603,11 @@ the slices (``idl_mem_port_track_chk``, every entry in the proof and the newest 
 The bucket map job states ``counter_exact``, ``flip_with_nothing_in_flight`` and ``held_owns_queue`` of
 the bound checker ``idl_bucket_map_chk`` in the formal form, and that checker runs in every simulation. The
 hold queue job's lemmas read the queue's internals and have no simulation form beyond the checker's
-``queue_count``. The MSHR job's properties exist only in the proof. They show that the fill buffer flags
-are never loaded for an index past the last entry, which makes mutant ``mshr-6`` equivalent.
+``queue_count``. The properties of the MSHR and replay table jobs exist only in the proofs, which make
+mutants ``mshr-2``, ``mshr-3``, ``mshr-6`` and ``tag_pipe-5`` equivalent (see Mutants). The MSHR reset job
+holds two lemmas on the done queue of the file: its pointers agree with its count, and every queued entry
+and the entry being answered were allocated, which is what a reopen needs. Past a full queue every slot
+counts as queued, so the lemmas need no bound on the count.
 
 Jobs
 ~~~~
@@ -666,6 +680,21 @@ Run times were measured one or two jobs at a time on the shared eight-core machi
      - the three index properties
      - k-induction, smtbmc with yices, depth 2
      - unbounded proof, 40 to 83 s
+   * - ``mshr_reset.sby``, task ``prove_8``
+     - ``idl_mshr`` at 8 entries, with ``idl_atomic``
+     - the reset properties, with the done queue lemmas
+     - k-induction, smtbmc with yices, depth 2
+     - unbounded proof, 22 to 33 s
+   * - ``mshr_reset.sby``, task ``prove``
+     - ``idl_mshr`` at 48 entries, with ``idl_atomic``
+     - as ``prove_8``
+     - k-induction, smtbmc with yices, depth 2
+     - undecided at the 600 s time-out
+   * - ``replay_free.sby``, task ``prove``
+     - ``idl_tag_pipe_replay`` at 8 entries
+     - the two free entry properties
+     - k-induction, smtbmc with yices, depth 10
+     - unbounded proof, 1 to 2 s
 
 The handoff job is bounded. Ten cycles from reset reach a complete move of bucket 1 without a walk (drain,
 hold, flip and the first request at the new slice, at cycle 9 in the cover trace), a flip at cycle 6
@@ -697,6 +726,119 @@ The memory port job is bounded as well. Its depth of 12 cycles covers a request
 taken, sent and answered, and a request of the same line taken behind it and waiting, but not yet the
 release of that request, which needs some 16 cycles; the release is shown by ``unit-mem_port`` and the
 top-level tests.
+
+Mutants
+-------
+
+``make mutants`` runs the rows of ``dv/mutants/mutants.tsv``. A row is a one-line fault: the file, the line,
+its class (control or data), the old and the new text, and the make target of the test that must catch it.
+``dv/mutants/run.sh`` copies the Makefile, ``rtl/``, ``dv/``, ``tools/``, ``formal/`` and ``model/`` into
+``build/mutants/ID``, applies the row there and runs its test, so the RTL under ``rtl/`` is never changed. The
+line number of a row is that of the file in the commit that added the row, and ``dv/mutants/apply.py``
+follows the line through later edits by a diff against the file as it is now. A row whose line itself was
+changed is gone, and nothing is applied. Once a row has its outcome, the copy's sources and builds are
+removed and its logs, its result and the diff of the fault are kept. ``MUTANT_JOBS`` rows run side by side,
+and under ``make -jN`` they take their slots from make's job server. The run prints each row's outcome and
+the counts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - outcome
+     - condition
+     - effect on the run
+   * - killed
+     - the test fails, the testbench's cycle watchdog included
+     - passes
+   * - equivalent
+     - the test passes, and the row's entry in ``dv/mutants/equivalent.tsv`` proves the fault invisible,
+       either by eqy on one module against the same module of the tree or by a proof target of the Makefile
+       run in the mutated copy
+     - passes
+   * - waived
+     - the test passes, and ``dv/mutants/waived.tsv`` gives the reason (at most two rows)
+     - passes
+   * - known
+     - the test passes, and ``dv/mutants/known.tsv`` lists the row as still needing a test or a proof, which
+       is a known issue of the README
+     - passes
+   * - survived
+     - the test passes, and the row is in none of the three files
+     - fails
+   * - did not run
+     - the copy did not build, the line is gone, or the test ran past ``MUTANT_LIMIT`` (1,500 s of wall-clock
+       time)
+     - fails
+
+A row is never deleted. A row that does not build or whose line is gone is commented out with its reason.
+New rows are only added, either drawn by ``dv/mutants/draw.py`` or written again for the fault of a retired
+row whose logic is still in the design.
+
+Proofs of equivalence
+~~~~~~~~~~~~~~~~~~~~~
+
+A proof target names the condition under which the changed expression is selected and shows that the
+condition never holds where the value is used. It runs in the mutated copy, whose ``formal/`` job reads the
+copy's own RTL, so a fault that reached the use would fail it. Each proof below was also run once where the
+changed expression can reach its use, and it failed there (see below).
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - fault
+     - proof
+     - shown
+   * - ``tag_pipe-5``
+     - default of the replay table's free index set to all ones
+     - ``formal-replay_free.prove``
+     - in every state of the table, a write of an entry and the request RAM's write name an entry that is
+       not valid, while the default stands only when every entry is valid
+   * - ``mshr-6``
+     - out-of-range default of the fill buffer's ``high_q`` set to one
+     - ``formal-mshr_index.prove``
+     - a storage read, which alone loads ``high_q``, never names an index past entry 47
+   * - ``mshr-2``
+     - reset value of an entry's fetch-pending flag set to one
+     - ``formal-mshr_reset.prove_8``
+     - at 8 entries and with legal done reports, an entry that no allocation has written since reset stays
+       free, so the fetch pick, which reads the flag only of a gathering entry, never reads the reset value
+   * - ``mshr-3``
+     - reset value of an entry's fill-error flag set to one
+     - ``formal-mshr_reset.prove_8``
+     - at 8 entries and with legal done reports, the flag is read at the settle of an entry, at the capture
+       of its fill and at the take of its answer, and each of these names an entry that an allocation has
+       written since reset
+
+For ``tag_pipe-5`` the copy also had the request RAM's write enable without ``free_any``, and the proof
+failed at cycle 1. For ``mshr-6`` a done report past entry 47 also counted as a read, and the induction
+failed on ``final_index_in_range``. For ``mshr-2`` and ``mshr-3`` the job ran without its assumption on the
+done reports and without its lemmas, as a bounded run, and found at cycle 3 the answer of an entry never
+allocated reading its fill-error flag. Until this round ``tag_pipe-5`` was proved by eqy on
+``idl_tag_pipe_replay`` in some 25 minutes, and ``mshr-2`` and ``mshr-3`` were the two waived rows. No row
+is waived now.
+
+Retired rows
+~~~~~~~~~~~~
+
+Rows ``ingress-2``, ``ingress-5``, ``ingress-6``, ``bucket_map-3``, ``bucket_map-4``, ``regs-2``,
+``data_array-1``, ``data_array-3``, ``mem_port-2``, ``mem_port-3``, ``mem_port-5``, ``mshr-1``, ``mshr-4``,
+``hold_queue-1``, ``slice-2``, ``wbb-2``, ``reconfig-4`` and ``tag_pipe-6`` were retired because their lines
+were rewritten. By the table's history and the known issues of the commits that retired them, only
+``tag_pipe-6`` had survived, unproved and unwaived, when it was retired, and its logic is still in the
+design: a fill sets ``line_effect`` for every outcome in one line of ``idl_tag_pipe_decide``. ``tag_pipe-7``
+puts the same fault on that line, and ``unit-slice`` kills it. ``wbb-2`` had been waived in the first run
+and was killed by the write-back buffer checker's check of unused request fields before its line went.
+``reconfig-4`` had been proved equivalent by eqy, and the reset it changed no longer exists. The first two
+rows named ``mem_port-6`` and ``mem_port-7`` were deleted when their lines were taken out of the memory port,
+and are kept in the table as commented rows. The fault of ``data_array-1`` applied to the line that now
+selects the move line was killed by ``unit-data_array`` in a separate run, so no row was added for it.
+
+The fault of ``tag_pipe-7`` also clears ``line_effect`` of fills that install or go back, which is how
+``unit-slice`` sees it. With ``line_effect`` cleared only for a fill that does not install, both
+``unit-tag_pipe`` and ``unit-slice`` pass. A request of the same line behind such a fill finds the fill's
+miss entry valid and out of its gather state, so it replays on the miss entry whatever ``line_effect`` says.
+No proof of this has been run, because it needs the tag pipeline and the MSHR file in one harness.
 
 Cover points
 ------------

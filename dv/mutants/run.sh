@@ -74,6 +74,22 @@ prove() {
   (cd "$copy" && eqy -j 2 -f equivalence.eqy) >"$copy/eqy.log" 2>&1
 }
 
+# A mutant can make a testbench print an error in every cycle, gigabytes in all, so only the head and
+# the tail of a test's output are kept. The whole output is still read, so the test runs to its end.
+clip_log() {
+  awk -v head=20000 -v tail=2000 '
+    NR <= head { print; next }
+    { kept[NR % tail] = $0 }
+    END {
+      if (NR > head) {
+        first = NR - tail + 1
+        if (first <= head) first = head + 1
+        if (first > head + 1) printf "(%d lines left out)\n", first - head - 1
+        for (n = first; n <= NR; n++) print kept[n % tail]
+      }
+    }' >"$1"
+}
+
 # one row: copy, apply, build, run; the outcome goes to $work/ID/result
 run_row() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
@@ -107,8 +123,8 @@ run_row() {
 
   local start status
   start=$(date +%s)
-  (cd "$copy" && timeout "$limit" $make --no-print-directory BUILD=build "$test") >"$copy/test.log" 2>&1
-  status=$?
+  (cd "$copy" && timeout "$limit" $make --no-print-directory BUILD=build "$test") 2>&1 | clip_log "$copy/test.log"
+  status=${PIPESTATUS[0]}
   local took=$(($(date +%s) - start))s
   if [ $status -eq 0 ]; then
     local module unmatched

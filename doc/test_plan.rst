@@ -737,9 +737,10 @@ its class (control or data), the old and the new text, and the make target of th
 line number of a row is that of the file in the commit that added the row, and ``dv/mutants/apply.py``
 follows the line through later edits by a diff against the file as it is now. A row whose line itself was
 changed is gone, and nothing is applied. Once a row has its outcome, the copy's sources and builds are
-removed and its logs, its result and the diff of the fault are kept. ``MUTANT_JOBS`` rows run side by side,
-and under ``make -jN`` they take their slots from make's job server. The run prints each row's outcome and
-the counts.
+removed and its logs, its result and the diff of the fault are kept. A test's output is kept as its first
+20,000 and last 2,000 lines, because a mutant can make a testbench report an error in every cycle
+(``bucket_map-2`` printed 4.2 GB). ``MUTANT_JOBS`` rows run side by side, and under ``make -jN`` they take
+their slots from make's job server. The run prints each row's outcome and the counts.
 
 .. list-table::
    :header-rows: 1
@@ -773,6 +774,22 @@ the counts.
 A row is never deleted. A row that does not build or whose line is gone is commented out with its reason.
 New rows are only added, either drawn by ``dv/mutants/draw.py`` or written again for the fault of a retired
 row whose logic is still in the design.
+
+The table holds 47 rows, 24 of control and 23 of data, and 20 commented rows. The last full run gave the
+figures below, on the shared eight-core machine under a load of 12 to 23. The times include the rows' own
+tests on the tree, which run first.
+
+============================== ============================== ==================================
+Measure                        Result                         Measured by
+============================== ============================== ==================================
+killed                         43                             ``make mutants MUTANT_JOBS=2``
+proved equivalent              4                              ``make mutants MUTANT_JOBS=2``
+waived, known or survived      0                              ``make mutants MUTANT_JOBS=2``
+wall-clock time                1,593 s                        ``make mutants MUTANT_JOBS=2``
+CPU time                       1,887 s (1,766 s user)         ``make mutants MUTANT_JOBS=2``
+disk left in ``build/mutants`` 38 MB                          ``make mutants MUTANT_JOBS=2``
+longest row                    ``mem_port-9``, 327 s          ``make mutants MUTANT_JOBS=2``
+============================== ============================== ==================================
 
 Proofs of equivalence
 ~~~~~~~~~~~~~~~~~~~~~

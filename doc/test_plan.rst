@@ -684,7 +684,7 @@ Run times were measured one or two jobs at a time on the shared eight-core machi
      - ``idl_mshr`` at 8 entries, with ``idl_atomic``
      - the reset properties, with the done queue lemmas
      - k-induction, smtbmc with yices, depth 2
-     - unbounded proof, 22 to 33 s
+     - unbounded proof, 22 to 92 s
    * - ``mshr_reset.sby``, task ``prove``
      - ``idl_mshr`` at 48 entries, with ``idl_atomic``
      - as ``prove_8``
@@ -694,7 +694,7 @@ Run times were measured one or two jobs at a time on the shared eight-core machi
      - ``idl_tag_pipe_replay`` at 8 entries
      - the two free entry properties
      - k-induction, smtbmc with yices, depth 10
-     - unbounded proof, 1 to 2 s
+     - unbounded proof, 1 to 4 s
 
 The handoff job is bounded. Ten cycles from reset reach a complete move of bucket 1 without a walk (drain,
 hold, flip and the first request at the new slice, at cycle 9 in the cover trace), a flip at cycle 6
@@ -831,9 +831,8 @@ For ``tag_pipe-5`` the copy also had the request RAM's write enable without ``fr
 failed at cycle 1. For ``mshr-6`` a done report past entry 47 also counted as a read, and the induction
 failed on ``final_index_in_range``. For ``mshr-2`` and ``mshr-3`` the job ran without its assumption on the
 done reports and without its lemmas, as a bounded run, and found at cycle 3 the answer of an entry never
-allocated reading its fill-error flag. Until this round ``tag_pipe-5`` was proved by eqy on
-``idl_tag_pipe_replay`` in some 25 minutes, and ``mshr-2`` and ``mshr-3`` were the two waived rows. No row
-is waived now.
+allocated reading its fill-error flag. ``tag_pipe-5`` was proved before by eqy on ``idl_tag_pipe_replay``,
+which took some 25 minutes, and ``mshr-2`` and ``mshr-3`` were the two waived rows. No row is waived now.
 
 Retired rows
 ~~~~~~~~~~~~

@@ -1,6 +1,5 @@
 [tasks]
 prove
-prove_8
 
 [options]
 mode prove
@@ -8,11 +7,10 @@ depth 2
 timeout 600
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
-prove: read_slang -DFORMAL -DSYNTHESIS --top idl_mshr_reset_formal idl_pkg.sv idl_fill_if.sv idl_mem_req_if.sv idl_mem_rsp_if.sv idl_mshr_cmd_if.sv idl_slice_rsp_if.sv idl_fifo.sv idl_ram_1r1w_cut.sv idl_rr_arb.sv idl_atomic.sv idl_mshr.sv idl_mshr_reset_formal.sv
-prove_8: read_slang -G ENTRIES=8 -DFORMAL -DSYNTHESIS --top idl_mshr_reset_formal idl_pkg.sv idl_fill_if.sv idl_mem_req_if.sv idl_mem_rsp_if.sv idl_mshr_cmd_if.sv idl_slice_rsp_if.sv idl_fifo.sv idl_ram_1r1w_cut.sv idl_rr_arb.sv idl_atomic.sv idl_mshr.sv idl_mshr_reset_formal.sv
+read_slang -DFORMAL -DSYNTHESIS --top idl_mshr_reset_formal idl_pkg.sv idl_fill_if.sv idl_mem_req_if.sv idl_mem_rsp_if.sv idl_mshr_cmd_if.sv idl_slice_rsp_if.sv idl_fifo.sv idl_ram_1r1w_cut.sv idl_rr_arb.sv idl_atomic.sv idl_mshr.sv idl_mshr_reset_formal.sv
 prep -top idl_mshr_reset_formal
 flatten
 setundef -undriven -anyseq

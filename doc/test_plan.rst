@@ -503,8 +503,7 @@ Environment of the proofs
 * In the MSHR index job every input of the file is free, the pipe's reports included.
 * In the MSHR reset job the pipe reports a fill done only for an entry in ``ENT_PIPE``, that is for a fill
   that it took and has not yet reported, which ``done_expected`` of the MSHR checker asserts in every
-  simulation. The other inputs are free. The file's entries are one generate loop, and the job runs at 8
-  of them (task ``prove_8``), because at 48 the induction step did not finish.
+  simulation. The other inputs are free.
 * In the replay table job every input of the table is free.
 
 RAMs are replaced in the MSHR and replay table jobs by ``formal/idl_ram_1r1w_cut.sv``, whose read data is free in every cycle,
@@ -680,16 +679,11 @@ Run times were measured one or two jobs at a time on the shared eight-core machi
      - the three index properties
      - k-induction, smtbmc with yices, depth 2
      - unbounded proof, 40 to 83 s
-   * - ``mshr_reset.sby``, task ``prove_8``
-     - ``idl_mshr`` at 8 entries, with ``idl_atomic``
-     - the reset properties, with the done queue lemmas
-     - k-induction, smtbmc with yices, depth 2
-     - unbounded proof, 22 to 92 s
    * - ``mshr_reset.sby``, task ``prove``
      - ``idl_mshr`` at 48 entries, with ``idl_atomic``
-     - as ``prove_8``
-     - k-induction, smtbmc with yices, depth 2
-     - undecided at the 600 s time-out
+     - the reset properties, with the done queue lemmas
+     - k-induction, smtbmc with bitwuzla, depth 2
+     - unbounded proof, 94 s (with yices, undecided at the 600 s time-out)
    * - ``replay_free.sby``, task ``prove``
      - ``idl_tag_pipe_replay`` at 8 entries
      - the two free entry properties
@@ -817,21 +811,21 @@ changed expression can reach its use, and it failed there (see below).
      - a storage read, which alone loads ``high_q``, never names an index past entry 47
    * - ``mshr-2``
      - reset value of an entry's fetch-pending flag set to one
-     - ``formal-mshr_reset.prove_8``
-     - at 8 entries and with legal done reports, an entry that no allocation has written since reset stays
-       free, so the fetch pick, which reads the flag only of a gathering entry, never reads the reset value
+     - ``formal-mshr_reset.prove``
+     - with legal done reports, an entry that no allocation has written since reset stays free, so the
+       fetch pick, which reads the flag only of a gathering entry, never reads the reset value
    * - ``mshr-3``
      - reset value of an entry's fill-error flag set to one
-     - ``formal-mshr_reset.prove_8``
-     - at 8 entries and with legal done reports, the flag is read at the settle of an entry, at the capture
-       of its fill and at the take of its answer, and each of these names an entry that an allocation has
-       written since reset
+     - ``formal-mshr_reset.prove``
+     - with legal done reports, the flag is read at the settle of an entry, at the capture of its fill and
+       at the take of its answer, and each of these names an entry that an allocation has written since
+       reset
 
 For ``tag_pipe-5`` the copy also had the request RAM's write enable without ``free_any``, and the proof
 failed at cycle 1. For ``mshr-6`` a done report past entry 47 also counted as a read, and the induction
-failed on ``final_index_in_range``. For ``mshr-2`` and ``mshr-3`` the job ran without its assumption on the
-done reports and without its lemmas, as a bounded run, and found at cycle 3 the answer of an entry never
-allocated reading its fill-error flag. ``tag_pipe-5`` was proved before by eqy on ``idl_tag_pipe_replay``,
+failed on ``final_index_in_range``. For ``mshr-2`` and ``mshr-3`` the job ran at 8 entries (parameter
+``ENTRIES``) without its assumption on the done reports and without its lemmas, as a bounded run, and found
+at cycle 3 the answer of an entry never allocated reading its fill-error flag. ``tag_pipe-5`` was proved before by eqy on ``idl_tag_pipe_replay``,
 which took some 25 minutes, and ``mshr-2`` and ``mshr-3`` were the two waived rows. No row is waived now.
 
 Retired rows

@@ -74,6 +74,22 @@ prove() {
   (cd "$copy" && eqy -j 2 -f equivalence.eqy) >"$copy/eqy.log" 2>&1
 }
 
+# A mutant can make a testbench print an error in every cycle, gigabytes in all, so only the head and
+# the tail of a test's output are kept. The whole output is still read, so the test runs to its end.
+clip_log() {
+  awk -v head=20000 -v tail=2000 '
+    NR <= head { print; next }
+    { kept[NR % tail] = $0 }
+    END {
+      if (NR > head) {
+        first = NR - tail + 1
+        if (first <= head) first = head + 1
+        if (first > head + 1) printf "(%d lines left out)\n", first - head - 1
+        for (n = first; n <= NR; n++) print kept[n % tail]
+      }
+    }' >"$1"
+}
+
 # one row: copy, apply, build, run; the outcome goes to $work/ID/result
 run_row() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
@@ -107,14 +123,18 @@ run_row() {
 
   local start status
   start=$(date +%s)
-  (cd "$copy" && timeout "$limit" $make --no-print-directory BUILD=build "$test") >"$copy/test.log" 2>&1
-  status=$?
+  (cd "$copy" && timeout "$limit" $make --no-print-directory BUILD=build "$test") 2>&1 | clip_log "$copy/test.log"
+  status=${PIPESTATUS[0]}
   local took=$(($(date +%s) - start))s
   if [ $status -eq 0 ]; then
     local module unmatched
     IFS=$'\t' read -r _ module unmatched _ < <(awk -F'\t' -v id="$id" '$1 == id' "$equivalent" 2>/dev/null)
     if [[ ${module:-} == formal-* ]]; then
-      if (cd "$copy" && $make --no-print-directory BUILD=build "$module") >"$copy/proof.log" 2>&1; then
+      local proved=0
+      (cd "$copy" && $make --no-print-directory BUILD=build "$module") >"$copy/proof.log" 2>&1 && proved=1
+      # the proof tool's own log names the files of the copy that it read
+      cp "$copy/build/formal/${module#formal-}.log" "$copy/proof_tool.log" 2>/dev/null
+      if [ $proved -eq 1 ]; then
         echo "equivalent$moved: $test passed in $took, $module proved the changed expression unused" >"$copy/result"
       else
         echo "survived$moved: $test passed in $took, $module did not pass" >"$copy/result"

@@ -20,6 +20,7 @@ rtl/check/idl_slice_rsp_chk.sv
 rtl/check/idl_slice_retire_chk.sv
 rtl/check/idl_tag_pipe_replay_chk.sv
 rtl/check/idl_tag_pipe_lock_chk.sv
+rtl/check/idl_tag_pipe_walk_chk.sv
 rtl/check/idl_slice_chk.sv
 rtl/check/idl_mshr_chk.sv
 rtl/check/idl_wbb_chk.sv

@@ -95,6 +95,20 @@ module idl_tag_pipe_walk
     end
   end
 
+  // The filter of each miss entry's line is registered a cycle ahead of its use. An entry keeps
+  // its line from allocation until it is free, and it gathers for at least one cycle before it can
+  // hold a slot back, so the registered filter is that of its present line whenever it counts. The
+  // walk filter loads before the walk's first slot enters the pipe.
+  logic [MSHR_ENTRIES-1:0] entry_in_range;
+  logic [MSHR_ENTRIES-1:0] entry_in_buckets;
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < MSHR_ENTRIES; i++) begin
+      entry_in_range[i] <= (mshr_status[i].line >= walk_base) && (mshr_status[i].line <= walk_limit);
+      entry_in_buckets[i] <= walk_buckets[bucket_of(mshr_status[i].line)];
+    end
+  end
+
   // A slot replays while a line of its set that the walk covers belongs to a miss entry
   // that has stopped gathering and installs, whose targets may still replay against it.
   // Entries of other lines never hold it back.
@@ -103,9 +117,8 @@ module idl_tag_pipe_walk
     s3_mshr_busy = 1'b0;
     for (int i = 0; i < MSHR_ENTRIES; i++) begin
       unique case (s3_filter)
-        WFILT_RANGE:
-        entry_covered = (mshr_status[i].line >= walk_base) && (mshr_status[i].line <= walk_limit);
-        WFILT_BUCKET: entry_covered = walk_buckets[bucket_of(mshr_status[i].line)];
+        WFILT_RANGE: entry_covered = entry_in_range[i];
+        WFILT_BUCKET: entry_covered = entry_in_buckets[i];
         default: entry_covered = 1'b1;
       endcase
       if (mshr_status[i].valid && !mshr_status[i].read_merge_ok && install_flag[i] && entry_covered &&

@@ -16,7 +16,11 @@ module idl_hold_queue_chk
     input logic                    flipped,
     input logic                    empty,
     input logic                    full,
-    input logic      [COUNT_W-1:0] count
+    input logic      [COUNT_W-1:0] count,
+    input logic                    head_valid,
+    input logic                    read_valid,
+    input logic                    any_valid,
+    input logic                    both_valid
 );
 
   // failed assertions, read by the unit testbenches
@@ -102,6 +106,15 @@ module idl_hold_queue_chk
     $error("pop stable");
   end
 
+  // the output valids are copies of the two entry valids
+  valid_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      any_valid == (head_valid || read_valid) && both_valid == (head_valid && read_valid))
+  else begin
+    failures++;
+    $error("valid copies");
+  end
+
 endmodule
 
 bind idl_hold_queue idl_hold_queue_chk #(
@@ -120,5 +133,9 @@ bind idl_hold_queue idl_hold_queue_chk #(
     .flipped   (flipped),
     .empty     (empty),
     .full      (full),
-    .count     (count)
+    .count     (count),
+    .head_valid(head_valid),
+    .read_valid(read_valid),
+    .any_valid (any_valid),
+    .both_valid(both_valid)
 );

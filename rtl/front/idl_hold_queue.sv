@@ -29,6 +29,10 @@ module idl_hold_queue
   logic pop_take;
   logic read;
   logic head_valid;
+  logic head_valid_next;
+  logic read_valid_next;
+  logic any_valid;
+  logic both_valid;
   logic head_load;
   logic [ReqW-1:0] head;
   logic read_valid;
@@ -50,10 +54,15 @@ module idl_hold_queue
 
   assign push.ready = rst_n && !full;
   assign push_take = push.valid && push.ready;
-  assign pop.valid = rst_n && flipped && (head_valid || read_valid);
+  assign head_valid_next = head_load || (head_valid && !pop_take);
+  assign read_valid_next = read || (read_valid && head_valid && !pop_take);
+
+  // The valids leave from flops of their own, because head_valid also selects the whole request
+  // and its buffer tree would otherwise lie on the way to the crossbar's grant logic.
+  assign pop.valid = rst_n && flipped && any_valid;
   assign pop.req = line_req_t'(head_valid ? head : read_data);
   assign pop_take = pop.valid && pop.ready;
-  assign next_valid = rst_n && flipped && head_valid && read_valid;
+  assign next_valid = rst_n && flipped && both_valid;
   assign next_req = line_req_t'(read_data);
 
   always_ff @(posedge clk) begin
@@ -63,6 +72,8 @@ module idl_hold_queue
       stored     <= '0;
       head_valid <= 1'b0;
       read_valid <= 1'b0;
+      any_valid  <= 1'b0;
+      both_valid <= 1'b0;
     end else begin
       if (push_take) begin
         write_ptr <= write_ptr + 1'b1;
@@ -71,8 +82,10 @@ module idl_hold_queue
         read_ptr <= read_ptr + 1'b1;
       end
       stored <= stored + CountW'(push_take) - CountW'(read);
-      head_valid <= head_load || (head_valid && !pop_take);
-      read_valid <= read || (read_valid && head_valid && !pop_take);
+      head_valid <= head_valid_next;
+      read_valid <= read_valid_next;
+      any_valid <= head_valid_next || read_valid_next;
+      both_valid <= head_valid_next && read_valid_next;
     end
   end
 

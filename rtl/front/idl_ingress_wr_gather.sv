@@ -153,6 +153,9 @@ module idl_ingress_wr_gather
   logic [OFFSET_W:0] line_sum;
   logic [WrapOffsW-1:0] next_low;
   logic [ADDR_W-1:WrapOffsW] next_high;
+  logic [ADDR_W-1:WrapOffsW] cur_high_up;
+  logic [ADDR_W-1:WrapOffsW] head_high_up;
+  logic high_carry;
   addr_t next_addr;
   logic last_beat;
   logic line_change;
@@ -262,14 +265,20 @@ module idl_ingress_wr_gather
   assign beat_addr = started ? cur_addr : aw_head.addr;
   assign beat_count = started ? beats_left : aw_head.len;
   // The next beat address is formed in its low nine bits, which decide the line change, and the
-  // carry into the upper bits only feeds the address register.
+  // carry into the upper bits only feeds the address register. Both upper parts are incremented
+  // straight from their registers, and the carry picks one at the end, so the increment does not
+  // wait for the beat address select.
   assign step = WrapOffsW'(1) << aw_head.size;
   assign aligned = beat_addr[WrapOffsW-1:0] & ~(step - 1'b1);
   assign low_sum = {1'b0, aligned} + {1'b0, step};
   assign next_low = aw_head.wrap ? ((beat_addr[WrapOffsW-1:0] & ~aw_head.wrap_mask)
                                    | (low_sum[WrapOffsW-1:0] & aw_head.wrap_mask))
                                  : low_sum[WrapOffsW-1:0];
-  assign next_high = beat_addr[ADDR_W-1:WrapOffsW] + (ADDR_W - WrapOffsW)'(!aw_head.wrap && low_sum[WrapOffsW]);
+  assign cur_high_up = cur_addr[ADDR_W-1:WrapOffsW] + 1'b1;
+  assign head_high_up = aw_head.addr[ADDR_W-1:WrapOffsW] + 1'b1;
+  assign high_carry = !aw_head.wrap && low_sum[WrapOffsW];
+  assign next_high = !high_carry ? beat_addr[ADDR_W-1:WrapOffsW] :
+                     started ? cur_high_up : head_high_up;
   assign next_addr = {next_high, next_low};
   assign last_beat = (beat_count == '0);
   assign line_sum = {1'b0, aligned[OFFSET_W-1:0]} + step[OFFSET_W:0];

@@ -10,7 +10,10 @@ module idl_ingress_wr_gather_chk (
     input logic line_full,
     input logic aw_head_valid,
     input logic aw_queue_empty,
-    input logic aw_pop
+    input logic aw_pop,
+    input logic started,
+    input logic high_carry,
+    input logic high_up_valid
 );
 
   // the queue behind the head register holds only entries younger than the head
@@ -25,6 +28,10 @@ module idl_ingress_wr_gather_chk (
 
   line_room :
   assert property (@(posedge clk) disable iff (!rst_n) line_done |-> !line_full);
+
+  // a beat that carries into the upper address bits of a started burst finds them incremented
+  high_up_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) beat && started && high_carry |-> high_up_valid);
 
   atomic_room :
   assert property (@(posedge clk) disable iff (!rst_n) atomic_push |-> !atomic_full);
@@ -43,5 +50,8 @@ bind idl_ingress_wr_gather idl_ingress_wr_gather_chk u_wr_gather_chk (
     .line_full     (line_full),
     .aw_head_valid (aw_head_valid),
     .aw_queue_empty(aw_queue_empty),
-    .aw_pop        (aw_pop)
+    .aw_pop        (aw_pop),
+    .started       (started),
+    .high_carry    (high_carry),
+    .high_up_valid (cur_high_up == cur_high_sum)
 );

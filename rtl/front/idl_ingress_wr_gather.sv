@@ -154,6 +154,7 @@ module idl_ingress_wr_gather
   logic [WrapOffsW-1:0] next_low;
   logic [ADDR_W-1:WrapOffsW] next_high;
   logic [ADDR_W-1:WrapOffsW] cur_high_up;
+  logic [ADDR_W-1:WrapOffsW] cur_high_sum;
   logic [ADDR_W-1:WrapOffsW] head_high_up;
   logic high_carry;
   addr_t next_addr;
@@ -265,16 +266,14 @@ module idl_ingress_wr_gather
   assign beat_addr = started ? cur_addr : aw_head.addr;
   assign beat_count = started ? beats_left : aw_head.len;
   // The next beat address is formed in its low nine bits, which decide the line change, and the
-  // carry into the upper bits only feeds the address register. Both upper parts are incremented
-  // straight from their registers, and the carry picks one at the end, so the increment does not
-  // wait for the beat address select.
+  // carry into the upper bits only picks an upper part that was incremented beforehand.
   assign step = WrapOffsW'(1) << aw_head.size;
   assign aligned = beat_addr[WrapOffsW-1:0] & ~(step - 1'b1);
   assign low_sum = {1'b0, aligned} + {1'b0, step};
   assign next_low = aw_head.wrap ? ((beat_addr[WrapOffsW-1:0] & ~aw_head.wrap_mask)
                                    | (low_sum[WrapOffsW-1:0] & aw_head.wrap_mask))
                                  : low_sum[WrapOffsW-1:0];
-  assign cur_high_up = cur_addr[ADDR_W-1:WrapOffsW] + 1'b1;
+  assign cur_high_sum = cur_addr[ADDR_W-1:WrapOffsW] + 1'b1;
   assign head_high_up = aw_head.addr[ADDR_W-1:WrapOffsW] + 1'b1;
   assign high_carry = !aw_head.wrap && low_sum[WrapOffsW];
   assign next_high = !high_carry ? beat_addr[ADDR_W-1:WrapOffsW] :
@@ -353,6 +352,13 @@ module idl_ingress_wr_gather
         gather_mask <= merged_mask;
       end
     end
+  end
+
+  // The incremented upper part of cur_addr is registered, so it is stale for one cycle after a
+  // beat that carried. The beat after a carry cannot carry, since a carry leaves the low nine bits
+  // below the step, so the stale value is never picked.
+  always_ff @(posedge clk) begin
+    cur_high_up <= (beat && !started) ? head_high_up : cur_high_sum;
   end
 
   always_ff @(posedge clk) begin

@@ -38,11 +38,19 @@ ifeq ($(BLOCK),top)
 export VERILOG_TOP_PARAMS = NUM_SLICES 2 SETS 4
 endif
 
+# 32 trackers per memory port instead of 256, as the port's size follows its tracker search
+ifneq ($(filter mem_port top,$(BLOCK)),)
+export VERILOG_DEFINES += -DIDL_MEM_TRACKERS=32
+endif
+
 # the RAM macros that the block holds
 ifeq ($(BLOCK),ingress)
 MACROS = fakeregfile_64x64
 endif
 ifeq ($(BLOCK),hold_queue)
+MACROS = fakeregfile_32x46
+endif
+ifeq ($(BLOCK),mem_port)
 MACROS = fakeregfile_32x46
 endif
 ifeq ($(BLOCK),top)

@@ -48,8 +48,14 @@ package idl_pkg;
 
   // downstream AXI
   localparam int unsigned MEM_ID_W = 8;
+  // The layout and gate-level builds of the memory port may set fewer trackers per port, to keep
+  // their netlists small. The product keeps 256.
+`ifdef IDL_MEM_TRACKERS
+  localparam int unsigned MEM_TRACKERS = `IDL_MEM_TRACKERS;
+`else
   localparam int unsigned MEM_TRACKERS = 256;
-  localparam int unsigned MEM_RSV_TRACKERS_MAX = 192;
+`endif
+  localparam int unsigned MEM_RSV_TRACKERS_MAX = MEM_TRACKERS * 3 / 4;
 
   // APB
   localparam int unsigned APB_ADDR_W = 12;

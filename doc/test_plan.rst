@@ -810,9 +810,11 @@ Layout and gate-level checks
 ``make pnr`` places and routes the slice and units of the fabric alone on ASAP7, each synthesized from the RTL
 with the RAM wrappers on the platform's macros (``IDL_RAM_MACROS``). All blocks share ``pnr/config.mk``, which
 takes the unit as ``BLOCK``, and ``pnr/idl.sdc``. The slice is built at four sets, and a unit whose size
-follows the slice count is built for fewer slices. ``make pnr-BLOCK`` runs one block. ``make pnr`` runs every
-block in turn, one layout at a time even under ``-j``, goes on past a block that fails, and then prints the
-table of ``pnr/summary.py`` over all of them, so that it fails if any block failed.
+follows the slice count is built for fewer slices. The memory port is also built with 32 read and 32 write
+trackers per port instead of 256, set by the define ``IDL_MEM_TRACKERS`` of the layout config, because the
+port's size follows its tracker search. The product leaves the define unset. ``make pnr-BLOCK`` runs one block.
+``make pnr`` runs every block in turn, one layout at a time even under ``-j``, goes on past a block that fails,
+and then prints the table of ``pnr/summary.py`` over all of them, so that it fails if any block failed.
 
 ============== ====================== ================================================
 Block          Top and parameters     Macros
@@ -828,8 +830,9 @@ Block          Top and parameters     Macros
                ``NUM_SLICES`` 2
 ``xbar_req``   ``idl_xbar_req``,      none
                ``NUM_SLICES`` 2
-``mem_port``   ``idl_mem_port``,      none
-               ``NUM_SLICES`` 2
+``mem_port``   ``idl_mem_port``,      ``fakeregfile_32x46``
+               ``NUM_SLICES`` 2,
+               32 trackers
 ``slice``      ``idl_slice``,         ``fakeram7_256x256``, ``fakeregfile_64x64``,
                ``SETS`` 4             ``fakeregfile_32x46``
 ============== ====================== ================================================
@@ -846,12 +849,12 @@ slack of both corners is not negative, and the equivalence check proves the rout
 (``6_final.v``) equal to the RTL of the block. The summary fails on a missing report or section, a line
 of the slack and net report that it cannot read, and any figure out of these limits.
 
-Gate-level tests run the synthesized netlist of the whole design at two slices of four sets, with all
-RAMs on macros, synthesized from the same config and SDC (block ``top``). The cells are simulated by
-models without delays written from their Liberty files, and the macros by the project's models in
-``rtl/common``. ``make gl-test`` builds the C++ harness on the netlist and runs one top-level test
-(``smoke`` unless ``GL_TEST`` names another), checked against the reference model as at RTL. Tests that
-inject data errors cannot run on the netlist, since it has no data array to reach. ``make x-reset`` starts
-every register of the netlist unknown, holds reset for 16 cycles with the inputs idle, and fails if any
-ready or valid, ``qreqn``, ``qactive``, ``irq`` or APB output is unknown from the first clock edge in reset
-until 256 cycles after it, or if a port offers a transfer while reset is held.
+Gate-level tests run the synthesized netlist of the whole design at two slices of four sets and 32 trackers per
+memory port, with all RAMs on macros, synthesized from the same config and SDC (block ``top``). The cells are
+simulated by models without delays written from their Liberty files, and the macros by the project's models in
+``rtl/common``. ``make gl-test`` builds the C++ harness on the netlist and runs one top-level test (``smoke``
+unless ``GL_TEST`` names another), checked against the reference model as at RTL. Tests that inject data errors
+cannot run on the netlist, since it has no data array to reach. ``make x-reset`` starts every register of the
+netlist unknown, holds reset for 16 cycles with the inputs idle, and fails if any ready or valid, ``qreqn``,
+``qactive``, ``irq`` or APB output is unknown from the first clock edge in reset until 256 cycles after it, or
+if a port offers a transfer while reset is held.

@@ -78,6 +78,11 @@ ifeq ($(BLOCK),slice)
 export SETUP_SLACK_MARGIN = 50
 export HOLD_SLACK_MARGIN = 10
 endif
+# The memory port's routing left fast-corner hold 0.23 ps short of what repair after the clock tree
+# had met, so its hold repair also aims past zero.
+ifeq ($(BLOCK),mem_port)
+export HOLD_SLACK_MARGIN = 10
+endif
 
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55

@@ -38,11 +38,19 @@ ifeq ($(BLOCK),top)
 export VERILOG_TOP_PARAMS = NUM_SLICES 2 SETS 4
 endif
 
+# 32 trackers per memory port instead of 256, as the port's size follows its tracker search
+ifneq ($(filter mem_port top,$(BLOCK)),)
+export VERILOG_DEFINES += -DIDL_MEM_TRACKERS=32
+endif
+
 # the RAM macros that the block holds
 ifeq ($(BLOCK),ingress)
 MACROS = fakeregfile_64x64
 endif
 ifeq ($(BLOCK),hold_queue)
+MACROS = fakeregfile_32x46
+endif
+ifeq ($(BLOCK),mem_port)
 MACROS = fakeregfile_32x46
 endif
 ifeq ($(BLOCK),top)
@@ -68,6 +76,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # routing had left, on input paths that already carry the hold padding of a 650 ps clock tree.
 ifeq ($(BLOCK),slice)
 export SETUP_SLACK_MARGIN = 50
+export HOLD_SLACK_MARGIN = 10
+endif
+# The memory port's routing left fast-corner hold 0.23 ps short of what repair after the clock tree
+# had met, so its hold repair also aims past zero.
+ifeq ($(BLOCK),mem_port)
 export HOLD_SLACK_MARGIN = 10
 endif
 

@@ -4,7 +4,8 @@ module idl_regs
     parameter int unsigned NUM_SLICES = 16,
     localparam int unsigned ApbStrbW = APB_DATA_W / 8,
     localparam int unsigned ApbProtW = 3,
-    localparam int unsigned ShareW = 4
+    localparam int unsigned ShareW = 4,
+    localparam int unsigned ReserveW = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -49,6 +50,7 @@ module idl_regs
     output way_mask_t                  part_mask         [NUM_PARTITIONS],
     output logic                       drain_share_enable,
     output logic      [    ShareW-1:0] drain_share,
+    output logic      [  ReserveW-1:0] drain_reserve,
     output logic      [MAX_SLICES-1:0] rsv_enable
 );
 
@@ -91,6 +93,7 @@ module idl_regs
 
   assign drain_share_enable = 1'b0;
   assign drain_share = '0;
+  assign drain_reserve = '0;
   assign rsv_enable = '1;
 
   // the APB side is not modelled

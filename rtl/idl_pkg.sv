@@ -1,5 +1,15 @@
 package idl_pkg;
 
+  // The proof of the whole top level defines IDL_FORMAL_SIZES, which shrinks the MSHR file, the
+  // write-back buffer and the memory port's trackers to a size its solver can build. The write-back
+  // buffer keeps room for the 16 evictions of a reserve row walk. Every other build takes the
+  // sizes below.
+`ifdef IDL_FORMAL_SIZES
+  localparam bit FORMAL_SIZES = 1'b1;
+`else
+  localparam bit FORMAL_SIZES = 1'b0;
+`endif
+
   // block sizes
   localparam int unsigned NUM_PORTS = 8;
   localparam int unsigned NUM_MEM_PORTS = 4;
@@ -10,9 +20,9 @@ package idl_pkg;
   localparam int unsigned NUM_RSV_WAYS = 4;
   localparam int unsigned GROUP_SETS = 4;
   localparam int unsigned RSV_ROW_ENTRIES = GROUP_SETS * NUM_RSV_WAYS;
-  localparam int unsigned MSHR_ENTRIES = 48;
+  localparam int unsigned MSHR_ENTRIES = FORMAL_SIZES ? 8 : 48;
   localparam int unsigned MSHR_TARGETS = 4;
-  localparam int unsigned WBB_ENTRIES = 32;
+  localparam int unsigned WBB_ENTRIES = FORMAL_SIZES ? 16 : 32;
   localparam int unsigned MAX_HOLD_QUEUES = 4;
   localparam int unsigned HOLD_QUEUE_DEPTH = 16;
 
@@ -48,8 +58,8 @@ package idl_pkg;
 
   // downstream AXI
   localparam int unsigned MEM_ID_W = 8;
-  localparam int unsigned MEM_TRACKERS = 256;
-  localparam int unsigned MEM_RSV_TRACKERS_MAX = 192;
+  localparam int unsigned MEM_TRACKERS = FORMAL_SIZES ? 4 : 256;
+  localparam int unsigned MEM_RSV_TRACKERS_MAX = FORMAL_SIZES ? 2 : 192;
 
   // APB
   localparam int unsigned APB_ADDR_W = 12;

@@ -427,49 +427,31 @@ The properties are:
 * ``move_complete`` (cover): the line is stored in its home slice, its bucket is moved, and a request of
   the bucket reaches the other slice.
 
-The job is not part of ``make formal``, because no task gets past building the model within the 600 s
-limit. The sizes that set the model are package constants, which the harness cannot reduce: 48 MSHR
-entries and 32 write-back entries per slice, 256 trackers on each of four memory channels, 16-deep hold
-queues of whole requests, and 42-bit line addresses with 512-bit data in every request and queue slot.
-After elaboration the model holds about 594,000 register bits and 171,000 word-level cells. The time of
-each step of building it, measured on the shared machine:
+The proof build defines ``IDL_FORMAL_SIZES``, which the package reads to shrink the units whose entry
+counts set the size of the model: 8 MSHR entries instead of 48, 16 write-back entries instead of 32 (the
+room for the 16 evictions of a reserve-row walk, below which the walk's room check would wrap), and 4
+trackers per memory channel instead of 256, 2 of them reservable for drains. Every other build keeps the
+product's sizes. The hold queues, line addresses and data widths are unchanged. Before the change the
+trackers alone held 593,000 of the model's 1.3 million register bits after ``proc`` (the 577-bit write
+store of 256 entries on each of four channels); with it the model holds 322,000 register bits and 105,000
+word-level cells, most of them in words that mix 512 data bits with control fields (hold queue entries,
+slice input queues, the data array's command queues), which word-level passes cannot split cheaply.
+``splitcells`` on this model ran for more than 3 minutes without finishing and was stopped.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Step
-     - Time
-   * - elaboration (``read_slang``)
-     - 27 to 70 s
-   * - ``proc``
-     - 13 to 48 s
-   * - first ``opt_clean``
-     - 30 to 47 s
-   * - ``memory_map`` of the inferred arrays (164 memories, before arrays were read as registers)
-     - 62 s
-   * - ``opt -fast``, 20 to 24 passes
-     - 220 to 240 s
-   * - ``splitcells``
-     - more than 400 s, not finished
-
-Reading arrays as registers (``--no-implicit-memories``) removes the memory mapping. Holding the cut data at
-zero and giving registers without a reset a zero start value removes little (171,000 cells before
-``opt -fast``, 158,500 after), because the data bits share word-level cells with control bits until the cells
-are split, and ``splitcells`` alone takes longer than the limit. Mapping every cell to single bits and
-removing dead logic instead (``simplemap`` and ``opt_clean``, 265 s) still leaves 449,000 register bits and
-2.9 million cells. Those registers are reachable from an assertion through paths that were not traced, and
-the solver would then face a model of that size.
-
-With ``splitcells`` in the script the bounded task reached ``TIMEOUT`` at 600 s inside it. Without it, as
-``place.sby`` now stands, the script finished in 355 s and the tool's own preparation of the model was in its
-design check when the 600 s ran out (the task runs as ``make formal-place.bmc``, and the step times above are
-the time stamps of the proof script's log). No depth was reached, no bound is claimed, no cover trace of a
-complete move exists, and induction was not attempted. The depth a move needs is set by the tag initialization
-walk of four sets, a miss with its fill, the drain, the mask delay of four cycles, the drain walk, the hold
-and the flip, which is estimated at 50 to 60 cycles. A proof of this build needs the MSHR, write-back buffer
-and tracker counts and the line address and data widths as parameters that a formal build can reduce. Single
-placement and hold-before-flip on the slice build are therefore checked by simulation only, and the handoff,
-the hold queues and the memory channel's line order are proven on their own harnesses below.
+The proof script now only elaborates, cuts the stored noise and makes undriven nets free, and leaves the
+optimization to the tool's own preparation. Measured with ``make formal-place.bmc`` on the shared machine
+under a load of about 17, the script took 100 s, the preparation 314 s (its design check alone 81 s of
+CPU time) and the bit-level model for the ``abc`` engines had not been written when the 600 s time-out
+ended the task. The word-level model for ``smtbmc`` was complete after about 7.5 minutes, and each
+unrolled step then took about 30 s. No depth was reached within the limit, no bound is claimed, no cover
+trace of a complete move exists, and induction was not attempted, so the job stays out of ``make formal``.
+The depth a move needs is set by the tag initialization walk of four sets, a miss with its fill, the drain,
+the mask delay of four cycles, the drain walk, the hold and the flip, which is estimated at 50 to 60 cycles,
+far past what this model reaches in minutes. Narrower line addresses and data under the same define would
+shrink the model further, but the package functions that fold address bits (``mem_port_of``,
+``mem_write_id``) read fixed bit positions and would have to be generalized first. Single placement and
+hold-before-flip on the slice build are therefore checked by simulation only, and the handoff, the hold
+queues and the memory channel's line order are proven on their own harnesses below.
 
 In simulation the same properties are checked over every line, not a watched one, by
 ``rtl/check/idl_place_chk.sv``, which ``rtl/idl_top_chk.f`` binds into ``idl_top``. The checker takes each

@@ -5,7 +5,7 @@ bmc_255 bmc w255
 cover_1 cover w1
 cover_drain_1 cover_long w1d
 prove_1 prove w1
-induct_1 induct w1
+induct_1 induct w1l
 
 [options]
 bmc: mode bmc
@@ -29,6 +29,7 @@ induct: smtbmc yices
 [script]
 w0: read_slang -DFORMAL -DSYNTHESIS -G WATCH=0 --top idl_fabric_formal idl_pkg.sv idl_line_req_if.sv idl_retire_if.sv idl_bucket_ctl_if.sv idl_fifo.sv idl_ram_1r1w.sv idl_rr_arb.sv idl_bucket_map.sv idl_hold_queue.sv idl_xbar_req.sv idl_handoff_prop.sv idl_hold_queue_prop.sv idl_fabric_formal.sv
 w1: read_slang -DFORMAL -DSYNTHESIS -G WATCH=1 --top idl_fabric_formal idl_pkg.sv idl_line_req_if.sv idl_retire_if.sv idl_bucket_ctl_if.sv idl_fifo.sv idl_ram_1r1w.sv idl_rr_arb.sv idl_bucket_map.sv idl_hold_queue.sv idl_xbar_req.sv idl_handoff_prop.sv idl_hold_queue_prop.sv idl_fabric_formal.sv
+w1l: read_slang -DFORMAL -DHANDOFF_LEMMAS -DSYNTHESIS -G WATCH=1 --top idl_fabric_formal idl_pkg.sv idl_line_req_if.sv idl_retire_if.sv idl_bucket_ctl_if.sv idl_fifo.sv idl_ram_1r1w.sv idl_rr_arb.sv idl_bucket_map.sv idl_hold_queue.sv idl_xbar_req.sv idl_handoff_prop.sv idl_hold_queue_prop.sv idl_fabric_formal.sv
 w1d: read_slang -DFORMAL -DCOVER_DRAINED_MOVE -DSYNTHESIS -G WATCH=1 --top idl_fabric_formal idl_pkg.sv idl_line_req_if.sv idl_retire_if.sv idl_bucket_ctl_if.sv idl_fifo.sv idl_ram_1r1w.sv idl_rr_arb.sv idl_bucket_map.sv idl_hold_queue.sv idl_xbar_req.sv idl_handoff_prop.sv idl_hold_queue_prop.sv idl_fabric_formal.sv
 w255: read_slang -DFORMAL -DSYNTHESIS -G WATCH=255 --top idl_fabric_formal idl_pkg.sv idl_line_req_if.sv idl_retire_if.sv idl_bucket_ctl_if.sv idl_fifo.sv idl_ram_1r1w.sv idl_rr_arb.sv idl_bucket_map.sv idl_hold_queue.sv idl_xbar_req.sv idl_handoff_prop.sv idl_hold_queue_prop.sv idl_fabric_formal.sv
 prep -top idl_fabric_formal

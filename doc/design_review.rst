@@ -551,9 +551,10 @@ issues of the README.
        need about 60 miss entries of its 48.
      - medium
      - Lines stay valid until the invalidating walk (DP-5), so reads of a draining bucket hit through most of
-       the drain. The memory port issues a line's write-throughs one after
-       another on the line's AWID without waiting. A reopened miss entry should serve its later rounds from
-       its fill buffer without a new fetch, but in the RTL each round still fetches the line again.
+       the drain. The memory port issues a line's write-throughs one after another on the line's AWID
+       without waiting. A miss entry that leaves its line out reopens for the requests that wait for it,
+       including those that may not allocate and arrive while it answers, so it serves later rounds from its
+       fill buffer without a new fetch.
      - top-level tests ``sr5_busy_line_drain``, ``drain_hot_line_atomics`` and ``hold_busy_bucket_return``
        (completion bound, known failures)
    * - DP-5
@@ -562,14 +563,15 @@ issues of the README.
        every port waits for them. Throughput during the drain was 24% of steady against 60%.
      - high
      - Two walks per drain, a clean and then a clean and invalidate, each with its write-back fence, and
-       the bucket held only after the second. A draining full-line write, or a partial write to a clean
-       line, that hits a normal way merges, is written through and leaves the line valid and clean. A
-       partial write to a dirty line, an atomic hit and a hit in reserve storage still drop the line (see
-       the specification's decisions). This departs from the requirements' write-through-and-invalidate
-       mechanism and keeps their invariants.
-     - ``make model`` (``handoff``, ``FIX_INV_PASS``), top-level tests ``drain_invalidating_walk`` and
-       ``drain_write_update_hits``, ``unit-reconfig`` (walk order of every sequence), ``unit-tag_pipe``
-       (draining write hits), target 3 in ``perf_drain_under_traffic`` and ``reconfig_under_traffic``
+       the bucket held only after the second. A draining write or atomic that hits, in a normal way or a
+       reserve entry, merges, is written through and leaves the line valid and clean. A partial write to a
+       dirty line and an atomic take one data-array command that changes the line and reads the result out
+       to the write-back buffer. This departs from the requirements' write-through-and-invalidate mechanism
+       and keeps their invariants.
+     - ``make model`` (``handoff``, ``FIX_INV_PASS``), top-level tests ``drain_invalidating_walk``,
+       ``drain_write_update_hits`` and ``drain_merge_through_hits``, ``unit-reconfig`` (walk order of every
+       sequence), ``unit-tag_pipe`` (draining write hits), ``unit-data_array`` (merges and atomics that write
+       through), target 3 in ``perf_drain_under_traffic`` and ``reconfig_under_traffic``
        (still missed on the reduced build, a known failure, and not measured at full size since the change)
    * - DR-40
      - One port holds ``rready`` low while it has many read hits in one slice. Its lines fill the slice's

@@ -564,27 +564,37 @@ fetched without install. Every write is written through, as follows.
      - valid, clean, holding the merged line
      - the written bytes with their strobes
    * - partial write, hit on a dirty line in a normal way
-     - invalid
+     - valid, clean, holding the merged line
      - the merged line, all strobes set
    * - hit in a reserve entry
-     - entry dropped
-     - the merged line if the entry was dirty, otherwise the written bytes
+     - the entry stays valid and becomes clean, holding the merged line
+     - as for a normal way: the whole line for a full-line write or a dirty entry, otherwise the written bytes
    * - miss
      - not cached
      - the written bytes with their strobes
 
-An atomic that hits writes a dirty line back and drops it, then fetches the line without install like a
-miss. An atomic miss computes in its fill buffer and writes the line through. Later writes to a line whose
-write-through still waits in the write-back buffer merge into that entry, a full-line write hit included.
+An atomic that hits, in a normal way or a reserve entry, is computed on the line in the data array, and the
+line stays valid and becomes clean. Memory receives the changed line with all strobes set if the line was
+dirty, and the bytes that the atomic wrote, with their strobes, if it was clean. An AtomicCompare whose
+compare fails writes no byte, and on a clean line it sends a write with no strobe set. An atomic that
+fails on an uncorrectable word of a dirty line changes nothing and answers SLVERR, and memory receives the
+unchanged line with ``awuser`` set. An atomic on a clean line with an uncorrectable word sends a write with no
+strobe set, and runs again as a miss as described below. An atomic miss computes in its fill buffer and writes
+the line through. Later writes to a line whose write-through still waits in the write-back buffer merge into
+that entry, a full-line write hit included, unless that write-through is of a partial write to a dirty line
+or of an atomic, whose data comes from the array.
 
 Lines of a draining bucket therefore stay valid and readable until the invalidating walk of the drain (see
-`Walk unit and write-back fence`_) visits their set, unless a partial write to a dirty line or an atomic
-meets them first. A partial write to a clean line holds the line's ECC lock like any partial write to a
-clean line. If its merge meets an uncorrectable word, the line is invalidated and the write is written
-through a second time with the same bytes, so memory keeps its good copy of the other words and receives
-the written bytes twice in a row. Such a write retires at its ECC result rather than when its first
+`Walk unit and write-back fence`_) visits their set. A partial write to a dirty line, or an atomic, changes the
+line and reads the changed line out to the write-back buffer in one data-array command, so the write-through
+holds every older write of the line. Each retires when the array has its data, like the same request to a
+line that does not drain, and its write-through is then not counted in flight. A partial write to a clean line
+holds the line's ECC lock like any partial write to a clean line. If its merge meets an uncorrectable word,
+the line is invalidated and the write is written through a second time with the same bytes, so memory keeps
+its good copy of the other words and receives the written bytes twice in a row. Such a write retires at its ECC result rather than when its first
 write-through is taken, and the lock keeps the invalidating walk from passing the set before then, so its
-write-through is behind that walk's fence.
+write-through is behind that walk's fence. The write-throughs of the other uncounted writes are reserved at
+stage 4 before the invalidating walk visits their set, so they are behind its fence as well.
 
 Maintenance walks
 -----------------
@@ -1028,8 +1038,9 @@ changed as follows.
      -
 
 A read retires when its data has been sent. A write retires when its data is in the array, or, for a
-write-through, when the memory port takes the write-through. A draining partial write to a clean line, which
-does both, retires when its merge reports its ECC result. A miss that does not install retires when its
+write-through, when the memory port takes the write-through. A draining partial write or atomic that hits,
+which does both, retires when the array has its data (a partial write to a clean line or an atomic on a clean
+line when its merge reports its ECC result). A miss that does not install retires when its
 data has been sent and any write-through it caused has been taken by the memory port. Evictions and walker
 write-backs are not counted. A slice reports at most one decrement per cycle, and a decrement waiting in its
 queue still counts as in flight.
@@ -1037,7 +1048,7 @@ queue still counts as in flight.
 Two invariants hold in every cycle and are checked by bound assertions. The in-flight counter equals the number
 of the bucket's requests that were routed to or left the hold queue for the current slice and have not retired,
 write-throughs waiting in the write-back buffer included, except the write-throughs of draining partial
-writes to clean lines that have already retired. The hold-bound count equals the number of the
+writes and atomics that hit and have already retired. The hold-bound count equals the number of the
 bucket's requests between a lookup that saw HELD and acceptance at the new slice's input. Neither ever
 underflows or overflows.
 
@@ -1107,7 +1118,8 @@ as follows.
    walk, with its fence. The first start reaches the slice six cycles after the table first shows the buckets
    of s DRAINING, so the mask may pass through up to five register stages on its way to the slices. The
    bucket-mask walks of a return or a move keep the same distance.
-3. Every miss entry allocated before step 1 retires. The in-flight counters already cover these entries.
+3. Every miss entry allocated before step 1 retires or reopens for its waiting requests. The in-flight
+   counters already cover these entries.
 4. Each bucket is held and flipped to the in-service slice with the lowest usage in the last period, ties to
    the lowest slice number.
 5. When no bucket maps to s, every bucket that left s is NORMAL in its new slice, and s is idle (no miss
@@ -1208,18 +1220,22 @@ These points were left open by the design description and were fixed while the m
   tag pipeline. An installing fill therefore writes the changed line, reads that joined the entry behind the
   atomic take it, and a fill that does not install writes it through. An atomic never joins a miss entry and
   replays until the entry of its line is freed, and no write joins an entry that holds an atomic.
-* A draining full-line write, or a partial write to a clean line, that hits a normal way leaves the line
-  valid and clean, so that reads of the bucket keep hitting until the invalidating walk. A partial write to
-  a dirty line and an atomic still invalidate the line, because keeping it would need one data-array
-  command that both changes the line and reads the result out to the write-back buffer. A hit in a reserve
-  entry still drops the entry, because the reserve unit owns that row.
+* A draining write or atomic that hits, in a normal way or a reserve entry, leaves the line valid and clean,
+  so that reads of the bucket keep hitting until the invalidating walk. A partial write to a dirty line and
+  an atomic take a data-array command that changes the line and then reads the result out to the
+  write-back buffer, in the same bank access. A reserve entry that a draining write or atomic hits is only
+  marked clean, and an indirect hit is swapped into normal storage as for a read.
 * After the flip, a request that waits at its lookup is neither counted in flight nor bound for the hold
   queue. Once the bucket is NORMAL it is routed like a new request.
 * The requests that a fill which does not install completes from the replay table are those waiting there
   when the fill passes stage 4. They come back oldest first and join the reopened entry in rounds of up to
   four targets, each round answered from the buffer that the earlier rounds left. A request that cannot join,
   such as a write behind a read, closes the round and leads the next one. A request that arrives after the
-  fill has passed stage 4 replays on the line lock until the entry is freed and then misses again.
+  fill has passed stage 4, and replays at stage 4 on the entry while the entry takes no target, is added to
+  the waiting requests if it may not allocate (its bucket is DRAINING or HELD, or its partition mask is
+  empty), so the entry reopens for it as well and serves it from the buffer without another fetch. The entry frees when a round
+  ends with no request of its line waiting for it. An entry that reopens counts as retired for step 3 of
+  the power-down, because its later rounds may take requests indefinitely while its line stays hot.
 * The write-through entry of such a fill is reserved by its last round, which replays whole, keeping its
   targets, while no entry is free for it.
 * A request waits for a write-back buffer entry when it replays at stage 4 while the free entries are no more
@@ -1252,9 +1268,10 @@ and each fix has a constant that can be turned off to reproduce its counterexamp
      - single placement, a line only in its bucket's slice, read returns the latest accepted write, exact
        in-flight counters, flip with nothing in flight, no request through a hold queue after the flip beyond
        those bound for it at the flip, power-off with no line or bucket, no hang, with the cleaning and the
-       invalidating walk of each handoff and draining writes that keep their line
-     - 5,469,236
-     - 229 s on a machine under a load of about 26 on 8 cores
+       invalidating walk of each handoff and draining writes that keep their line, in a normal way or a
+       reserve entry
+     - 5,944,904
+     - 222 s on a machine shared with other runs
    * - ``model/slice_pipe.m``
      - 1 set of 2 ways, 3 lines of 2 words, 2 miss entries of 2 targets, 2 write-back buffer entries, a
        two-cycle data array, 2 requests from 96 start states with both ways allowed and 12 with way 0 only

@@ -632,7 +632,10 @@ ruleset p: Port do
       slice[s].copy[l].dirty := false;
       slice[s].copy[l].fresh := true;
     elsif slice[s].copy[l].place = IN_RESERVE then
-      drop_copy(s, l);
+      cover "draining write updates a reserve line that stays valid"
+        slice[s].walk != WALK_IDLE;
+      slice[s].copy[l].dirty := false;
+      slice[s].copy[l].fresh := true;
     endif;
     port_idle(p);
   end;

@@ -80,15 +80,17 @@ watchdog.
      - ``idl_wbb``
      - per-port order, a stalled port not blocking the others, data from the allocation and from the array,
        status until the memory port takes an entry, later write-throughs merged into the youngest waiting
-       entry of their line after a claim, a draining write laid over the line read from the array
+       entry of their line after a claim, data from the array with partial strobes
    * - ``unit-data_array``
      - ``idl_data_array``
      - reads, writes, merges, atomics, evictions, and moves and swaps inside and between banks against a
        reference memory, single-bit correction, double-bit detection in clean and dirty merges and atomics
        (replay in a clean line, SLVERR in a dirty line when the atomic's own words are bad, poison kept in the
        other words), poison, credits, atomics to one line in order, atomics to alternating banks starting
-       every cycle, swaps right behind atomics to either of their lines, the ECC code for every single-bit
-       flip
+       every cycle, swaps right behind atomics to either of their lines, merges and atomics that send their
+       changed line to the write-back buffer (the whole line, or the written bytes of a clean line, no byte
+       after a clean-line ECC replay, poison next to a bad word, evictions sent ahead of an older atomic's
+       line), the ECC code for every single-bit flip
    * - ``unit-atomic``
      - ``idl_atomic``
      - every operation, size, endianness and aligned offset in the line against an integer model written
@@ -98,7 +100,7 @@ watchdog.
      - ``idl_slice``
      - the slice's units together: read data, write acknowledgements, retirements, events, clamped outputs
        while not powered, walks through the control port with their filters, steal rate and write-back
-       fence, draining writes and reads, a walker slot against a full write-back buffer and a stream of
+       fence, draining writes and reads (every written line stays and hits), a walker slot against a full write-back buffer and a stream of
        write-throughs, retirement marks, idle. Indirect hits back to back that fill the swap queue (every
        one counted as SWAP and a direct hit when read again), a bucket-mask walk beside a miss entry of
        another bucket that stays open for the whole walk (the walk ends within the bound of the
@@ -122,7 +124,8 @@ watchdog.
        mask, victim moves to the lowest free entry, the LRU entry of a full row freed with its write-back,
        reserve storage switched off and on under traffic with indirect hits while off, swaps replaying under
        the walk unit lock and install victims leaving the cache under it, moves and fill steps replaying
-       behind a write of their group, walker slots with filters, drops; the reserve-row walk filter
+       behind a write of their group, walker slots with filters, drops, dirty entries cleaned by draining
+       writes; the reserve-row walk filter
        by range (both ends, empty ranges), bucket mask and reserve disable against its own bucket fold, and
        the slot's write-back counts per bank and its room in the write-back buffer and bank queues
 
@@ -302,6 +305,11 @@ again and travels with a move. The unit testbench of the data array uses the sam
      - during the cleaning walk of a move, a full-line write to a dirty line and a partial write to a clean
        line of the draining bucket, each followed by a read: every access hits in the old slice, reads return
        the writes, memory holds them after the move
+   * - ``drain_merge_through_hits``
+     - sixteen lines of the moved bucket in one set, four of them in the reserve row, and during the cleaning
+       walk a partial write, a read, an AtomicLoad ADD and a read to three lines in normal ways and two in
+       reserve entries, dirty and clean: every access hits in the old slice, reads and atomics return the
+       latest data, memory holds it after the move
    * - ``drain_invalidating_walk``
      - the handoff counterexample without the invalidating walk: lines cached in slice 0, the bucket moved to
        slice 1, written there and moved back, after which every read misses in slice 0

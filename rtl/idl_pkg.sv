@@ -302,6 +302,8 @@ package idl_pkg;
     set_idx_t move_set;
     way_t move_way;
     logic line_clean;
+    // a merge or atomic that also reads its changed line out to the write-back buffer
+    logic through;
     wbb_idx_t wbb;
     line_addr_t evict_line;
     line_req_t req;
@@ -320,6 +322,7 @@ package idl_pkg;
   typedef struct packed {
     wbb_idx_t idx;
     logic poison;
+    line_mask_t strobe;
     line_data_t data;
   } wbb_data_t;
 

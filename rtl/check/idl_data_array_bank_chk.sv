@@ -25,7 +25,9 @@ module idl_data_array_bank_chk
     input logic r_swap_within,
     input logic e_valid,
     input logic swap_wait,
-    input logic swap_write
+    input logic swap_write,
+    input logic d_wbb_valid,
+    input logic a_wbb_valid
 );
 
   // issue slot
@@ -45,6 +47,10 @@ module idl_data_array_bank_chk
   clean_bad_line_not_written :
   assert property (@(posedge clk) disable iff (!rst_n)
       d_atomic && d_line_clean && d_uncorrectable |-> ##ATOMIC_LATENCY !a_allowed);
+
+  // eviction data of the decode and an atomic's write-through never meet
+  one_wbb_output :
+  assert property (@(posedge clk) disable iff (!rst_n) !(d_wbb_valid && a_wbb_valid));
 
   no_issue_over_pending_write :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> !hazard);
@@ -108,5 +114,7 @@ bind idl_data_array_bank idl_data_array_bank_chk u_data_array_bank_chk (
     .r_swap_within    (r_swap_within),
     .e_valid          (e_valid),
     .swap_wait        (swap_wait),
-    .swap_write       (swap_write)
+    .swap_write       (swap_write),
+    .d_wbb_valid      (d_wbb_valid),
+    .a_wbb_valid      (a_wbb_valid)
 );

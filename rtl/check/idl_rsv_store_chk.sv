@@ -32,8 +32,8 @@ module idl_rsv_store_chk
 
   direct_or_indirect :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s4_valid && (s4_request.op == RSV_OP_LOOKUP) && !s4_stale |->
-      !(s4_request.normal_hit && s4_hit));
+      s4_valid && ((s4_request.op == RSV_OP_LOOKUP) || (s4_request.op == RSV_OP_CLEAN)) &&
+      !s4_stale |-> !(s4_request.normal_hit && s4_hit));
 
 
   commit_without_replay :
@@ -52,7 +52,8 @@ module idl_rsv_store_chk
   // a request never moves a line itself
   request_moves_nothing :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s4_valid && (s4_request.op == RSV_OP_LOOKUP) |-> (s4_plan.move == RSV_MOVE_NONE));
+      s4_valid && ((s4_request.op == RSV_OP_LOOKUP) || (s4_request.op == RSV_OP_CLEAN)) |->
+      (s4_plan.move == RSV_MOVE_NONE));
 
   // nothing enters reserve storage while it is off or under the walk unit lock
   no_entry_while_off :

@@ -6,7 +6,6 @@ interface idl_wbb_alloc_if;
   wbb_idx_t alloc_idx;
   logic [WBB_IDX_W:0] free_count;
   line_status_t [WBB_ENTRIES-1:0] status;
-  logic overlay;
   logic merge;
   wbb_idx_t merge_idx;
   logic [WBB_ENTRIES-1:0] open;
@@ -18,7 +17,6 @@ interface idl_wbb_alloc_if;
       input alloc_idx,
       input free_count,
       input status,
-      output overlay,
       output merge,
       output merge_idx,
       input open,
@@ -30,7 +28,6 @@ interface idl_wbb_alloc_if;
       output alloc_idx,
       output free_count,
       output status,
-      input overlay,
       input merge,
       input merge_idx,
       output open,
@@ -42,7 +39,6 @@ interface idl_wbb_alloc_if;
       input alloc_idx,
       input free_count,
       input status,
-      input overlay,
       input merge,
       input merge_idx,
       input open,

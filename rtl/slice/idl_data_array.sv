@@ -34,6 +34,7 @@ module idl_data_array
   logic           [DA_BANKS-1:0] peer_xfer_take;
   logic           [DA_BANKS-1:0] bank_rsp_valid;
   slice_rsp_t     [DA_BANKS-1:0] bank_rsp;
+  logic           [DA_BANKS-1:0] bank_wbb_late;
   logic           [DA_BANKS-1:0] bank_wbb_valid;
   wbb_data_t      [DA_BANKS-1:0] bank_wbb_data;
   logic           [DA_BANKS-1:0] bank_merge_valid;
@@ -46,6 +47,7 @@ module idl_data_array
   atomic_desc_t   [DA_BANKS-1:0] bank_atomic_desc;
   line_data_t     [DA_BANKS-1:0] bank_atomic_operand;
   line_data_t                    atomic_new_line;
+  line_data_t                    atomic_old_line;
   line_mask_t                    atomic_new_mask;
 
   // command split
@@ -92,7 +94,8 @@ module idl_data_array
 
   always_comb begin
     for (int bank = 0; bank < DA_BANKS; bank++) begin
-      issue_ready[bank] = issue_want[bank] && (!issue_outputs[bank].rsp || rsp_room);
+      issue_ready[bank] = issue_want[bank] && (!issue_outputs[bank].rsp || rsp_room) &&
+          !(issue_outputs[bank].wbb && (|bank_wbb_late));
     end
   end
 
@@ -130,6 +133,7 @@ module idl_data_array
         .peer_xfer_take (peer_xfer_take[bank]),
         .rsp_valid      (bank_rsp_valid[bank]),
         .rsp            (bank_rsp[bank]),
+        .wbb_late       (bank_wbb_late[bank]),
         .wbb_valid      (bank_wbb_valid[bank]),
         .wbb_data       (bank_wbb_data[bank]),
         .merge_valid    (bank_merge_valid[bank]),
@@ -142,7 +146,8 @@ module idl_data_array
         .atomic_desc    (bank_atomic_desc[bank]),
         .atomic_operand (bank_atomic_operand[bank]),
         .atomic_new_line(atomic_new_line),
-        .atomic_new_mask(atomic_new_mask)
+        .atomic_new_mask(atomic_new_mask),
+        .atomic_old_line(atomic_old_line)
     );
   end
 
@@ -154,7 +159,6 @@ module idl_data_array
   // the bank times its own write and answers from the decode, two cycles before the unit
   /* verilator lint_off UNUSEDSIGNAL */
   logic       atomic_out_valid;
-  line_data_t atomic_old_line;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign atomic_in_bank = bank_atomic_valid[1];

@@ -39,6 +39,9 @@ module idl_data_array_bank
     output slice_rsp_t rsp,
 
     // eviction data and merge outcome
+    // An atomic that writes through drives its line a fixed time after decode, and wbb_late
+    // marks the cycle in which no command with eviction data may issue in either bank.
+    output logic           wbb_late,
     output logic           wbb_valid,
     output wbb_data_t      wbb_data,
     output logic           merge_valid,
@@ -55,7 +58,8 @@ module idl_data_array_bank
     output atomic_desc_t atomic_desc,
     output line_data_t   atomic_operand,
     input  line_data_t   atomic_new_line,
-    input  line_mask_t   atomic_new_mask
+    input  line_mask_t   atomic_new_mask,
+    input  line_data_t   atomic_old_line
 );
 
   typedef logic [LineIdxW-1:0] line_idx_t;
@@ -151,7 +155,8 @@ module idl_data_array_bank
     issue_outputs = '0;
     if (!head.move_dest) begin
       issue_outputs.rsp   = (head.cmd.op == DA_READ) || (head.cmd.op == DA_ATOMIC);
-      issue_outputs.wbb   = (head.cmd.op == DA_EVICT) || (head.cmd.op == DA_EVICT_WRITE);
+      issue_outputs.wbb   = (head.cmd.op == DA_EVICT) || (head.cmd.op == DA_EVICT_WRITE) ||
+          ((head.cmd.op == DA_MERGE) && head.cmd.through);
       issue_outputs.merge = (head.cmd.op == DA_MERGE) || (head.cmd.op == DA_ATOMIC);
     end
   end
@@ -161,10 +166,14 @@ module idl_data_array_bank
   line_idx_t [ATOMIC_LATENCY:1]                a_line;
   logic      [ATOMIC_LATENCY:1]                a_allowed;
   logic      [ATOMIC_LATENCY:1][ECC_WORDS-1:0] a_poison;
+  logic      [ATOMIC_LATENCY:1]                a_through;
+  logic      [ATOMIC_LATENCY:1]                a_clean;
+  wbb_idx_t  [ATOMIC_LATENCY:1]                a_wbb;
   logic                                        a_writes;
   logic                                        a_line_busy;
 
   assign a_writes = a_valid[ATOMIC_LATENCY];
+  assign wbb_late = a_valid[ATOMIC_LATENCY-2] && a_through[ATOMIC_LATENCY-2];
 
   // swaps
   // A swap inside the bank reads its second line in the cycle after its first, writes the
@@ -488,6 +497,9 @@ module idl_data_array_bank
     a_line    <= {a_line[ATOMIC_LATENCY-1:1], d_line};
     a_allowed <= {a_allowed[ATOMIC_LATENCY-1:1], d_atomic_allowed};
     a_poison  <= {a_poison[ATOMIC_LATENCY-1:1], d_atomic_poison};
+    a_through <= {a_through[ATOMIC_LATENCY-1:1], d_cmd.through};
+    a_clean   <= {a_clean[ATOMIC_LATENCY-1:1], d_cmd.line_clean};
+    a_wbb     <= {a_wbb[ATOMIC_LATENCY-1:1], d_cmd.wbb};
   end
 
   // hand-over to the other bank
@@ -528,10 +540,40 @@ module idl_data_array_bank
   assign r_checked = r_valid && (r_cmd.op != DA_MOVE) && (r_cmd.op != DA_SWAP);
   assign d_checked = d_valid && (d_cmd.op != DA_MOVE) && (d_cmd.op != DA_SWAP);
 
-  assign wbb_valid = d_valid && (d_cmd.op == DA_EVICT || d_cmd.op == DA_EVICT_WRITE);
-  assign wbb_data.idx = d_cmd.wbb;
-  assign wbb_data.poison = |d_word_uncorrectable;
-  assign wbb_data.data = d_data;
+  // Eviction data leaves from the decode, and a merge that writes through sends its merged line.
+  // An atomic that writes through sends its line from the atomic write, the whole line from a
+  // dirty line and only the written bytes from a clean one. A clean line with an uncorrectable
+  // word sends no byte, because memory holds the good copy and the atomic runs again as a miss.
+  logic d_wbb_valid;
+  logic d_merge_through;
+  logic a_wbb_valid;
+
+  assign d_merge_through = (d_cmd.op == DA_MERGE) && d_cmd.through;
+  assign d_wbb_valid = d_valid && (d_cmd.op == DA_EVICT || d_cmd.op == DA_EVICT_WRITE ||
+      d_merge_through);
+  assign a_wbb_valid = a_writes && a_through[ATOMIC_LATENCY];
+  assign wbb_valid = d_wbb_valid || a_wbb_valid;
+
+  always_comb begin
+    wbb_data.idx = d_cmd.wbb;
+    wbb_data.poison = |d_word_uncorrectable;
+    wbb_data.strobe = '1;
+    wbb_data.data = d_data;
+    if (a_wbb_valid) begin
+      wbb_data.idx = a_wbb[ATOMIC_LATENCY];
+      wbb_data.data = a_allowed[ATOMIC_LATENCY] ? atomic_new_line : atomic_old_line;
+      if (a_clean[ATOMIC_LATENCY]) begin
+        wbb_data.poison = 1'b0;
+        wbb_data.strobe = a_allowed[ATOMIC_LATENCY] ? atomic_new_mask : '0;
+      end else begin
+        wbb_data.poison = |a_poison[ATOMIC_LATENCY];
+      end
+    end else if (d_merge_through) begin
+      wbb_data.poison = !merge_replay && (|(d_word_uncorrectable & ~word_full));
+      wbb_data.strobe = merge_replay ? '0 : '1;
+      wbb_data.data = merged_data;
+    end
+  end
 
   assign merge_valid = d_valid && ((d_cmd.op == DA_MERGE) || (d_cmd.op == DA_ATOMIC));
   assign merge_done.set = d_cmd.set;

@@ -785,11 +785,12 @@ module idl_mshr
 
     assign free_vec[i] = (state[i] == ENT_FREE);
 
-    // an entry allocated in the cycle of the mark counts as live at it
+    // An entry allocated in the cycle of the mark counts as live at it. One that reopens counts
+    // as retired, because a hot line can keep it reopening for as long as its requests come.
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         marked[i] <= 1'b0;
-      end else if (release_sel[i]) begin
+      end else if (release_sel[i] || reopen_sel[i]) begin
         marked[i] <= 1'b0;
       end else if (mark && (!free_vec[i] || alloc_sel[i])) begin
         marked[i] <= 1'b1;

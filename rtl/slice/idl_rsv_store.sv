@@ -292,7 +292,19 @@ module idl_rsv_store
         end
       end
 
-      // an uncorrectable merge or a write-through takes the line out of its entry
+      // a draining write or atomic writes the line through and leaves its entry clean
+      RSV_OP_CLEAN: begin
+        s4_plan.indirect_hit = s4_hit && !s4_request.normal_hit;
+        s4_plan.swap_wanted  = s4_plan.indirect_hit && s4_may_move;
+        if (s4_stale) begin
+          s4_plan.replay = 1'b1;
+        end else if (s4_plan.indirect_hit && s4_hit_dirty) begin
+          s4_plan.row_write = 1'b1;
+          s4_new_row.entry[s4_hit_entry].dirty = 1'b0;
+        end
+      end
+
+      // an uncorrectable merge takes the line out of its entry
       RSV_OP_DROP: begin
         s4_plan.indirect_hit = s4_hit;
         if (s4_stale) begin

@@ -15,7 +15,8 @@ package idl_rsv_store_pkg;
     RSV_OP_WALK    = 3'd3,
     RSV_OP_INIT    = 3'd4,
     RSV_OP_SWAP    = 3'd5,
-    RSV_OP_DROP    = 3'd6
+    RSV_OP_DROP    = 3'd6,
+    RSV_OP_CLEAN   = 3'd7
   } rsv_op_e;
 
   // line movement between the normal set and the reserve row

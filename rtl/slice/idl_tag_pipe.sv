@@ -263,6 +263,9 @@ module idl_tag_pipe
       .batch_mark       (s4_valid && (s4_op.src == PSRC_FILL) && s4_dec.fill_done &&
                          !s4_dec.fill_installed),
       .batch_mark_idx(s4_op.fill_idx),
+      .batch_join(s4_mshr_match && !s4_mshr_read_ok &&
+                  (cfg.draining[s4_op.req.bucket] || (cfg.alloc_mask[s4_op.req.part] == '0))),
+      .batch_join_idx(s4_mshr_idx),
       .batch_drop(batch_drop),
       .batch_ready(batch_ready),
       .batch_open(batch_open),
@@ -754,7 +757,6 @@ module idl_tag_pipe
       .mshr_cmd           (mshr_cmd.cmd),
       .wbb_valid          (wbb_alloc.valid),
       .wbb_alloc          (wbb_alloc.alloc),
-      .wbb_overlay        (wbb_alloc.overlay),
       .wbb_merge          (wbb_alloc.merge),
       .wbb_merge_idx      (wbb_alloc.merge_idx),
       .fill_done_valid    (fill.done_valid),

@@ -168,23 +168,23 @@ module idl_tag_pipe_decide
     return d;
   endfunction
 
-  // a draining write or atomic drops the line it hit, from its normal way or its reserve entry
-  function automatic pipe_decision_t drop_hit(pipe_decision_t d, logic normal);
+  // a draining write or atomic keeps the line it hit, in its normal way or its reserve entry
+  function automatic pipe_decision_t keep_hit(pipe_decision_t d, logic normal);
     if (normal) begin
       d.event_hit = 1'b1;
       d.row_write = 1'b1;
     end else begin
       d.event_indirect = 1'b1;
       d.rsv_commit = 1'b1;
+      d.swap_push = rsv.swap_wanted && swap_room;
     end
     return d;
   endfunction
 
-  function automatic tag_row_t drop_way(tag_row_t r, logic normal, way_t way,
-                                        logic [PLRU_W-1:0] plru);
+  function automatic tag_row_t clean_way(tag_row_t r, logic normal, way_t way,
+                                         logic [PLRU_W-1:0] plru);
     if (normal) begin
       r.plru = plru_touch(plru, way);
-      r.way[way].valid = 1'b0;
       r.way[way].dirty = 1'b0;
     end
     return r;
@@ -237,72 +237,63 @@ module idl_tag_pipe_decide
           end else begin
             decision.replay = 1'b1;
           end
-        end else if (hit_any && draining && is_write && (full_write || !hit_dirty)) begin
-          // The line stays valid and becomes clean, and memory takes the written bytes. A partial
-          // write keeps the ECC lock of a clean line and retires at its result, so its write-through
-          // is not counted; the invalidating walk cannot pass the locked set before it.
-          if (!bank_credit_ok[hit_way[0]] || !ack_credit_ok ||
-              (full_write ? !(wbb_avail || wbb_merge_ok) : (!wbb_avail || lock_full))) begin
+        end else if ((hit_any || rsv.indirect_hit) && draining && is_write) begin
+          // The line stays valid and becomes clean, and memory takes the write. A partial write to a
+          // clean line keeps the ECC lock and retires at its result, so its write-through is not
+          // counted; the invalidating walk cannot pass the locked set before it. A partial write
+          // to a dirty line has the array send its merged line and retires once it is there.
+          if (!bank_credit_ok[loc_bank] || !ack_credit_ok ||
+              (full_write ? !(wbb_avail || wbb_merge_ok) :
+                            (!wbb_avail || (!loc_dirty && lock_full)))) begin
             decision.replay = 1'b1;
           end else begin
             decision.pass = 1'b1;
-            decision.event_hit = 1'b1;
-            decision.row_write = 1'b1;
-            row_out.plru = plru_touch(row_in.plru, hit_way);
-            row_out.way[hit_way].dirty = 1'b0;
+            decision = keep_hit(decision, hit_any);
+            row_out = clean_way(row_out, hit_any, hit_way, row_in.plru);
             decision.da_valid = 1'b1;
             decision.da_op = full_write ? DA_WRITE : DA_MERGE;
-            decision.da_way = hit_way;
-            decision.da_line_clean = !full_write;
+            decision.da_set_valid = loc_set_valid;
+            decision.da_set = loc_set;
+            decision.da_way = loc_way;
+            decision.da_line_clean = !full_write && !loc_dirty;
+            decision.da_through = through_array;
             decision.take_bank_credit = 1'b1;
-            decision.lock_alloc = !full_write;
+            decision.lock_alloc = !full_write && !loc_dirty;
             decision.wbb_valid = 1'b1;
             decision.wbb_merge = full_write && wbb_merge_ok;
             decision.wbb_merge_idx = wbb_merge_idx;
-            decision.wbb_data_valid = 1'b1;
+            decision.wbb_data_valid = !through_array;
             decision.wbb_line = op.req.line;
             decision.wbb_strobe = op.req.mask;
             decision.wbb_retire_count = RETIRE_COUNT_W'(full_write);
             decision.ack_valid = 1'b1;
             decision.take_ack_credit = 1'b1;
+            decision.ack_retire = through_array;
             decision.victim_line = op.req.line;
-          end
-        end else if ((hit_any || rsv.indirect_hit) && draining && is_write) begin
-          // a dropped reserve entry is left out of the plan's row
-          if ((through_array && !bank_credit_ok[loc_bank]) || !wbb_avail || !ack_credit_ok) begin
-            decision.replay = 1'b1;
-          end else begin
-            decision.pass = 1'b1;
-            decision.wbb_valid = 1'b1;
-            decision.wbb_data_valid = !through_array;
-            decision.wbb_overlay = through_array;
-            decision.wbb_line = op.req.line;
-            decision.wbb_strobe = op.req.mask;
-            decision.wbb_retire_count = RETIRE_COUNT_W'(1);
-            decision.ack_valid = 1'b1;
-            decision.take_ack_credit = 1'b1;
-            decision.victim_line = op.req.line;
-            if (through_array) begin
-              decision = array_evict(decision, loc_set_valid, loc_set, loc_way);
-            end
-            decision = drop_hit(decision, hit_any);
-            row_out = drop_way(row_out, hit_any, hit_way, row_in.plru);
           end
         end else if ((hit_any || rsv.indirect_hit) && draining && is_atomic) begin
-          // A draining atomic hit sends a dirty line back to memory and drops the line, then
-          // runs as a miss that fetches without install and writes its result through.
-          if ((loc_dirty && (!bank_credit_ok[loc_bank] || !wbb_avail)) || !mshr_avail) begin
+          // a draining atomic hit runs in the array, which then sends the changed line through
+          if (!bank_credit_ok[loc_bank] || !read_credit_ok || !wbb_avail ||
+              (!loc_dirty && lock_full)) begin
             decision.replay = 1'b1;
           end else begin
             decision.pass = 1'b1;
-            decision.mshr_valid = 1'b1;
-            decision.mshr_alloc = 1'b1;
+            decision = keep_hit(decision, hit_any);
+            row_out = clean_way(row_out, hit_any, hit_way, row_in.plru);
+            decision.da_valid = 1'b1;
+            decision.da_op = DA_ATOMIC;
+            decision.da_set_valid = loc_set_valid;
+            decision.da_set = loc_set;
+            decision.da_way = loc_way;
+            decision.da_line_clean = !loc_dirty;
+            decision.da_through = 1'b1;
+            decision.take_bank_credit = 1'b1;
+            decision.take_read_credit = 1'b1;
+            decision.lock_alloc = !loc_dirty;
+            decision.wbb_valid = 1'b1;
+            decision.wbb_line = op.req.line;
+            decision.wbb_strobe = '1;
             decision.victim_line = op.req.line;
-            if (loc_dirty) begin
-              decision = write_back(decision, op.req.line, loc_set_valid, loc_set, loc_way);
-            end
-            decision = drop_hit(decision, hit_any);
-            row_out = drop_way(row_out, hit_any, hit_way, row_in.plru);
           end
         end else if (hit_any && is_atomic) begin
           // an atomic on a clean line holds the line locked until its ECC result

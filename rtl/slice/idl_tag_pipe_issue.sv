@@ -51,7 +51,6 @@ module idl_tag_pipe_issue
     output mshr_cmd_t                   mshr_cmd,
     output logic                        wbb_valid,
     output wbb_alloc_t                  wbb_alloc,
-    output logic                        wbb_overlay,
     output logic                        wbb_merge,
     output wbb_idx_t                    wbb_merge_idx,
     output logic                        fill_done_valid,
@@ -168,6 +167,7 @@ module idl_tag_pipe_issue
     da_cmd.move_set = s5_dec.da_move_set;
     da_cmd.move_way = s5_dec.da_move_way;
     da_cmd.line_clean = s5_dec.da_line_clean;
+    da_cmd.through = s5_dec.da_through;
     da_cmd.wbb = wbb_alloc_idx;
     da_cmd.evict_line = s5_dec.victim_line;
     da_cmd.req = s5_op.req;
@@ -192,7 +192,6 @@ module idl_tag_pipe_issue
     wbb_alloc.retire_count = s5_dec.wbb_retire_count;
     wbb_alloc.strobe = s5_dec.wbb_strobe;
     wbb_alloc.data = s5_op.req.data;
-    wbb_overlay = s5_dec.wbb_overlay;
     wbb_merge = s5_dec.wbb_merge;
     wbb_merge_idx = s5_dec.wbb_merge_idx;
     if (walk_evicting) begin

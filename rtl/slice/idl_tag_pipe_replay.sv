@@ -46,6 +46,10 @@ module idl_tag_pipe_replay
     // the fill's miss entry, which takes them as further targets once it reopens
     input  logic                       batch_mark,
     input  mshr_idx_t                  batch_mark_idx,
+    // a request that may not allocate and replays on the miss entry of its line while the entry
+    // takes no target joins that entry's batch
+    input  logic                       batch_join,
+    input  mshr_idx_t                  batch_join_idx,
     input  logic      [BatchSlots-1:0] batch_drop,
     input  logic      [BatchSlots-1:0] batch_ready,
     output logic      [BatchSlots-1:0] batch_open,
@@ -350,13 +354,43 @@ module idl_tag_pipe_replay
   end
 
   // batch membership, left when the entry passes stage 4 or its miss entry frees
+  // The stage 4 match was taken from the miss entries a cycle earlier, so a join names an entry
+  // that may have freed since. It is refused then, because that entry may never free again to
+  // let its member go.
+  logic [BatchSlots-1:0] drop_last;
+  logic join_ok;
+  logic [ENTRIES-1:0] join_sel;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drop_last <= '0;
+    end else begin
+      drop_last <= batch_drop;
+    end
+  end
+
+  assign join_ok = batch_join && !batch_drop[batch_join_idx] && !drop_last[batch_join_idx];
+
+  always_comb begin
+    join_sel = '0;
+    if (insert && free_any) begin
+      join_sel[free_idx] = join_ok;
+    end
+    if (requeue) begin
+      join_sel[requeue_idx] = join_ok;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       batch <= '0;
     end else begin
       for (int j = 0; j < ENTRIES; j++) begin
-        if ((release_entry && (release_idx == IdxW'(j))) || (insert && free_any && (free_idx == IdxW'(j))) ||
-            (batch[j] && batch_drop[batch_idx[j]])) begin
+        if (join_sel[j]) begin
+          batch[j] <= 1'b1;
+        end else if ((release_entry && (release_idx == IdxW'(j))) ||
+                     (insert && free_any && (free_idx == IdxW'(j))) ||
+                     (batch[j] && batch_drop[batch_idx[j]])) begin
           batch[j] <= 1'b0;
         end else if (batch_mark && insert_match[j]) begin
           batch[j] <= 1'b1;
@@ -367,7 +401,9 @@ module idl_tag_pipe_replay
 
   always_ff @(posedge clk) begin
     for (int j = 0; j < ENTRIES; j++) begin
-      if (batch_mark && insert_match[j]) begin
+      if (join_sel[j]) begin
+        batch_idx[j] <= batch_join_idx;
+      end else if (batch_mark && insert_match[j]) begin
         batch_idx[j] <= batch_mark_idx;
       end
     end

@@ -152,7 +152,7 @@ module idl_tag_pipe_rsv
     request = '0;
     unique case (s4_op.src)
       PSRC_NEW, PSRC_REPLAY: begin
-        request.op = (s4_draining && (s4_op.req.op != LREQ_READ)) ? RSV_OP_DROP : RSV_OP_LOOKUP;
+        request.op = (s4_draining && (s4_op.req.op != LREQ_READ)) ? RSV_OP_CLEAN : RSV_OP_LOOKUP;
       end
       PSRC_SWAP: request.op = RSV_OP_SWAP;
       PSRC_FILL: request.op = RSV_OP_INSTALL;

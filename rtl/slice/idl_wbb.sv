@@ -35,7 +35,6 @@ module idl_wbb
   logic [ENTRIES-1:0] data_ready;
   logic [ENTRIES-1:0] from_alloc;
   logic [ENTRIES-1:0] entry_poison;
-  logic [ENTRIES-1:0] entry_overlay;
   logic [ENTRIES-1:0] entry_through;
   logic [ENTRIES-1:0] started;
   logic [ENTRIES-1:0] youngest;
@@ -133,7 +132,6 @@ module idl_wbb
         entry_bucket[i] <= alloc_if.alloc.bucket;
         entry_retire[i] <= alloc_if.alloc.retire_count;
         from_alloc[i]   <= alloc_if.alloc.data_valid;
-        entry_overlay[i] <= alloc_if.overlay;
         entry_through[i] <= (alloc_if.alloc.retire_count != '0);
         entry_poison[i] <= alloc_if.alloc.poison;
       end else begin
@@ -163,10 +161,9 @@ module idl_wbb
   // line storage: the allocation and the data array can write in the same
   // cycle, so each has a ram of its own
   alloc_row_t alloc_rdata;
-  line_data_t evict_rdata;
+  alloc_row_t evict_row;
   logic read_fire;
   wbb_idx_t read_idx;
-  line_data_t overlay_data;
 
   // allocation ram writes land a cycle late, so that a merge can read its entry first
   logic write_valid;
@@ -225,26 +222,21 @@ module idl_wbb
       .wdata  (write_row)
   );
 
+  // the array sends the strobes of its data as well, which only an atomic's write-through of a
+  // clean line leaves partial
   idl_ram_1r1w #(
-      .WIDTH(LINE_W),
+      .WIDTH(AllocW),
       .DEPTH(ENTRIES)
   ) u_evict_ram (
       .clk    (clk),
       .powered(powered),
       .ren    (read_fire),
       .raddr  (RamAddrW'(read_idx)),
-      .rdata  (evict_rdata),
+      .rdata  (evict_row),
       .wen    (data_if.valid),
       .waddr  (RamAddrW'(data_if.data.idx)),
-      .wdata  (data_if.data.data)
+      .wdata  (alloc_row_t'({data_if.data.strobe, data_if.data.data}))
   );
-
-  // a draining write into a dirty line lays its bytes over the line read from the array
-  always_comb begin
-    for (int b = 0; b < LINE_BYTES; b++) begin
-      overlay_data[b*8+:8] = alloc_rdata.strobe[b] ? alloc_rdata.data[b*8+:8] : evict_rdata[b*8+:8];
-    end
-  end
 
   // An entry is not read out while a merge into it is decided, issued or written, nor
   // in the cycle that its allocation is written.
@@ -355,14 +347,8 @@ module idl_wbb
     out_push_data.req.op = MREQ_WRITE;
     out_push_data.req.line = entry_line[capture_idx];
     out_push_data.req.poison = entry_poison[capture_idx];
-    out_push_data.req.strobe = entry_overlay[capture_idx] ? '1 : alloc_rdata.strobe;
-    if (from_alloc[capture_idx]) begin
-      out_push_data.req.data = alloc_rdata.data;
-    end else if (entry_overlay[capture_idx]) begin
-      out_push_data.req.data = overlay_data;
-    end else begin
-      out_push_data.req.data = evict_rdata;
-    end
+    out_push_data.req.strobe = from_alloc[capture_idx] ? alloc_rdata.strobe : evict_row.strobe;
+    out_push_data.req.data = from_alloc[capture_idx] ? alloc_rdata.data : evict_row.data;
     out_push_data.idx = capture_idx;
     out_push_data.bucket = entry_bucket[capture_idx];
     out_push_data.retire = entry_retire[capture_idx];

@@ -200,6 +200,7 @@ module tb_data_array;
     logic [LINE_W-1:0] data;
     logic [WORDS-1:0] unknown;
     logic poison;
+    line_mask_t strobe;
   } exp_wbb_t;
 
   typedef struct {
@@ -218,6 +219,8 @@ module tb_data_array;
 
   exp_read_t exp_read[DA_BANKS][$];
   exp_wbb_t exp_wbb[DA_BANKS][$];
+  // an atomic's write-through leaves after the evictions issued just behind it
+  exp_wbb_t exp_late[DA_BANKS][$];
   exp_merge_t exp_merge[DA_BANKS][$];
   exp_event_t exp_event[DA_BANKS][$];
 
@@ -243,6 +246,12 @@ module tb_data_array;
   int unsigned seen_atomic_dirty_poison;
   int unsigned seen_atomic_unchanged;
   int unsigned seen_atomic_back_to_back;
+  int unsigned seen_merge_through;
+  int unsigned seen_merge_through_poison;
+  int unsigned seen_atomic_through_dirty;
+  int unsigned seen_atomic_through_clean;
+  int unsigned seen_atomic_through_none;
+  int unsigned seen_late_overtaken;
 
   // command driver, runs on the falling edge
   int credits[DA_BANKS];
@@ -318,6 +327,12 @@ module tb_data_array;
         merge_entry.req = cmd.req;
         exp_merge[bank].push_back(merge_entry);
         expect_event(bank, corrected, uncorrectable, cmd.req.line);
+        // a write-through merge sends the merged line, or no byte when the merge replays
+        wbb_entry.idx = cmd.wbb;
+        wbb_entry.data = '0;
+        wbb_entry.unknown = '1;
+        wbb_entry.poison = 1'b0;
+        wbb_entry.strobe = '0;
         if (!merge_entry.replay) begin
           merged = model_data[set][way];
           for (int byte_idx = 0; byte_idx < LINE_BYTES; byte_idx++) begin
@@ -326,14 +341,24 @@ module tb_data_array;
             end
           end
           model_data[set][way] = merged;
+          wbb_entry.data = merged;
+          wbb_entry.unknown = '0;
+          wbb_entry.strobe = '1;
           for (int word = 0; word < WORDS; word++) begin
             full = &cmd.req.mask[word*WORD_BYTES+:WORD_BYTES];
             model_poison[set][way][word] = uncorrectable[word] && !full;
             model_flips[set][way][word] = '0;
+            wbb_entry.unknown[word] = uncorrectable[word] && !full;
             if (uncorrectable[word] && !full) begin
               seen_dirty_poison++;
+              wbb_entry.poison = 1'b1;
             end
           end
+        end
+        if (cmd.through) begin
+          seen_merge_through++;
+          seen_merge_through_poison += int'(wbb_entry.poison);
+          exp_wbb[bank].push_back(wbb_entry);
         end
       end
       DA_ATOMIC: begin
@@ -346,9 +371,24 @@ module tb_data_array;
         merge_entry.req = cmd.req;
         exp_merge[bank].push_back(merge_entry);
         expect_event(bank, corrected, uncorrectable, cmd.req.line);
+        wbb_entry.idx = cmd.wbb;
+        wbb_entry.data = '0;
+        wbb_entry.unknown = '1;
+        wbb_entry.poison = 1'b0;
+        wbb_entry.strobe = '0;
         if (!merge_entry.replay) begin
-          model_atomic(cmd, uncorrectable, read_entry);
+          model_atomic(cmd, uncorrectable, read_entry, wbb_entry);
           exp_read[bank].push_back(read_entry);
+        end
+        if (cmd.through) begin
+          if (merge_entry.replay || wbb_entry.strobe == '0) begin
+            seen_atomic_through_none++;
+          end else if (cmd.line_clean) begin
+            seen_atomic_through_clean++;
+          end else begin
+            seen_atomic_through_dirty++;
+          end
+          exp_late[bank].push_back(wbb_entry);
         end
       end
       DA_EVICT, DA_EVICT_WRITE: begin
@@ -356,6 +396,7 @@ module tb_data_array;
         wbb_entry.data = model_data[set][way];
         wbb_entry.unknown = uncorrectable;
         wbb_entry.poison = |uncorrectable;
+        wbb_entry.strobe = '1;
         exp_wbb[bank].push_back(wbb_entry);
         expect_event(bank, corrected, uncorrectable, cmd.evict_line);
         if (cmd.op == DA_EVICT_WRITE) begin
@@ -417,8 +458,10 @@ module tb_data_array;
     return words;
   endfunction
 
+  // The write-through of a dirty line is the whole line after the atomic, with poison where a
+  // word is bad, and that of a clean line is the bytes the atomic wrote.
   task automatic model_atomic(input da_cmd_t cmd, input logic [WORDS-1:0] uncorrectable,
-                              output exp_read_t answer);
+                              output exp_read_t answer, inout exp_wbb_t through);
     int set;
     int way;
     atomic_model_pkg::result_t result;
@@ -432,6 +475,10 @@ module tb_data_array;
     answer.txn = cmd.req.txn;
     answer.bucket = cmd.req.bucket;
     answer.sent = cycle + 1;
+    through.data = model_data[set][way];
+    through.unknown = uncorrectable;
+    through.poison = !cmd.line_clean && (|uncorrectable);
+    through.strobe = cmd.line_clean ? '0 : '1;
     if (answer.error) begin
       seen_atomic_errors++;
       return;
@@ -443,6 +490,10 @@ module tb_data_array;
         int'(cmd.req.atomic.offset),
         cmd.req.data
     );
+    through.data = result.new_line;
+    if (cmd.line_clean) begin
+      through.strobe = result.written;
+    end
     if (result.written == '0) begin
       seen_atomic_unchanged++;
       return;
@@ -525,6 +576,7 @@ module tb_data_array;
     cmd.move_set = set_idx_t'(set);
     cmd.move_way = way_t'(way);
     cmd.line_clean = 1'($urandom);
+    cmd.through = ((op == DA_MERGE) || (op == DA_ATOMIC)) && ($urandom_range(2) == 0);
     cmd.wbb = wbb_idx_t'(next_wbb);
     next_wbb++;
     cmd.req.op = (op == DA_READ) ? LREQ_READ : (op == DA_ATOMIC) ? LREQ_ATOMIC : LREQ_WRITE;
@@ -650,6 +702,7 @@ module tb_data_array;
     while (credits[0] != DA_QUEUE_DEPTH || credits[1] != DA_QUEUE_DEPTH ||
            exp_read[0].size() != 0 || exp_read[1].size() != 0 ||
            exp_wbb[0].size() != 0 || exp_wbb[1].size() != 0 ||
+           exp_late[0].size() != 0 || exp_late[1].size() != 0 ||
            exp_merge[0].size() != 0 || exp_merge[1].size() != 0 ||
            exp_event[0].size() != 0 || exp_event[1].size() != 0) begin
       @(negedge clk);
@@ -789,25 +842,48 @@ module tb_data_array;
   task automatic monitor_wbb();
     exp_wbb_t expected;
     int bank;
+    logic late;
     bank = -1;
+    late = 1'b0;
     for (int candidate = 0; candidate < DA_BANKS; candidate++) begin
       if (exp_wbb[candidate].size() != 0 && exp_wbb[candidate][0].idx == wbb_if.data.idx) begin
         bank = candidate;
+      end
+      if (exp_late[candidate].size() != 0 && exp_late[candidate][0].idx == wbb_if.data.idx) begin
+        bank = candidate;
+        late = 1'b1;
       end
     end
     check(bank >= 0, $sformatf("eviction %0d is not the oldest of its bank", wbb_if.data.idx));
     if (bank < 0) begin
       return;
     end
-    expected = exp_wbb[bank].pop_front();
+    if (late) begin
+      expected = exp_late[bank].pop_front();
+    end else begin
+      expected = exp_wbb[bank].pop_front();
+      seen_late_overtaken += int'(exp_late[bank].size() != 0);
+    end
     check(wbb_if.data.poison == expected.poison, $sformatf(
           "eviction %0d poison %0b", wbb_if.data.idx, wbb_if.data.poison));
-    check(words_equal(wbb_if.data.data, expected.data, expected.unknown), $sformatf(
-          "eviction %0d data", wbb_if.data.idx));
+    check(wbb_if.data.strobe == expected.strobe, $sformatf(
+          "eviction %0d strobes %h, expected %h", wbb_if.data.idx, wbb_if.data.strobe,
+          expected.strobe));
+    check(words_equal(wbb_if.data.data, expected.data, expected.unknown | ~strobe_words(expected.strobe)),
+          $sformatf("eviction %0d data", wbb_if.data.idx));
     if (expected.poison) begin
       seen_wbb_poison++;
     end
   endtask
+
+  // words with at least one byte that memory takes
+  function automatic logic [WORDS-1:0] strobe_words(line_mask_t strobe);
+    logic [WORDS-1:0] words;
+    for (int word = 0; word < WORDS; word++) begin
+      words[word] = |strobe[word*WORD_BYTES+:WORD_BYTES];
+    end
+    return words;
+  endfunction
 
   task automatic monitor_merge();
     exp_merge_t expected;
@@ -1203,6 +1279,7 @@ module tb_data_array;
     for (int bank = 0; bank < DA_BANKS; bank++) begin
       exp_read[bank].delete();
       exp_wbb[bank].delete();
+      exp_late[bank].delete();
       exp_merge[bank].delete();
       exp_event[bank].delete();
       credits[bank] = DA_QUEUE_DEPTH;
@@ -1215,6 +1292,7 @@ module tb_data_array;
     for (int bank = 0; bank < DA_BANKS; bank++) begin
       check(exp_read[bank].size() == 0, "reads never answered");
       check(exp_wbb[bank].size() == 0, "evictions never sent");
+      check(exp_late[bank].size() == 0, "atomic write-throughs never sent");
       check(exp_merge[bank].size() == 0, "merges never reported");
       check(exp_event[bank].size() == 0, $sformatf(
             "%0d ecc events never reported in bank %0d", exp_event[bank].size(), bank));
@@ -1286,6 +1364,15 @@ module tb_data_array;
     check(seen_atomic_dirty_poison > 0 && seen_atomic_unchanged > 0,
           "atomics next to a bad word or changing nothing not covered");
     check(seen_atomic_back_to_back > 0, "no atomics started back to back");
+    check(seen_merge_through > 0 && seen_merge_through_poison > 0,
+          "write-through merges, or one next to a bad word, not covered");
+    check(seen_atomic_through_dirty > 0 && seen_atomic_through_clean > 0 &&
+              seen_atomic_through_none > 0,
+          "atomic write-throughs of dirty and clean lines, or one that sends no byte, not covered");
+    check(seen_late_overtaken > 0, "no eviction sent ahead of an older atomic write-through");
+    $display("write-through merges %0d (poisoned %0d), atomics dirty %0d clean %0d none %0d, overtaken %0d",
+             seen_merge_through, seen_merge_through_poison, seen_atomic_through_dirty,
+             seen_atomic_through_clean, seen_atomic_through_none, seen_late_overtaken);
     $display("atomics answered %0d, replayed %0d, failed %0d, unchanged %0d, back to back %0d",
              seen_atomic_answers, seen_atomic_replays, seen_atomic_errors, seen_atomic_unchanged,
              seen_atomic_back_to_back);

@@ -225,6 +225,7 @@ module tb_rsv_store;
   int cov_swap_wanted;
   int cov_fill_steps;
   int cov_drop;
+  int cov_clean;
   int cov_place_locked;
   int cov_stale_fill;
 
@@ -264,7 +265,7 @@ module tb_rsv_store;
     e = int'($urandom % Entries);
     if (reserve[g][e].valid) begin
       op.valid = 1'b1;
-      op.op = RSV_OP_DROP;
+      op.op = chance(50) ? RSV_OP_DROP : RSV_OP_CLEAN;
       op.line = make_line(reserve[g][e].tag, reserve[g][e].member * Groups + g);
     end
     return op;
@@ -390,7 +391,7 @@ module tb_rsv_store;
     expect_replay = 1'b0;
     model_s5_evict = '0;
     unique case (op.op)
-      RSV_OP_LOOKUP, RSV_OP_SWAP: begin
+      RSV_OP_LOOKUP, RSV_OP_SWAP, RSV_OP_CLEAN: begin
         bit may_move;
         set = set_of(op.line);
         member = member_of(set);
@@ -417,9 +418,12 @@ module tb_rsv_store;
           check(p.entry_dirty == reserve[g][hit_entry].dirty, "hit entry dirty");
           check(p.entry_set == location_set(g, hit_entry), "hit location set");
           check(p.entry_way == way_t'(NUM_WAYS + hit_entry % 4), "hit location way");
-          if (op.op == RSV_OP_LOOKUP) begin
+          if (op.op != RSV_OP_SWAP) begin
             check(p.swap_wanted == may_move, "swap wanted after an indirect hit");
             check(p.move == RSV_MOVE_NONE, "a request moves nothing");
+            if (op.op == RSV_OP_CLEAN) begin
+              check(p.row_write == reserve[g][hit_entry].dirty, "a draining write cleans a dirty entry");
+            end
           end else if (may_move && r.unit_locked) begin
             expect_replay = 1'b1;
             cov_lock_replay++;
@@ -572,6 +576,22 @@ module tb_rsv_store;
         if (hit_entry >= 0) begin
           reserve[g][hit_entry] = '{default: 0};
           cov_drop++;
+        end
+      end
+      // a draining write keeps the entry, clean, and may still be swapped in like a read
+      RSV_OP_CLEAN: begin
+        hit_entry = reserve_entry(op.line);
+        if (hit_entry >= 0) begin
+          cov_clean += int'(reserve[g][hit_entry].dirty);
+          reserve[g][hit_entry].dirty = 1'b0;
+          if (p.swap_wanted && chance(85)) begin
+            op_m follow;
+            follow = '{op: RSV_OP_NONE, default: 0};
+            follow.valid = 1'b1;
+            follow.op = RSV_OP_SWAP;
+            follow.line = op.line;
+            swap_q.push_back(follow);
+          end
         end
       end
       RSV_OP_WALK: begin
@@ -761,6 +781,8 @@ module tb_rsv_store;
     check(cov_walk_evict > 0, "walker write-back seen");
     check(cov_swap_wanted > 0 && cov_fill_steps > 0 && cov_drop > 0 && cov_place_locked > 0 &&
           cov_stale_fill > 0, "swap ops, fill steps, drops, locked and stale placements seen");
+    check(cov_clean > 0, "draining write cleaning a dirty entry seen");
+    $display("dirty entries cleaned by draining writes %0d", cov_clean);
     if (errors == 0) begin
       $display("PASS %0d checks", checks);
     end else begin

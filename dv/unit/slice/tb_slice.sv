@@ -779,9 +779,8 @@ module tb_slice;
           expect_true(last_strobe.exists(line) && last_strobe[line] == ((t < 4) ? '1 : wmask[line]),
                       $sformatf("bytes written through for %s line %h", (t < 4) ? "dirty" : "clean",
                                 line));
-          probe(line, (t >= 4) || (&wmask[line]),
-                (t < 4) ? "a draining partial write to a dirty line leaves it" :
-                          "a draining write to a clean line keeps it");
+          probe(line, 1'b1, (t < 4) ? "a draining write to a dirty line keeps it" :
+                                       "a draining write to a clean line keeps it");
         end else begin
           probe(line, 1'b1, "a line outside the drain stays");
         end

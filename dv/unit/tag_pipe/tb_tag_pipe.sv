@@ -396,7 +396,6 @@ module tb_tag_pipe;
     logic valid;
     line_addr_t line;
     logic data_ready;
-    logic overlay;
     int retire;
     line_mask_t strobe;
     line_data_t data;
@@ -469,6 +468,7 @@ module tb_tag_pipe;
   int unsigned full_merges = 0;
   int unsigned drain_hits = 0;
   int unsigned drain_updates = 0;
+  int unsigned drain_throughs = 0;
   int unsigned wt_merges = 0;
 
 
@@ -700,7 +700,6 @@ module tb_tag_pipe;
     wbb[idx].valid = 1'b1;
     wbb[idx].line = alloc.line;
     wbb[idx].data_ready = alloc.data_valid;
-    wbb[idx].overlay = wbb_if.overlay;
     wbb[idx].retire = int'(alloc.retire_count);
     wbb[idx].strobe = alloc.strobe;
     wbb[idx].data = alloc.data;
@@ -794,9 +793,9 @@ module tb_tag_pipe;
     end
   endtask
 
-  // A write hit to a draining bucket is written through. A full write, or a partial write to a clean
-  // line, updates the line, which stays valid and becomes clean, and memory takes the written bytes.
-  // A partial write to a dirty line sends the whole line and invalidates it.
+  // A write hit to a draining bucket is written through, and the line stays valid and becomes
+  // clean. A full write, or a partial write to a clean line, gives memory the written bytes. A
+  // partial write to a dirty line merges in the array, which sends the merged line.
   task automatic observe_drain_hit(int uid, inout logic [NUM_EVENTS-1:0] expect_events);
     request_t r = requests[uid];
     int set = int'(r.line[SET_W-1:0]);
@@ -815,24 +814,18 @@ module tb_tag_pipe;
     expect_true(
         wbb_if.valid && wbb_if.alloc.line == r.line && wbb_if.alloc.strobe == r.mask &&
                     wbb_if.alloc.data == r.data && !wbb_if.alloc.writeback &&
-                    wbb_if.alloc.retire_count == RETIRE_COUNT_W'(whole || full) &&
+                    wbb_if.alloc.retire_count == RETIRE_COUNT_W'(full) &&
                     wbb_if.alloc.bucket == r.bucket && wbb_if.alloc.data_valid == !whole &&
-                    wbb_if.overlay == whole && (full || !wbb_if.merge),
+                    (full || !wbb_if.merge),
         $sformatf("write-through of draining write hit %h", r.line));
-    if (whole) begin
-      expect_true(
-          da_if.valid && da_if.cmd.op == DA_EVICT && int'(da_if.cmd.way) == way &&
-                      int'(da_if.cmd.set) == set && da_if.cmd.wbb == wbb_if.alloc_idx,
-          "array read of the dirty line under a draining write");
-    end else begin
-      expect_true(
-          da_if.valid && da_if.cmd.op == (full ? DA_WRITE : DA_MERGE) &&
-                      int'(da_if.cmd.way) == way && int'(da_if.cmd.set) == set &&
-                      da_if.cmd.line_clean == !full && da_if.cmd.req.data == r.data &&
-                      da_if.cmd.req.mask == r.mask,
-          "array update of the line under a draining write");
-    end
-    expect_true(!mshr_if.valid && ack_valid && !ack.retire && int'(ack.rsp.txn) == uid % 64 &&
+    expect_true(
+        da_if.valid && da_if.cmd.op == (full ? DA_WRITE : DA_MERGE) &&
+                    int'(da_if.cmd.way) == way && int'(da_if.cmd.set) == set &&
+                    da_if.cmd.line_clean == (!full && !whole) && da_if.cmd.through == whole &&
+                    da_if.cmd.req.data == r.data && da_if.cmd.req.mask == r.mask &&
+                    (!whole || da_if.cmd.wbb == wbb_if.alloc_idx),
+        "array update of the line under a draining write");
+    expect_true(!mshr_if.valid && ack_valid && ack.retire == whole && int'(ack.rsp.txn) == uid % 64 &&
                 int'(ack.rsp.port) == (uid >> 12), "draining write hit ack");
     expect_events[EVT_DIRECT_HIT] = 1'b1;
     hits++;
@@ -851,13 +844,11 @@ module tb_tag_pipe;
     end
     push_bank(da_if.cmd);
     if (whole) begin
-      ref_valid[set][way] = 1'b0;
+      drain_throughs++;
     end else if (!full) begin
       locks.push_back('{r.line, set, way, 1'b0, 0, 1'b0, 0, cyc});
-      drain_updates++;
-    end else begin
-      drain_updates++;
     end
+    drain_updates++;
     ref_dirty[set][way] = 1'b0;
     ref_plru[set] = ref_touch(ref_plru[set], way);
     requests.delete(uid);
@@ -1111,12 +1102,7 @@ module tb_tag_pipe;
       end
       DA_WRITE: da_store[set][way] = cmd.req.data;
       DA_EVICT: begin
-        if (wbb[cmd.wbb].overlay) begin
-          wbb[cmd.wbb].data = merge_bytes(da_store[set][way], wbb[cmd.wbb].data,
-                                          wbb[cmd.wbb].strobe);
-        end else begin
-          wbb[cmd.wbb].data = da_store[set][way];
-        end
+        wbb[cmd.wbb].data = da_store[set][way];
         wbb[cmd.wbb].strobe = '1;
         wbb[cmd.wbb].data_ready = 1'b1;
       end
@@ -1136,6 +1122,11 @@ module tb_tag_pipe;
           ecc_pending.push_back(cmd.req);
         end else begin
           da_store[set][way] = merge_bytes(da_store[set][way], cmd.req.data, cmd.req.mask);
+        end
+        if (cmd.through) begin
+          wbb[cmd.wbb].data = da_store[set][way];
+          wbb[cmd.wbb].strobe = done.replay ? '0 : '1;
+          wbb[cmd.wbb].data_ready = 1'b1;
         end
         foreach (locks[i]) begin
           if (cmd.line_clean && locks[i].line == cmd.req.line && !locks[i].released) begin
@@ -2099,7 +2090,7 @@ module tb_tag_pipe;
     expect_true(
         hits > 100 && misses > 100 && evictions > 50 && reruns > 5 &&
                     write_throughs > 5 && fills_kept_out > 5 && merges > 50 && drain_hits > 5 &&
-                    drain_updates > 5,
+                    drain_updates > 5 && drain_throughs > 0,
         "traffic mix");
     $display("issued %0d completed %0d hits %0d misses %0d evictions %0d", issued, completed, hits,
              misses, evictions);
@@ -2107,8 +2098,8 @@ module tb_tag_pipe;
              merges, reruns, write_throughs, fills_kept_out, fill_retries);
     $display("fills sent back on locks %0d, left out on re-run locks %0d", fills_waited,
              fills_given_up);
-    $display("draining write hits %0d, lines kept valid %0d, write-throughs merged %0d", drain_hits,
-             drain_updates, wt_merges);
+    $display("draining write hits %0d, lines kept valid %0d, merged lines sent %0d, write-throughs merged %0d",
+             drain_hits, drain_updates, drain_throughs, wt_merges);
     if (errors == 0) begin
       $display("PASS %0d checks", checks);
     end else begin

@@ -63,10 +63,10 @@ module tb_wbb;
   int cov_full;
   int cov_same_line;
   int cov_merges;
-  int cov_overlays;
+  int cov_partial_evict;
   int cov_claims_lost;
   int merge_percent;
-  int overlay_percent;
+  int partial_percent;
 
   task automatic check(input bit ok, input string what);
     checks++;
@@ -83,7 +83,6 @@ module tb_wbb;
     int                        idx;
     line_addr_t                line;
     bit                        through;
-    bit                        overlay;
     line_data_t                data;
     line_mask_t                strobe;
     bit                        poison;
@@ -97,11 +96,14 @@ module tb_wbb;
   bit m_data_ready[Entries];
   line_data_t m_evict_data[Entries];
   bit m_evict_poison[Entries];
+  line_mask_t m_evict_strobe[Entries];
 
+  // the array sends whole lines, except an atomic's write-through of a clean line
   typedef struct {
     int idx;
     longint due;
     line_data_t data;
+    line_mask_t strobe;
     bit poison;
   } data_m;
 
@@ -109,7 +111,7 @@ module tb_wbb;
 
   wbb_alloc_t bus_alloc;
   bit bus_valid;
-  bit bus_overlay;
+  bit bus_partial;
   bit bus_merge;
   int bus_merge_idx;
   int claim_idx;
@@ -238,7 +240,6 @@ module tb_wbb;
         e.idx = idx;
         e.line = bus_alloc.line;
         e.through = bus_alloc.data_valid;
-        e.overlay = bus_overlay;
         e.data = bus_alloc.data;
         e.strobe = bus_alloc.strobe;
         e.poison = bus_alloc.poison;
@@ -258,7 +259,9 @@ module tb_wbb;
         expect_event = bus_alloc.writeback;
         if (!e.through) begin
           data_q.push_back('{idx: idx, due: cycle + urange(1, data_delay_max),
-                           data: random_line(), poison: chance(10)});
+                           data: random_line(),
+                           strobe: bus_partial ? line_mask_t'({$urandom, $urandom}) : '1,
+                           poison: chance(10)});
         end
       end
 
@@ -268,6 +271,7 @@ module tb_wbb;
         idx = int'(data_if.data.idx);
         m_evict_data[idx] = data_if.data.data;
         m_evict_poison[idx] = data_if.data.poison;
+        m_evict_strobe[idx] = data_if.data.strobe;
         m_data_ready[idx] = 1'b1;
       end
 
@@ -292,14 +296,9 @@ module tb_wbb;
           if (port_q[p].size() > 0) begin
             e = port_q[p].pop_front();
             expect_data = e.through ? e.data : m_evict_data[e.idx];
-            if (e.overlay) begin
-              for (int b = 0; b < LINE_BYTES; b++) begin
-                if (e.strobe[b]) begin
-                  expect_data[b*8+:8] = e.data[b*8+:8];
-                end
-              end
-              e.strobe = '1;
-              cov_overlays++;
+            if (!e.through) begin
+              e.strobe = m_evict_strobe[e.idx];
+              cov_partial_evict += int'(e.strobe != '1);
             end
             check(m_data_ready[e.idx], "write sent before its data arrived");
             check(req_payload[p].op == MREQ_WRITE, "write opcode");
@@ -327,7 +326,7 @@ module tb_wbb;
       // only if the entry was still open while claimed.
       bus_valid = 1'b0;
       bus_merge = 1'b0;
-      bus_overlay = 1'b0;
+      bus_partial = 1'b0;
       if (claim_idx >= 0) begin
         if (alloc_if.open[claim_idx] && generate_on) begin
           bus_valid = 1'b1;
@@ -356,31 +355,31 @@ module tb_wbb;
         bus_valid = 1'b1;
         bus_alloc.line = pool_line[$urandom%PoolSize];
         bus_alloc.data_valid = chance(through_percent);
-        bus_overlay = !bus_alloc.data_valid && chance(overlay_percent);
-        bus_alloc.writeback = !bus_alloc.data_valid && !bus_overlay;
+        bus_partial = !bus_alloc.data_valid && chance(partial_percent);
+        bus_alloc.writeback = !bus_alloc.data_valid && !bus_partial;
         bus_alloc.poison = bus_alloc.data_valid && chance(10);
-        bus_alloc.strobe = (bus_alloc.data_valid || bus_overlay) ?
+        bus_alloc.strobe = bus_alloc.data_valid ?
             line_mask_t'({$urandom, $urandom}) : '1;
         bus_alloc.data = random_line();
         bus_alloc.bucket = bucket_t'($urandom);
-        bus_alloc.retire_count = (bus_alloc.data_valid || bus_overlay) ?
+        bus_alloc.retire_count = bus_alloc.data_valid ?
             RETIRE_COUNT_W'($urandom_range(1, 6)) : '0;
       end
       alloc_if.valid <= bus_valid;
-      alloc_if.overlay <= bus_overlay;
       alloc_if.merge <= bus_merge;
       alloc_if.merge_idx <= wbb_idx_t'(bus_merge ? bus_merge_idx : 0);
       alloc_if.claim <= (claim_idx >= 0) ? (WBB_ENTRIES'(1) << claim_idx) : '0;
       alloc_if.alloc <= bus_valid ? bus_alloc : wbb_alloc_t'({$urandom, $urandom});
 
       data_if.valid  <= 1'b0;
-      data_if.data   <= '{idx: wbb_idx_t'($urandom), poison: 1'b0, data: random_line()};
+      data_if.data   <= '{idx: wbb_idx_t'($urandom), poison: 1'b0, strobe: '1, data: random_line()};
       for (int k = 0; k < data_q.size(); k++) begin
         if (data_q[k].due <= cycle) begin
           data_if.valid <= 1'b1;
           data_if.data <= '{
               idx: wbb_idx_t'(data_q[k].idx),
               poison: data_q[k].poison,
+              strobe: data_q[k].strobe,
               data: data_q[k].data
           };
           data_q.delete(k);
@@ -419,7 +418,7 @@ module tb_wbb;
     stalled_port = -1;
     generate_on = 1'b0;
     merge_percent = 0;
-    overlay_percent = 0;
+    partial_percent = 0;
   endtask
 
   task automatic wait_idle(input string phase);
@@ -455,7 +454,6 @@ module tb_wbb;
     end
     model_reset();
     alloc_if.valid = 1'b0;
-    alloc_if.overlay = 1'b0;
     alloc_if.merge = 1'b0;
     alloc_if.merge_idx = '0;
     alloc_if.claim = '0;
@@ -485,14 +483,14 @@ module tb_wbb;
     run_random(3000);
     wait_idle("slow data");
 
-    // later write-throughs merged into waiting ones, and draining writes laid over array data
+    // later write-throughs merged into waiting ones, and array data with partial strobes
     set_defaults();
     merge_percent   = 30;
-    overlay_percent = 40;
+    partial_percent = 40;
     through_percent = 50;
     ready_percent   = 15;
     run_random(3000);
-    wait_idle("merges and overlays");
+    wait_idle("merges and partial array data");
 
     // reset in mid-traffic, then an allocation in the first cycle after it
     set_defaults();
@@ -514,11 +512,11 @@ module tb_wbb;
     check(cov_stall_other_moves > 0, "cover: a stalled port does not block the others");
     check(cov_full > 0, "cover: buffer full");
     check(cov_same_line > 0, "cover: two entries of one line");
-    check(cov_merges > 100 && cov_overlays > 100, "cover: merges and overlays");
+    check(cov_merges > 100 && cov_partial_evict > 100, "cover: merges and array data with partial strobes");
     $display("cover: head waits %0d, stalled port bypassed %0d, full cycles %0d, same line %0d",
              cov_head_waits_other_moves, cov_stall_other_moves, cov_full, cov_same_line);
-    $display("cover: merges %0d, overlays %0d, claims that found the entry closed %0d", cov_merges,
-             cov_overlays, cov_claims_lost);
+    $display("cover: merges %0d, array data with partial strobes %0d, claims that found the entry closed %0d",
+             cov_merges, cov_partial_evict, cov_claims_lost);
     if (errors == 0) begin
       $display("%0d cycles", cycle);
       $display("PASS %0d checks", checks);

@@ -39,6 +39,9 @@ struct TestRegistrar {
 #define IDL_TEST_BUILD_false TestBuild::sixteen_slices
 #define IDL_TEST_BUILD_any TestBuild::any_slices
 
+// an eight-byte little-endian AtomicLoad or AtomicStore ADD, registered in the model at its acceptance
+TxnP atomic_add8(Sim& sim, Rng& r, int port, int id, uint64_t addr, bool load);
+
 #define IDL_TEST(name, seed, build) \
   static void test_##name(Sim& sim); \
   static TestRegistrar registrar_##name(#name, seed, IDL_TEST_BUILD_##build, test_##name); \

@@ -3,6 +3,7 @@
 
 #include "idl_regs.h"
 #include "regs.h"
+#include "tag_model.h"
 #include "tests.h"
 
 namespace idl {
@@ -107,6 +108,78 @@ IDL_TEST(drain_write_update_hits, 604, any) {
   const size_t checked = sim.check_memory_latest(lines, start_time, "memory after the move");
   if (checked != lines.size()) fail("harness: %zu of %zu lines checked", checked, lines.size());
   sim.check_final_image(6);
+}
+
+// Draining writes and atomics that hit keep their lines, in normal ways and in reserve entries. Sixteen
+// lines of the moved bucket share one set of slice 0, so four of them sit in its reserve row. During the
+// move, once the bucket is DRAINING, partial writes and AtomicLoad ADDs hit dirty and clean lines of both
+// storages, and a read of each line follows. No access misses, the reads and atomics return the latest
+// data, and memory holds it after the move.
+IDL_TEST(drain_merge_through_hits, 605, any) {
+  start(sim);
+  const uint64_t sets = static_cast<uint64_t>(sim.opt.sets);
+  // a set near the end, which the cleaning walk reaches late
+  const uint64_t set = sets - 3;
+  std::vector<uint64_t> lines;
+  for (uint64_t line = (kDrainLines + 0x3000) / sets * sets + set; lines.size() < 16; line += sets) {
+    if (bucket_of(line) == kBucket) lines.push_back(line);
+  }
+  TagModel tags(sim.opt.num_slices, sim.opt.sets, true);
+  for (size_t i = 0; i < lines.size(); i++) {
+    const bool dirty = i % 4 != 3;
+    finish_txn(sim, dirty ? sim.write(1, 1, lines[i] * kLineBytes, 1, 5, kIncr, 0, sim.rng, 100)
+                          : sim.read(2, 1, lines[i] * kLineBytes, 1, 5));
+    quiesce(sim);
+    tags.access(lines[i], dirty, 0);
+  }
+  std::vector<uint64_t> normal, reserve;
+  for (uint64_t line : lines) (tags.in_reserve(line) ? reserve : normal).push_back(line);
+  printf("%zu lines in normal ways, %zu in the reserve row\n", normal.size(), reserve.size());
+  if (reserve.size() < 2 || normal.size() < 4) fail("harness: the set did not spread its lines over both storages");
+
+  sim.apb_write(IDL_REG_SEQ_CTRL, 15);
+  sim.move_bucket(kBucket, 1);
+  sim.wait_until([&] { return sim.read_bucket(kBucket).state == kStateDraining; }, 2000, "bucket DRAINING");
+  auto hits = [&] {
+    return event_count(sim, 0, IDL_EVENT_DIRECT_HIT) + event_count(sim, 0, IDL_EVENT_INDIRECT_HIT);
+  };
+  const uint32_t misses0 = event_count(sim, 0, IDL_EVENT_MISS);
+  const uint32_t hits0 = hits();
+  const uint32_t indirect0 = event_count(sim, 0, IDL_EVENT_INDIRECT_HIT);
+  // partial writes, then atomics, on the first lines of each storage, each read back at once
+  std::vector<uint64_t> touched = {normal[0], normal[1], normal[2], reserve[0], reserve[1]};
+  int accesses = 0;
+  for (size_t i = 0; i < touched.size(); i++) {
+    const uint64_t addr = touched[i] * kLineBytes;
+    finish_txn(sim, sim.write(3, 5, addr, 1, 5, kIncr, 0, sim.rng, 40));
+    finish_txn(sim, sim.read(4, 6, addr, 1, 5));
+    finish_txn(sim, atomic_add8(sim, sim.rng, 5, 7, addr + 8 * (i + 1), true));
+    finish_txn(sim, sim.read(4, 6, addr, 1, 5));
+    accesses += 4;
+  }
+  const uint64_t start_time = sim.now;
+  const BucketEntry during = sim.read_bucket(kBucket);
+  const uint32_t misses = event_count(sim, 0, IDL_EVENT_MISS) - misses0;
+  const uint32_t hit_count = hits() - hits0;
+  const uint32_t indirect = event_count(sim, 0, IDL_EVENT_INDIRECT_HIT) - indirect0;
+  printf("during the drain: %u hits (%u indirect) and %u misses in slice 0 for %d accesses, bucket state %d\n",
+         hit_count, indirect, misses, accesses, during.state);
+  if (during.slice != 0 || during.state != kStateDraining) {
+    fail("harness: the move got past its drain before the accesses (state %d, slice %d)", during.state, during.slice);
+  }
+  if (misses != 0 || hit_count != static_cast<uint32_t>(accesses)) {
+    fail("draining writes and atomics dropped their lines: %u hits and %u misses, expected %d and 0", hit_count,
+         misses, accesses);
+  }
+  if (indirect == 0) fail("harness: no access found its line in the reserve row");
+
+  if (!(sim.wait_irq(IDL_IRQ_RECONFIG_DONE, kSequenceLimit, "move of the bucket") & IDL_IRQ_RECONFIG_DONE)) {
+    fail("move did not finish");
+  }
+  quiesce(sim);
+  const size_t checked = sim.check_memory_latest(lines, start_time, "memory after the move");
+  if (checked != lines.size()) fail("harness: %zu of %zu lines checked", checked, lines.size());
+  sim.check_final_image(7);
 }
 
 }  // namespace idl

@@ -67,7 +67,8 @@ bool memory_idle(const Sim& sim) {
   return true;
 }
 
-// an eight-byte little-endian AtomicLoad or AtomicStore ADD, registered in the model at its acceptance
+}  // namespace
+
 TxnP atomic_add8(Sim& sim, Rng& r, int port, int id, uint64_t addr, bool load) {
   TxnP x = sim.write(port, id, addr, 0, 3, kIncr, 0, r, 0);
   x->atop = load ? 0x20 : 0x10;
@@ -87,8 +88,6 @@ TxnP atomic_add8(Sim& sim, Rng& r, int port, int id, uint64_t addr, bool load) {
   x->atomic_model = true;
   return x;
 }
-
-}  // namespace
 
 // Serialized single-port traffic on one fellow group in each of two slices. The trace first fills one set
 // and then pushes 20 more of its lines through the set, so the reserve row fills in entry order and four

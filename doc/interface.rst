@@ -1284,10 +1284,11 @@ and each fix has a constant that can be turned off to reproduce its counterexamp
        write-back buffer entries, a walk of 2 slots that need 2 entries each, from 3 start states with 0 to 2
        entries held by write-backs of other sets
      - read returns the latest accepted write, final image holds every accepted write, a fill answers every
-       request that waits for its line in the replay table, the walker never takes two freed entries in a row
-       while a request or miss entry waits for one, every request completes and the walk ends (liveness)
-     - 69,411
-     - 3 s
+       request that waits for its line in the replay table, a request that reaches the entry while it answers
+       is served without another fetch, the walker never takes two freed entries in a row while a request or
+       miss entry waits for one, every request completes and the walk ends (liveness)
+     - 71,499
+     - 4 s
 
 The handoff model leaves out atomics, partial writes and ECC, miss merging (a same-line request replays
 instead), a second write-back buffer entry (with two entries and the two walks the run took over six
@@ -1316,7 +1317,7 @@ Counterexamples
 ~~~~~~~~~~~~~~~
 
 Each case below is the trace the model found with one fix off, the first seven and the last in
-``model/handoff.m``, the two before the last in ``model/drain_line.m`` and the rest in ``model/slice_pipe.m``. Each one becomes a directed
+``model/handoff.m``, the three before the last in ``model/drain_line.m`` and the rest in ``model/slice_pipe.m``. Each one becomes a directed
 top-level test under the name given.
 
 .. list-table::
@@ -1428,6 +1429,12 @@ top-level test under the name given.
      - the fill answers the first two reads, the entry reopens, and the third read joins the next round and
        is answered from the same buffer
      - the fill answers two reads and frees the entry, and the third read needs a second memory round trip
+   * - ``dp4_hot_line_one_fetch``
+     - later requests join the rounds of an answering entry (``FIX_DP4``)
+     - Line X of a draining bucket. Two reads of X join one miss entry of two targets. A third read of X
+       reaches stage 4 while the entry answers its round.
+     - the third read waits for the entry's next round and is answered from the same buffer
+     - the entry frees after the round, and the third read fetches X again
    * - ``dr13_wbb_turns``
      - freed write-back entries shared in turn (``FIX_DR13``)
      - The write-back buffer holds two write-backs of other sets and a walker slot needs two entries. A full

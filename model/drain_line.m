@@ -11,6 +11,7 @@ const
   -- each fix can be turned off to reproduce its counterexample
   FIX_DR13: true;
   FIX_DR28: true;
+  FIX_DP4: true;
 
 type
   ReqId: 1..REQUESTS;
@@ -42,6 +43,8 @@ type
     wants: boolean;
     -- waited in the replay table when the fill of its line passed stage 4
     at_fill: boolean;
+    -- reached stage 4 while the miss entry of its line answered its rounds
+    met_rounds: boolean;
   end;
 
   Mshr: record
@@ -246,6 +249,7 @@ begin
   undefine req[r].expect;
   req[r].wants := false;
   req[r].at_fill := false;
+  req[r].met_rounds := false;
 end;
 
 procedure apply(r: ReqId; var d: Words);
@@ -317,6 +321,12 @@ begin
     return;
   endif;
   if mshr.state = M_ROUNDS then
+    req[r].met_rounds := true;
+    -- a request that reaches the answering entry waits for its next round
+    if FIX_DP4 & !req[r].at_fill then
+      cover "request arriving after the fill joins a later round" true;
+      req[r].at_fill := true;
+    endif;
     if FIX_DR28 & may_join_round(r) then
       join(r);
     else
@@ -360,6 +370,9 @@ begin
   if line_in_wbb() then
     replay(r, false);
     return;
+  endif;
+  if req[r].met_rounds then
+    error "a request that met the rounds of its line's miss entry fetched the line again";
   endif;
   undefine mshr;
   mshr.state := M_WAIT_MEM;
@@ -521,6 +534,7 @@ ruleset held: 0..WBB_ENTRIES do
       req[r].state := R_NEW;
       req[r].wants := false;
       req[r].at_fill := false;
+      req[r].met_rounds := false;
     endfor;
     issued := 0;
     mshr_free();

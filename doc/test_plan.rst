@@ -310,6 +310,10 @@ again and travels with a move. The unit testbench of the data array uses the sam
        walk a partial write, a read, an AtomicLoad ADD and a read to three lines in normal ways and two in
        reserve entries, dirty and clean: every access hits in the old slice, reads and atomics return the
        latest data, memory holds it after the move
+   * - ``dp4_hot_line_one_fetch``
+     - eight ports keeping four reads each outstanding of one uncached line of a draining bucket for 1,500
+       cycles with memory answering in 300: memory sees exactly one read of the line in that time, every read
+       completes within the bound
    * - ``drain_invalidating_walk``
      - the handoff counterexample without the invalidating walk: lines cached in slice 0, the bucket moved to
        slice 1, written there and moved back, after which every read misses in slice 0

@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdio>
 #include <vector>
 
@@ -180,6 +181,71 @@ IDL_TEST(drain_merge_through_hits, 605, any) {
   const size_t checked = sim.check_memory_latest(lines, start_time, "memory after the move");
   if (checked != lines.size()) fail("harness: %zu of %zu lines checked", checked, lines.size());
   sim.check_final_image(7);
+}
+
+// A miss entry of a draining bucket serves a hot line from its fill buffer. Eight ports keep reads of one
+// uncached line of the moved bucket outstanding for 1,500 cycles of the drain, with memory answering in 300
+// cycles. Requests that arrive while the entry answers join its next round, so memory sees one read of the
+// line in that time instead of one for each round trip, and every read completes within the bound.
+IDL_TEST(dp4_hot_line_one_fetch, 606, any) {
+  constexpr size_t kReadsPerPort = 4;
+  constexpr uint64_t kHotCycles = 1500;
+  start(sim);
+  for (auto& m : sim.mems) {
+    m.min_latency = m.max_latency = 300;
+    m.ready_percent = 100;
+  }
+  const uint64_t x = bucket_lines(kBucket, 1, kDrainLines + 0x4000).front();
+  sim.apb_write(IDL_REG_SEQ_CTRL, 15);
+  sim.move_bucket(kBucket, 1);
+  sim.wait_until([&] { return sim.read_bucket(kBucket).state == kStateDraining; }, 2000, "bucket DRAINING");
+
+  std::vector<std::vector<TxnP>> outstanding(kPorts);
+  bool on = true;
+  int reads = 0;
+  sim.per_cycle = [&] {
+    for (int p = 0; p < kPorts; p++) {
+      auto& port = outstanding[p];
+      port.erase(std::remove_if(port.begin(), port.end(), [](const TxnP& t) { return t->done; }), port.end());
+      if (on && port.size() < kReadsPerPort && (sim.now + p) % 3 == 0) {
+        TxnP r = sim.read(p, p, x * kLineBytes, 1, 5);
+        sim.submit(r);
+        port.push_back(r);
+        reads++;
+      }
+    }
+  };
+  const uint64_t first = sim.now;
+  sim.run(kHotCycles);
+  on = false;
+  const uint64_t last = sim.now;
+  const BucketEntry during = sim.read_bucket(kBucket);
+  sim.wait_until([&] {
+    for (const auto& port : outstanding) if (!port.empty()) return false;
+    return true;
+  }, 20000, "the hot line's reads");
+  sim.per_cycle = nullptr;
+  int fetches = 0;
+  for (const auto& m : sim.mems) {
+    for (const auto& [line, cycle] : m.read_log) fetches += (line == x && cycle >= first && cycle <= last) ? 1 : 0;
+  }
+  printf("%d reads of the hot line, %d fetched from memory in %llu cycles, bucket state %d at the end\n", reads,
+         fetches, (unsigned long long)kHotCycles, during.state);
+  if (during.slice != 0 || during.state != kStateDraining) {
+    fail("harness: the drain ended within the hot traffic (state %d, slice %d)", during.state, during.slice);
+  }
+  if (reads < 100) fail("harness: only %d reads issued", reads);
+  if (fetches != 1) fail("the hot line of the draining bucket was fetched %d times, expected once", fetches);
+
+  if (!(sim.wait_irq(IDL_IRQ_RECONFIG_DONE, kSequenceLimit, "move of the bucket") & IDL_IRQ_RECONFIG_DONE)) {
+    fail("move did not finish");
+  }
+  quiesce(sim);
+  for (auto& m : sim.mems) {
+    m.min_latency = 150;
+    m.max_latency = 300;
+  }
+  sim.check_final_image(8);
 }
 
 }  // namespace idl

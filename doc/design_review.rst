@@ -556,7 +556,8 @@ issues of the README.
        including those that may not allocate and arrive while it answers, so it serves later rounds from its
        fill buffer without a new fetch.
      - top-level tests ``sr5_busy_line_drain``, ``drain_hot_line_atomics`` and ``hold_busy_bucket_return``
-       (completion bound), ``dp4_hot_line_one_fetch`` (one fetch of a hot line of a draining bucket)
+       (completion bound), ``make model`` (``drain_line``, ``FIX_DP4``), ``dp4_hot_line_one_fetch`` (one fetch
+       of a hot line of a draining bucket under steady reads)
    * - DP-5
      - With write-through-and-invalidate and one clean and invalidate walk, every read of a draining slice
        misses for the whole drain, each miss takes 300 to 430 cycles, and through per-ID response order

@@ -1311,13 +1311,15 @@ are not tracked), atomics, ECC, the data array's latency, more than one miss ent
 rate (a walker slot reaches stage 4 whenever the miss file presents nothing), and the memory port tracker (a
 memory access is atomic). Because its line is never cached, a draining write that keeps its line valid is not in this
 model, and the handoff model checks it. A round that waits for its write-back entry is not presented to stage 4 until an
-entry is kept for it.
+entry is kept for it. With ``FIX_DP4`` off, a request that reaches stage 4 while the entry answers fetches the line
+again once the entry frees. That window is a few cycles wide at the slice, so the trace has no directed test at
+the ports, and ``dp4_hot_line_one_fetch`` checks only that a hot line under steady reads is fetched once.
 
 Counterexamples
 ~~~~~~~~~~~~~~~
 
 Each case below is the trace the model found with one fix off, the first seven and the last in
-``model/handoff.m``, the three before the last in ``model/drain_line.m`` and the rest in ``model/slice_pipe.m``. Each one becomes a directed
+``model/handoff.m``, the two before the last in ``model/drain_line.m`` and the rest in ``model/slice_pipe.m``. Each one becomes a directed
 top-level test under the name given.
 
 .. list-table::
@@ -1429,12 +1431,6 @@ top-level test under the name given.
      - the fill answers the first two reads, the entry reopens, and the third read joins the next round and
        is answered from the same buffer
      - the fill answers two reads and frees the entry, and the third read needs a second memory round trip
-   * - ``dp4_hot_line_one_fetch``
-     - later requests join the rounds of an answering entry (``FIX_DP4``)
-     - Line X of a draining bucket. Two reads of X join one miss entry of two targets. A third read of X
-       reaches stage 4 while the entry answers its round.
-     - the third read waits for the entry's next round and is answered from the same buffer
-     - the entry frees after the round, and the third read fetches X again
    * - ``dr13_wbb_turns``
      - freed write-back entries shared in turn (``FIX_DR13``)
      - The write-back buffer holds two write-backs of other sets and a walker slot needs two entries. A full

@@ -165,12 +165,12 @@ IDL_TEST(drain_merge_through_hits, 605, any) {
   const uint32_t indirect = event_count(sim, 0, IDL_EVENT_INDIRECT_HIT) - indirect0;
   printf("during the drain: %u hits (%u indirect) and %u misses in slice 0 for %d accesses, bucket state %d\n",
          hit_count, indirect, misses, accesses, during.state);
-  if (during.slice != 0 || during.state != kStateDraining) {
-    fail("harness: the move got past its drain before the accesses (state %d, slice %d)", during.state, during.slice);
-  }
   if (misses != 0 || hit_count != static_cast<uint32_t>(accesses)) {
     fail("draining writes and atomics dropped their lines: %u hits and %u misses, expected %d and 0", hit_count,
          misses, accesses);
+  }
+  if (during.slice != 0 || during.state != kStateDraining) {
+    fail("harness: the move got past its drain before the accesses (state %d, slice %d)", during.state, during.slice);
   }
   if (indirect == 0) fail("harness: no access found its line in the reserve row");
 
@@ -185,8 +185,8 @@ IDL_TEST(drain_merge_through_hits, 605, any) {
 
 // A miss entry of a draining bucket serves a hot line from its fill buffer. Eight ports keep reads of one
 // uncached line of the moved bucket outstanding for 1,500 cycles of the drain, with memory answering in 300
-// cycles. Requests that arrive while the entry answers join its next round, so memory sees one read of the
-// line in that time instead of one for each round trip, and every read completes within the bound.
+// cycles. The entry reopens for the requests that wait for it, so memory sees one read of the line in that
+// time instead of one for each round trip, and every read completes within the bound.
 IDL_TEST(dp4_hot_line_one_fetch, 606, any) {
   constexpr size_t kReadsPerPort = 4;
   constexpr uint64_t kHotCycles = 1500;

@@ -591,9 +591,9 @@ holds every older write of the line. Each retires when the array has its data, l
 line that does not drain, and its write-through is then not counted in flight. A partial write to a clean line
 holds the line's ECC lock like any partial write to a clean line. If its merge meets an uncorrectable word,
 the line is invalidated and the write is written through a second time with the same bytes, so memory keeps
-its good copy of the other words and receives the written bytes twice in a row. Such a write retires at its ECC result rather than when its first
-write-through is taken, and the lock keeps the invalidating walk from passing the set before then, so its
-write-through is behind that walk's fence. The write-throughs of the other uncounted writes are reserved at
+its good copy of the other words and receives the written bytes twice in a row. Such a write retires at its
+ECC result rather than when its first write-through is taken, and the lock keeps the invalidating walk from
+passing the set before then, so its write-through is behind that walk's fence. The write-throughs of the other uncounted writes are reserved at
 stage 4 before the invalidating walk visits their set, so they are behind its fence as well.
 
 Maintenance walks
@@ -1233,8 +1233,8 @@ These points were left open by the design description and were fixed while the m
   such as a write behind a read, closes the round and leads the next one. A request that arrives after the
   fill has passed stage 4, and replays at stage 4 on the entry while the entry takes no target, is added to
   the waiting requests if it may not allocate (its bucket is DRAINING or HELD, or its partition mask is
-  empty), so the entry reopens for it as well and serves it from the buffer without another fetch. The entry frees when a round
-  ends with no request of its line waiting for it. An entry that reopens counts as retired for step 3 of
+  empty), so the entry reopens for it as well and serves it from the buffer without another fetch. The
+  entry frees when a round ends with no request of its line waiting for it. An entry that reopens counts as retired for step 3 of
   the power-down, because its later rounds may take requests indefinitely while its line stays hot.
 * The write-through entry of such a fill is reserved by its last round, which replays whole, keeping its
   targets, while no entry is free for it.

@@ -1,5 +1,6 @@
-# gate-level tests of the synthesized netlist of the whole design at two slices of four sets (the layout
-# config's block top), with the cells' own models and the RAM macros' models of the project
+# gate-level tests of the synthesized netlist of the whole design at two slices of four sets and 32
+# trackers per memory port (the layout config's block top), with the cells' own models and the RAM
+# macros' models of the project
 
 GL_DIR := $(BUILD)/gl
 GL_NETLIST := $(GL_DIR)/results/asap7/top/base/1_2_yosys.v

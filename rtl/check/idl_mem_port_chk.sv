@@ -21,6 +21,7 @@ module idl_mem_port_chk
     input logic              wr_done,
     input logic [CountW-1:0] rd_free_count,
     input logic [CountW-1:0] wr_free_count,
+    input logic              b_valid,
     input logic [CountW-1:0] b_id_count,
     input logic              aw_push,
     input logic              aw_full,
@@ -87,7 +88,7 @@ module idl_mem_port_chk
 
   // a B always finds a write of its ID in flight
   write_response_known :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_done |-> b_id_count != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) b_valid |-> b_id_count != '0);
 
   // output queues never overflow
   write_queue_room :
@@ -121,11 +122,12 @@ bind idl_mem_port_chan idl_mem_port_chk #(
     .wr_done      (wr_done),
     .rd_free_count(rd_free_count),
     .wr_free_count(wr_free_count),
+    .b_valid      (b_valid_q),
     .b_id_count   (id_count[b_slot]),
     .aw_push      (aw_push),
     .aw_full      (aw_full),
     .w_full       (w_full),
-    .rd_pick      (rd_sel_valid),
+    .rd_pick      (rd_out_valid),
     .ar_full      (ar_full),
     .m_axi_awvalid(m_axi_awvalid),
     .aw_line      (aw_head.line),

@@ -27,6 +27,7 @@ module idl_mem_port_issue_chk
     input logic                    wr_pick,
     input logic       [TrackW-1:0] wr_pick_idx,
     input logic                    rd_sel_valid,
+    input logic                    rd_out_valid,
     input logic                    wr_sel_valid,
     input logic                    wr_out_valid,
     input logic    [OutCountW-1:0] ar_count,
@@ -40,6 +41,8 @@ module idl_mem_port_issue_chk
     input logic       [TrackW-1:0] aw_idx,
     input line_addr_t              aw_line,
     input logic     [MEM_ID_W-1:0] aw_id,
+    // a sent write that has not yet joined its ID's count
+    input logic                    aw_counting,
 
     // responses
     input logic                    rd_done,
@@ -294,8 +297,8 @@ module idl_mem_port_issue_chk
   assign counts_match =
       (32'(rd_free_count) + 32'(rd_live_count) + 32'(rd_done_q) == TRACKERS) &&
       (32'(wr_free_count) + 32'(wr_live_count) + 32'(wr_done_q) == TRACKERS) &&
-      (32'(id_total) == 32'(wr_issued_count)) &&
-      (32'(rd_waiting_count) == 32'(ar_count) + 32'(rd_sel_valid)) &&
+      (32'(id_total) + 32'(aw_counting) + 32'(wr_done) == 32'(wr_issued_count)) &&
+      (32'(rd_waiting_count) == 32'(ar_count) + 32'(rd_sel_valid) + 32'(rd_out_valid)) &&
       (32'(wr_waiting_count) == 32'(aw_count) + 32'(wr_sel_valid) + 32'(wr_out_valid));
 
 `ifdef FORMAL
@@ -368,6 +371,7 @@ bind idl_mem_port_chan idl_mem_port_issue_chk #(
     .wr_pick      (wr_pick),
     .wr_pick_idx  (wr_pick_idx),
     .rd_sel_valid (rd_sel_valid),
+    .rd_out_valid (rd_out_valid),
     .wr_sel_valid (wr_sel_valid),
     .wr_out_valid (wr_out_valid),
     .ar_count     (ar_count),
@@ -379,11 +383,12 @@ bind idl_mem_port_chan idl_mem_port_issue_chk #(
     .aw_idx       (aw_head.idx),
     .aw_line      (aw_head.line),
     .aw_id        (m_axi_awid),
+    .aw_counting  (aw_sent),
     .rd_done      (rd_done),
     .rd_done_idx  (rd_done_idx),
     .wr_done      (wr_done),
     .wr_done_idx  (wr_done_idx),
-    .b_id         (b_id_q),
+    .b_id         (wr_done_id),
     .rd_free_count(rd_free_count),
     .wr_free_count(wr_free_count),
     .id_count     (id_count)

@@ -2,7 +2,7 @@ module idl_mem_port_chan
   import idl_pkg::*;
 #(
     parameter int unsigned NUM_SLICES = 16,
-    parameter int unsigned OUT_DEPTH = 4,
+    parameter int unsigned OUT_DEPTH = 6,
     parameter int unsigned TRACKERS = MEM_TRACKERS,
     // write IDs that can occur, all of them unless a proof limits the lines
     parameter int unsigned WRITE_IDS = 1 << MEM_ID_W,
@@ -107,6 +107,7 @@ module idl_mem_port_chan
 
   typedef struct packed {
     track_idx_t idx;
+    mem_id_t id;
     line_addr_t line;
     logic poison;
   } aw_entry_t;
@@ -117,6 +118,7 @@ module idl_mem_port_chan
   } w_entry_t;
 
   typedef struct packed {
+    line_addr_t line;
     logic poison;
     line_mask_t strobe;
     line_data_t data;
@@ -133,22 +135,31 @@ module idl_mem_port_chan
 
   logic running;
 
-  // takes
-  logic rd_take;
+  // requests registered after their handshake, compared against the line store
+  logic rd_look;
+  logic wr_look;
   // a read uses its line and miss entry, a write all but its miss entry and kind, and synthesis
   // trims the bits left over
   /* verilator lint_off UNUSEDSIGNAL */
+  mem_req_t rd_look_req;
+  logic [SliceW-1:0] rd_look_slice;
+  mem_req_t wr_look_req;
   mem_req_t rd_take_req;
-  logic [SliceW-1:0] rd_take_slice;
-  logic wr_take;
   mem_req_t wr_take_req;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [SliceW-1:0] wr_take_slice;
-  logic wr_take_drain;
+  logic [SliceW-1:0] wr_look_slice;
+  logic wr_look_drain;
   // reads have no drain share
   /* verilator lint_off UNUSEDSIGNAL */
-  logic rd_take_drain;
+  logic rd_look_drain;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // requests taken into a tracker in the cycle after
+  logic rd_take;
+  logic [SliceW-1:0] rd_take_slice;
+  logic wr_take;
+  logic [SliceW-1:0] wr_take_slice;
+  logic wr_take_drain;
   logic [CountW-1:0] normal_used;
   logic [CountW-1:0] normal_limit;
   logic [TRACKERS-1:0] wr_drain;
@@ -156,6 +167,8 @@ module idl_mem_port_chan
   // trackers
   track_idx_t rd_alloc_idx;
   track_idx_t wr_alloc_idx;
+  logic [TRACKERS-1:0] rd_alloc_onehot;
+  logic [TRACKERS-1:0] wr_alloc_onehot;
   logic [CountW-1:0] rd_free_count;
   logic [CountW-1:0] wr_free_count;
   logic rd_room;
@@ -164,14 +177,16 @@ module idl_mem_port_chan
   track_idx_t rd_pick_idx;
   logic rd_sel_valid;
   track_idx_t rd_sel_idx;
-  line_addr_t rd_sel_line;
+  logic rd_out_valid;
+  track_idx_t rd_out_idx;
+  line_addr_t rd_out_line;
   logic wr_pick;
   track_idx_t wr_pick_idx;
   logic rd_done;
   track_idx_t rd_done_idx;
+  line_addr_t rd_done_line;
   logic wr_done;
   track_idx_t wr_done_idx;
-  line_addr_t r_line;
   line_addr_t wr_done_line;
   slice_idx_t rd_slice[TRACKERS];
   mshr_idx_t rd_mshr[TRACKERS];
@@ -182,10 +197,8 @@ module idl_mem_port_chan
   wr_store_t wr_store_out;
   logic wr_sel_valid;
   track_idx_t wr_sel_idx;
-  line_addr_t wr_sel_line;
   logic wr_out_valid;
   track_idx_t wr_out_idx;
-  line_addr_t wr_out_line;
 
   // output queues
   ar_entry_t ar_push_data;
@@ -217,9 +230,11 @@ module idl_mem_port_chan
   track_idx_t id_head[WRITE_IDS];
   track_idx_t id_tail[WRITE_IDS];
   track_idx_t id_next[TRACKERS];
-  mem_id_t aw_id;
+  logic aw_sent;
   logic [IdW-1:0] aw_slot;
+  track_idx_t aw_sent_idx;
   logic [IdW-1:0] b_slot;
+  track_idx_t b_head;
 
   // responses
   r_entry_t r_push_data;
@@ -232,10 +247,14 @@ module idl_mem_port_chan
   /* verilator lint_on UNUSEDSIGNAL */
   logic r_accept;
   logic r_take;
-  line_addr_t fill_line;
   logic b_valid_q;
   mem_id_t b_id_q;
   logic [AXI_RESP_W-1:0] b_resp_q;
+  // the ID feeds the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  mem_id_t wr_done_id;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [AXI_RESP_W-1:0] wr_done_resp;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -245,7 +264,7 @@ module idl_mem_port_chan
     end
   end
 
-  // takes
+  // handshakes
   logic [NUM_SLICES-1:0] rd_offer;
   logic [NUM_SLICES-1:0] wr_offer;
 
@@ -267,10 +286,11 @@ module idl_mem_port_chan
       .free_count    (rd_free_count),
       .normal_used   ('0),
       .normal_limit  (CountW'(TRACKERS)),
-      .take_valid    (rd_take),
-      .take_req      (rd_take_req),
-      .take_slice    (rd_take_slice),
-      .take_drain    (rd_take_drain)
+      .taking        (rd_take),
+      .take_valid    (rd_look),
+      .take_req      (rd_look_req),
+      .take_slice    (rd_look_slice),
+      .take_drain    (rd_look_drain)
   );
 
   idl_mem_port_take #(
@@ -288,11 +308,37 @@ module idl_mem_port_chan
       .free_count    (wr_free_count),
       .normal_used   (normal_used),
       .normal_limit  (normal_limit),
-      .take_valid    (wr_take),
-      .take_req      (wr_take_req),
-      .take_slice    (wr_take_slice),
-      .take_drain    (wr_take_drain)
+      .taking        (wr_take),
+      .take_valid    (wr_look),
+      .take_req      (wr_look_req),
+      .take_slice    (wr_look_slice),
+      .take_drain    (wr_look_drain)
   );
+
+  // take stage
+  // A request waits one cycle while its line is compared against the line store, and is taken
+  // into its tracker in the next.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_take <= 1'b0;
+      wr_take <= 1'b0;
+    end else begin
+      rd_take <= rd_look;
+      wr_take <= wr_look;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_look) begin
+      rd_take_req   <= rd_look_req;
+      rd_take_slice <= rd_look_slice;
+    end
+    if (wr_look) begin
+      wr_take_req   <= wr_look_req;
+      wr_take_slice <= wr_look_slice;
+      wr_take_drain <= wr_look_drain;
+    end
+  end
 
   // Writes of draining slices are counted apart, so the others stop short of the reserved
   // trackers however many of them the drain uses.
@@ -312,56 +358,61 @@ module idl_mem_port_chan
   idl_mem_port_track #(
       .TRACKERS(TRACKERS)
   ) u_track (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .rd_take      (rd_take),
-      .rd_take_line (rd_take_req.line),
-      .rd_alloc_idx (rd_alloc_idx),
-      .rd_free_count(rd_free_count),
-      .wr_take      (wr_take),
-      .wr_take_line (wr_take_req.line),
-      .wr_alloc_idx (wr_alloc_idx),
-      .wr_free_count(wr_free_count),
-      .rd_room      (rd_room),
-      .rd_pick      (rd_pick),
-      .rd_pick_idx  (rd_pick_idx),
-      .rd_sel_idx   (rd_sel_idx),
-      .rd_sel_line  (rd_sel_line),
-      .wr_room      (wr_room),
-      .wr_pick      (wr_pick),
-      .wr_pick_idx  (wr_pick_idx),
-      .wr_sel_idx   (wr_sel_idx),
-      .wr_sel_line  (wr_sel_line),
-      .rd_done      (rd_done),
-      .rd_done_idx  (rd_done_idx),
-      .wr_done      (wr_done),
-      .wr_done_idx  (wr_done_idx),
-      .rd_look_idx  (r_head.id),
-      .rd_look_line (r_line),
-      .wr_done_line (wr_done_line)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rd_look        (rd_look),
+      .rd_look_line   (rd_look_req.line),
+      .wr_look        (wr_look),
+      .wr_look_line   (wr_look_req.line),
+      .rd_take        (rd_take),
+      .rd_take_line   (rd_take_req.line),
+      .rd_alloc_idx   (rd_alloc_idx),
+      .rd_alloc_onehot(rd_alloc_onehot),
+      .rd_free_count  (rd_free_count),
+      .wr_take        (wr_take),
+      .wr_take_line   (wr_take_req.line),
+      .wr_alloc_idx   (wr_alloc_idx),
+      .wr_alloc_onehot(wr_alloc_onehot),
+      .wr_free_count  (wr_free_count),
+      .rd_room        (rd_room),
+      .rd_pick        (rd_pick),
+      .rd_pick_idx    (rd_pick_idx),
+      .wr_room        (wr_room),
+      .wr_pick        (wr_pick),
+      .wr_pick_idx    (wr_pick_idx),
+      .rd_done        (rd_done),
+      .rd_done_idx    (rd_done_idx),
+      .rd_done_line   (rd_done_line),
+      .wr_done        (wr_done),
+      .wr_done_idx    (wr_done_idx),
+      .wr_done_line   (wr_done_line)
   );
 
   always_ff @(posedge clk) begin
-    if (rd_take) begin
-      rd_slice[rd_alloc_idx] <= slice_idx_t'(rd_take_slice);
-      rd_mshr[rd_alloc_idx]  <= rd_take_req.mshr;
-    end
-    if (wr_take) begin
-      wr_slice[wr_alloc_idx] <= slice_idx_t'(wr_take_slice);
-      wr_drain[wr_alloc_idx] <= wr_take_drain;
+    for (int i = 0; i < TRACKERS; i++) begin
+      if (rd_take && rd_alloc_onehot[i]) begin
+        rd_slice[i] <= slice_idx_t'(rd_take_slice);
+        rd_mshr[i]  <= rd_take_req.mshr;
+      end
+      if (wr_take && wr_alloc_onehot[i]) begin
+        wr_slice[i] <= slice_idx_t'(wr_take_slice);
+        wr_drain[i] <= wr_take_drain;
+      end
     end
   end
 
   // picks
-  // A pick is registered before it reads the store and the line, and a write reads its data
-  // one cycle later, so AW and W are pushed together two cycles after the pick.
+  // A pick is registered before it reads its line or its data from the stores, so AR, and AW
+  // with W, are pushed two cycles after the pick.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rd_sel_valid <= 1'b0;
+      rd_out_valid <= 1'b0;
       wr_sel_valid <= 1'b0;
       wr_out_valid <= 1'b0;
     end else begin
       rd_sel_valid <= rd_pick;
+      rd_out_valid <= rd_sel_valid;
       wr_sel_valid <= wr_pick;
       wr_out_valid <= wr_sel_valid;
     end
@@ -371,17 +422,26 @@ module idl_mem_port_chan
     if (rd_pick) begin
       rd_sel_idx <= rd_pick_idx;
     end
+    if (rd_sel_valid) begin
+      rd_out_idx <= rd_sel_idx;
+    end
     if (wr_pick) begin
       wr_sel_idx <= wr_pick_idx;
     end
     if (wr_sel_valid) begin
-      wr_out_idx  <= wr_sel_idx;
-      wr_out_line <= wr_sel_line;
+      wr_out_idx <= wr_sel_idx;
     end
   end
 
-  // write data waits in the store from take to pick
-  assign wr_store_in = '{poison: wr_take_req.poison, strobe: wr_take_req.strobe, data: wr_take_req.data};
+  // line and data stores
+  // Each is written at take and read by one of the later steps, so the line store of the trackers
+  // is only compared and never read.
+  assign wr_store_in = '{
+          line: wr_take_req.line,
+          poison: wr_take_req.poison,
+          strobe: wr_take_req.strobe,
+          data: wr_take_req.data
+      };
 
   idl_ram_1r1w #(
       .WIDTH($bits(wr_store_t)),
@@ -397,14 +457,63 @@ module idl_mem_port_chan
       .wdata  (wr_store_in)
   );
 
+  idl_ram_1r1w #(
+      .WIDTH($bits(line_addr_t)),
+      .DEPTH(TRACKERS)
+  ) u_rd_issue_line (
+      .clk    (clk),
+      .powered(1'b1),
+      .ren    (rd_sel_valid),
+      .raddr  (rd_sel_idx),
+      .rdata  (rd_out_line),
+      .wen    (rd_take),
+      .waddr  (rd_alloc_idx),
+      .wdata  (rd_take_req.line)
+  );
+
+  // read at the response, whose line the output holds until the next response
+  idl_ram_1r1w #(
+      .WIDTH($bits(line_addr_t)),
+      .DEPTH(TRACKERS)
+  ) u_rd_done_line (
+      .clk    (clk),
+      .powered(1'b1),
+      .ren    (r_take),
+      .raddr  (r_head.id),
+      .rdata  (rd_done_line),
+      .wen    (rd_take),
+      .waddr  (rd_alloc_idx),
+      .wdata  (rd_take_req.line)
+  );
+
+  idl_ram_1r1w #(
+      .WIDTH($bits(line_addr_t)),
+      .DEPTH(TRACKERS)
+  ) u_wr_done_line (
+      .clk    (clk),
+      .powered(1'b1),
+      .ren    (b_valid_q),
+      .raddr  (b_head),
+      .rdata  (wr_done_line),
+      .wen    (wr_take),
+      .waddr  (wr_alloc_idx),
+      .wdata  (wr_take_req.line)
+  );
+
   // output queues
   // picks on their way count against the room of the queues, so a push never finds one full
-  assign rd_room = (ar_count + OutCountW'(rd_sel_valid)) < OutCountW'(OUT_DEPTH);
+  assign rd_room = (ar_count + OutCountW'(rd_sel_valid) + OutCountW'(rd_out_valid)) <
+      OutCountW'(OUT_DEPTH);
   assign wr_room = (w_count + OutCountW'(wr_sel_valid) + OutCountW'(wr_out_valid)) <
       OutCountW'(OUT_DEPTH);
-  assign ar_push_data = '{id: rd_sel_idx, line: rd_sel_line};
+  assign ar_push_data = '{id: rd_out_idx, line: rd_out_line};
   assign aw_push = wr_out_valid;
-  assign aw_push_data = '{idx: wr_out_idx, line: wr_out_line, poison: wr_store_out.poison};
+  assign aw_push_data = '{
+          idx: wr_out_idx,
+          id: mem_write_id(wr_store_out.line),
+          line: wr_store_out.line,
+          poison: wr_store_out.poison
+      };
   assign w_push_data = '{strobe: wr_store_out.strobe, data: wr_store_out.data};
   assign ar_fire = m_axi_arvalid && m_axi_arready;
   assign aw_fire = m_axi_awvalid && m_axi_awready;
@@ -416,7 +525,7 @@ module idl_mem_port_chan
   ) u_ar_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (rd_sel_valid),
+      .push     (rd_out_valid),
       .push_data(ar_push_data),
       .full     (ar_full),
       .pop      (ar_fire),
@@ -475,9 +584,8 @@ module idl_mem_port_chan
   assign m_axi_arprot = '0;
 
   // write address and data
-  assign aw_id = mem_write_id(aw_head.line);
   assign m_axi_awvalid = !aw_empty;
-  assign m_axi_awid = aw_id;
+  assign m_axi_awid = aw_head.id;
   assign m_axi_awaddr = {aw_head.line, OFFSET_W'(0)};
   assign m_axi_awlen = '0;
   assign m_axi_awsize = LineSize;
@@ -492,13 +600,27 @@ module idl_mem_port_chan
 
   // writes in flight per ID
   // Memory answers the writes of one ID in the order of their addresses, so a B belongs to the
-  // oldest write of its ID. A B and an AW of one ID may meet in a cycle.
+  // oldest write of its ID. A sent AW joins its ID's list in the cycle after its handshake, which
+  // is before its B can be seen, and may meet the B of another write of the ID there.
   logic [CountW-1:0] b_id_left;
 
-  assign wr_done = b_valid_q;
-  assign aw_slot = IdW'(aw_id);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_sent <= 1'b0;
+    end else begin
+      aw_sent <= aw_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_fire) begin
+      aw_slot     <= IdW'(aw_head.id);
+      aw_sent_idx <= aw_head.idx;
+    end
+  end
+
   assign b_slot = IdW'(b_id_q);
-  assign wr_done_idx = id_head[b_slot];
+  assign b_head = id_head[b_slot];
   assign b_id_left = id_count[b_slot] - CountW'(b_valid_q);
 
   always_ff @(posedge clk) begin
@@ -510,7 +632,7 @@ module idl_mem_port_chan
       if (b_valid_q) begin
         id_count[b_slot] <= id_count[b_slot] - 1'b1;
       end
-      if (aw_fire) begin
+      if (aw_sent) begin
         if (b_valid_q && (b_slot == aw_slot)) begin
           id_count[aw_slot] <= id_count[aw_slot];
         end else begin
@@ -522,28 +644,31 @@ module idl_mem_port_chan
 
   always_ff @(posedge clk) begin
     if (b_valid_q) begin
-      id_head[b_slot] <= id_next[id_head[b_slot]];
+      id_head[b_slot] <= id_next[b_head];
     end
-    if (aw_fire) begin
+    if (aw_sent) begin
       if (((b_valid_q && (b_slot == aw_slot)) ? b_id_left : id_count[aw_slot]) == '0) begin
-        id_head[aw_slot] <= aw_head.idx;
+        id_head[aw_slot] <= aw_sent_idx;
       end else begin
-        id_next[id_tail[aw_slot]] <= aw_head.idx;
+        id_next[id_tail[aw_slot]] <= aw_sent_idx;
       end
-      id_tail[aw_slot] <= aw_head.idx;
+      id_tail[aw_slot] <= aw_sent_idx;
     end
   end
 
   // write response
   // B and R are registered on input, so the tracker frees from registers and no path runs from
-  // the downstream ports into the allocation decision.
+  // the downstream ports into the allocation decision. The head of the B's ID is looked up in the
+  // cycle after, and the tracker frees in the next.
   assign m_axi_bready = running;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       b_valid_q <= 1'b0;
+      wr_done   <= 1'b0;
     end else begin
       b_valid_q <= m_axi_bvalid && m_axi_bready;
+      wr_done   <= b_valid_q;
     end
   end
 
@@ -551,6 +676,11 @@ module idl_mem_port_chan
     if (m_axi_bvalid && m_axi_bready) begin
       b_id_q   <= m_axi_bid;
       b_resp_q <= m_axi_bresp;
+    end
+    if (b_valid_q) begin
+      wr_done_idx  <= b_head;
+      wr_done_id   <= b_id_q;
+      wr_done_resp <= b_resp_q;
     end
   end
 
@@ -603,20 +733,20 @@ module idl_mem_port_chan
 
   always_ff @(posedge clk) begin
     if (r_take) begin
-      fill_line  <= r_line;
       fill_slice <= rd_slice[r_head.id];
       fill_rsp   <= '{mshr: rd_mshr[r_head.id], error: (r_head.resp != RESP_OKAY), data: r_head.data};
     end
   end
 
   // errors
-  // a read error is reported as its fill leaves for the slice
+  // A read error is reported as its fill leaves for the slice. The fill's line is still on the
+  // output of its store then, because the next read of it waits for the fill to leave.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       write_error <= 1'b0;
       read_error  <= 1'b0;
     end else begin
-      write_error <= wr_done && (b_resp_q != RESP_OKAY);
+      write_error <= wr_done && (wr_done_resp != RESP_OKAY);
       read_error  <= fill_take && fill_rsp.error;
     end
   end
@@ -627,7 +757,7 @@ module idl_mem_port_chan
       write_error_slice <= wr_slice[wr_done_idx];
     end
     if (fill_take) begin
-      read_error_line  <= fill_line;
+      read_error_line  <= rd_done_line;
       read_error_slice <= fill_slice;
     end
   end

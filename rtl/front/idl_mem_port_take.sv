@@ -22,8 +22,10 @@ module idl_mem_port_take
     input logic [    CountW-1:0] free_count,
     input logic [    CountW-1:0] normal_used,
     input logic [    CountW-1:0] normal_limit,
+    // a taken request still on its way to a tracker
+    input logic                  taking,
 
-    // request taken two cycles after its grant
+    // request registered in the cycle after its handshake
     output logic                take_valid,
     output mem_req_t            take_req,
     output logic   [SliceW-1:0] take_slice,
@@ -44,17 +46,17 @@ module idl_mem_port_take
   /* verilator lint_on UNUSEDSIGNAL */
   logic grant_valid;
   logic [NUM_SLICES-1:0] fire;
-  logic fire_any;
-  logic [SliceW-1:0] fire_idx;
   logic [PendW-1:0] pending;
   logic normal_room;
   logic drain_room;
   logic priority_mode;
   logic [ShareW-1:0] share_count;
   logic grant_drain;
+  mem_req_t ready_req;
+  logic [SliceW-1:0] ready_slice;
 
   // room left after the grants still on their way to a tracker
-  assign pending = PendW'(|req_ready) + PendW'(take_valid);
+  assign pending = PendW'(|req_ready) + PendW'(take_valid) + PendW'(taking);
   assign drain_room = free_count > CountW'(pending);
   assign normal_room = drain_room && ((normal_used + CountW'(pending)) < normal_limit);
 
@@ -114,15 +116,16 @@ module idl_mem_port_take
   end
 
   // handshake and input register
+  // The registered one-hot ready selects the request, so a slice's valid reaches only the take
+  // flag and the held flags.
   assign fire = req_valid & req_ready;
-  assign fire_any = |fire;
 
   always_comb begin
-    fire_idx = '0;
+    ready_req   = '0;
+    ready_slice = '0;
     for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-      if (fire[s]) begin
-        fire_idx = fire_idx | SliceW'(s);
-      end
+      ready_req   = ready_req | (req_data[s] & {$bits(mem_req_t){req_ready[s]}});
+      ready_slice = ready_slice | (SliceW'(s) & {SliceW{req_ready[s]}});
     end
   end
 
@@ -130,15 +133,15 @@ module idl_mem_port_take
     if (!rst_n) begin
       take_valid <= 1'b0;
     end else begin
-      take_valid <= fire_any;
+      take_valid <= |fire;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (fire_any) begin
-      take_req   <= req_data[fire_idx];
-      take_slice <= fire_idx;
-      take_drain <= share_enable && slice_draining[fire_idx];
+    if (|req_ready) begin
+      take_req   <= ready_req;
+      take_slice <= ready_slice;
+      take_drain <= share_enable && (|(req_ready & slice_draining));
     end
   end
 

@@ -8,36 +8,39 @@ module idl_mem_port_track
     input logic clk,
     input logic rst_n,
 
+    // requests a cycle before their take, compared against the line store
+    input logic       rd_look,
+    input line_addr_t rd_look_line,
+    input logic       wr_look,
+    input line_addr_t wr_look_line,
+
     // allocation at take, reads and writes
-    input  logic                    rd_take,
-    input  line_addr_t              rd_take_line,
-    output logic       [TrackW-1:0] rd_alloc_idx,
-    output logic       [CountW-1:0] rd_free_count,
-    input  logic                    wr_take,
-    input  line_addr_t              wr_take_line,
-    output logic       [TrackW-1:0] wr_alloc_idx,
-    output logic       [CountW-1:0] wr_free_count,
+    input  logic                      rd_take,
+    input  line_addr_t                rd_take_line,
+    output logic       [  TrackW-1:0] rd_alloc_idx,
+    output logic       [TRACKERS-1:0] rd_alloc_onehot,
+    output logic       [  CountW-1:0] rd_free_count,
+    input  logic                      wr_take,
+    input  line_addr_t                wr_take_line,
+    output logic       [  TrackW-1:0] wr_alloc_idx,
+    output logic       [TRACKERS-1:0] wr_alloc_onehot,
+    output logic       [  CountW-1:0] wr_free_count,
 
     // entries whose line allows them downstream, one of each kind per cycle
-    input  logic                    rd_room,
-    output logic                    rd_pick,
-    output logic       [TrackW-1:0] rd_pick_idx,
-    input  logic       [TrackW-1:0] rd_sel_idx,
-    output line_addr_t              rd_sel_line,
-    input  logic                    wr_room,
-    output logic                    wr_pick,
-    output logic       [TrackW-1:0] wr_pick_idx,
-    input  logic       [TrackW-1:0] wr_sel_idx,
-    output line_addr_t              wr_sel_line,
+    input  logic              rd_room,
+    output logic              rd_pick,
+    output logic [TrackW-1:0] rd_pick_idx,
+    input  logic              wr_room,
+    output logic              wr_pick,
+    output logic [TrackW-1:0] wr_pick_idx,
 
-    // responses free their entries
-    input  logic                    rd_done,
-    input  logic       [TrackW-1:0] rd_done_idx,
-    input  logic                    wr_done,
-    input  logic       [TrackW-1:0] wr_done_idx,
-    input  logic       [TrackW-1:0] rd_look_idx,
-    output line_addr_t              rd_look_line,
-    output line_addr_t              wr_done_line
+    // responses free their entries; the line comes from the port's own copy
+    input logic                    rd_done,
+    input logic       [TrackW-1:0] rd_done_idx,
+    input line_addr_t              rd_done_line,
+    input logic                    wr_done,
+    input logic       [TrackW-1:0] wr_done_idx,
+    input line_addr_t              wr_done_line
 );
 
   // Reads sit at entries 0 to 255 and writes at 256 to 511. The live requests of a line form
@@ -46,6 +49,8 @@ module idl_mem_port_track
   localparam int unsigned Entries = 2 * TRACKERS;
   localparam int unsigned EntryW = TrackW + 1;
   localparam int unsigned RunW = EntryW;
+  localparam int unsigned Group = 16;
+  localparam int unsigned Groups = (Entries + Group - 1) / Group;
 
   typedef logic [RunW-1:0] run_t;
   typedef logic [EntryW-1:0] entry_t;
@@ -60,11 +65,16 @@ module idl_mem_port_track
   logic [TRACKERS-1:0] has_next;
   logic [TrackW-1:0] next_write[TRACKERS];
 
-  // responses, registered with their line and run before the search
+  // entries written at this edge, whose stored line is not yet the one compared
+  logic [Entries-1:0] writing;
+
+  // responses, registered with their run and their line compare
   entry_t done_entry[2];
   logic [1:0] done_valid;
   line_addr_t done_line[2];
   run_t done_run[2];
+  logic [Entries-1:0] done_same[2];
+  logic [Entries-1:0] done_onehot[2];
   logic [Entries-1:0] freeing;
   logic [Entries-1:0] done_rest[2];
   logic [Entries-1:0] done_wake[2];
@@ -74,14 +84,15 @@ module idl_mem_port_track
   logic [Entries-1:0] tail_move;
 
   // takes
-  entry_t wr_entry;
-  entry_t rd_entry;
+  logic [Entries-1:0] rd_same;
+  logic [Entries-1:0] wr_same;
+  logic rd_after_take;
+  logic [Entries-1:0] wr_entry_onehot;
+  logic [Entries-1:0] rd_entry_onehot;
   logic [Entries-1:0] wr_match;
   logic [Entries-1:0] rd_match;
   logic wr_found;
   logic rd_found;
-  entry_t wr_tail;
-  entry_t rd_tail;
   logic wr_tail_write;
   logic rd_tail_write;
   run_t wr_tail_run;
@@ -95,23 +106,30 @@ module idl_mem_port_track
   logic rd_go;
   logic wr_behind;
   logic wr_after_write;
-  logic rd_after_take;
 
   // picks
   logic [TRACKERS-1:0] rd_ready;
   logic [TRACKERS-1:0] wr_ready;
-  logic [TrackW-1:0] rd_first;
-  logic [TrackW-1:0] wr_first;
+  logic [TRACKERS-1:0] rd_pick_onehot;
+  logic [TRACKERS-1:0] wr_pick_onehot;
 
-  function automatic entry_t first_of(input logic [Entries-1:0] vector);
-    entry_t index;
-    index = '0;
-    for (int i = Entries - 1; i >= 0; i--) begin
-      if (vector[i]) begin
-        index = entry_t'(i);
+  // Lowest set bit as a one-hot vector, in groups of 16 so that no chain runs along the vector.
+  function automatic logic [Entries-1:0] lowest(input logic [Entries-1:0] vector);
+    logic [Groups*Group-1:0] padded;
+    logic [Groups-1:0] group_any;
+    logic [Groups*Group-1:0] result;
+    padded = (Groups * Group)'(vector);
+    for (int g = 0; g < Groups; g++) begin
+      group_any[g] = |padded[g*Group+:Group];
+    end
+    for (int g = 0; g < Groups; g++) begin
+      for (int b = 0; b < Group; b++) begin
+        result[g*Group+b] = padded[g*Group+b] &&
+            !(|(padded[g*Group+:Group] & ((Group'(1) << b) - Group'(1)))) &&
+            !(|(group_any & ((Groups'(1) << g) - Groups'(1))));
       end
     end
-    return index;
+    return Entries'(result);
   endfunction
 
   function automatic entry_t onehot_index(input logic [Entries-1:0] vector);
@@ -124,6 +142,48 @@ module idl_mem_port_track
     end
     return index;
   endfunction
+
+  function automatic run_t run_of(input logic [Entries-1:0] vector, input run_t runs[Entries]);
+    run_t value;
+    value = '0;
+    for (int i = 0; i < Entries; i++) begin
+      value = value | (runs[i] & {RunW{vector[i]}});
+    end
+    return value;
+  endfunction
+
+  assign wr_entry_onehot = {wr_alloc_onehot, TRACKERS'(0)};
+  assign rd_entry_onehot = {TRACKERS'(0), rd_alloc_onehot};
+  assign writing = (wr_take ? wr_entry_onehot : '0) | (rd_take ? rd_entry_onehot : '0);
+
+  // line compares
+  // Each request and each response compares its line against the store a cycle ahead and keeps
+  // the result. An entry written in that cycle still holds its old line, so its bit comes from a
+  // compare with the line being taken instead.
+  function automatic logic [Entries-1:0] same_line(input line_addr_t key);
+    logic [Entries-1:0] same;
+    for (int i = 0; i < Entries; i++) begin
+      same[i] = (line[i] == key);
+    end
+    same = same & ~writing;
+    if (wr_take && (wr_take_line == key)) begin
+      same = same | wr_entry_onehot;
+    end
+    if (rd_take && (rd_take_line == key)) begin
+      same = same | rd_entry_onehot;
+    end
+    return same;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (rd_look) begin
+      rd_same <= same_line(rd_look_line);
+      rd_after_take <= wr_look && (wr_look_line == rd_look_line);
+    end
+    if (wr_look) begin
+      wr_same <= same_line(wr_look_line);
+    end
+  end
 
   // responses
   // The last response of the oldest run lets the next run of its line go. A tail that leaves
@@ -139,21 +199,24 @@ module idl_mem_port_track
   always_ff @(posedge clk) begin
     if (rd_done) begin
       done_entry[0] <= {1'b0, rd_done_idx};
-      done_line[0]  <= line[{1'b0, rd_done_idx}];
+      done_line[0]  <= rd_done_line;
       done_run[0]   <= run[{1'b0, rd_done_idx}];
+      done_same[0]  <= same_line(rd_done_line);
     end
     if (wr_done) begin
       done_entry[1] <= {1'b1, wr_done_idx};
-      done_line[1]  <= line[{1'b1, wr_done_idx}];
+      done_line[1]  <= wr_done_line;
       done_run[1]   <= run[{1'b1, wr_done_idx}];
+      done_same[1]  <= same_line(wr_done_line);
     end
   end
 
   always_comb begin
     freeing = '0;
     for (int k = 0; k < 2; k++) begin
+      done_onehot[k] = Entries'(1) << done_entry[k];
       if (done_valid[k]) begin
-        freeing[done_entry[k]] = 1'b1;
+        freeing = freeing | done_onehot[k];
       end
     end
   end
@@ -163,15 +226,14 @@ module idl_mem_port_track
     tail_move = '0;
     for (int k = 0; k < 2; k++) begin
       for (int i = 0; i < Entries; i++) begin
-        done_rest[k][i] = live[i] && !freeing[i] && (line[i] == done_line[k]) &&
-            (run[i] == done_run[k]);
-        done_wake[k][i] = live[i] && (line[i] == done_line[k]) && (run[i] == done_run[k] + 1'b1);
+        done_rest[k][i] = done_same[k][i] && live[i] && !freeing[i] && (run[i] == done_run[k]);
+        done_wake[k][i] = done_same[k][i] && live[i] && (run[i] == done_run[k] + 1'b1);
       end
       done_last[k] = done_valid[k] && !(|done_rest[k]);
       if (done_last[k]) begin
         wake = wake | done_wake[k];
-      end else if (done_valid[k] && tail[done_entry[k]] && !done_taken_over[k]) begin
-        tail_move[first_of(done_rest[k])] = 1'b1;
+      end else if (done_valid[k] && (|(tail & done_onehot[k])) && !done_taken_over[k]) begin
+        tail_move = tail_move | lowest(done_rest[k]);
       end
     end
   end
@@ -180,8 +242,8 @@ module idl_mem_port_track
   // needs, and then becomes the tail itself, so the tail is not handed on.
   always_comb begin
     for (int k = 0; k < 2; k++) begin
-      done_taken_over[k] = (wr_take && wr_match[done_entry[k]]) ||
-          (rd_take && rd_match[done_entry[k]]);
+      done_taken_over[k] = (wr_take && (|(wr_match & done_onehot[k]))) ||
+          (rd_take && (|(rd_match & done_onehot[k])));
     end
   end
 
@@ -199,21 +261,14 @@ module idl_mem_port_track
 
   // write take
   // A write of a line that has live requests joins the run of the newest one when that is a
-  // write, and starts a run after it otherwise.
-  assign wr_entry = {1'b1, wr_alloc_idx};
-
-  always_comb begin
-    for (int i = 0; i < Entries; i++) begin
-      wr_match[i] = live[i] && tail[i] && (line[i] == wr_take_line);
-    end
-  end
-
+  // write, and starts a run after it otherwise. The live tail of its line is one-hot.
+  assign wr_match = wr_same & live & tail;
   assign wr_found = |wr_match;
-  assign wr_tail = onehot_index(wr_match);
-  assign wr_tail_write = wr_tail[TrackW];
-  assign wr_tail_run = run[wr_tail];
-  assign wr_tail_go = go[wr_tail] || wake[wr_tail];
-  assign wr_tail_sent = sent[wr_tail] || (wr_pick && (wr_pick_idx == wr_tail[TrackW-1:0]));
+  assign wr_tail_write = |wr_match[Entries-1:TRACKERS];
+  assign wr_tail_run = run_of(wr_match, run);
+  assign wr_tail_go = |(wr_match & (go | wake));
+  assign wr_tail_sent = |(wr_match[Entries-1:TRACKERS] & (sent[Entries-1:TRACKERS] |
+      (wr_pick ? wr_pick_onehot : '0)));
   assign wr_after_write = wr_found && wr_tail_write;
 
   always_comb begin
@@ -234,20 +289,11 @@ module idl_mem_port_track
 
   // read take
   // A write taken in the same cycle is the older of the two.
-  assign rd_entry = {1'b0, rd_alloc_idx};
-  assign rd_after_take = wr_take && (wr_take_line == rd_take_line);
-
-  always_comb begin
-    for (int i = 0; i < Entries; i++) begin
-      rd_match[i] = live[i] && tail[i] && (line[i] == rd_take_line);
-    end
-  end
-
+  assign rd_match = rd_same & live & tail;
   assign rd_found = rd_after_take || (|rd_match);
-  assign rd_tail = rd_after_take ? wr_entry : onehot_index(rd_match);
-  assign rd_tail_write = rd_tail[TrackW];
-  assign rd_tail_run = rd_after_take ? wr_run : run[rd_tail];
-  assign rd_tail_go = go[rd_tail] || wake[rd_tail];
+  assign rd_tail_write = rd_after_take || (|rd_match[Entries-1:TRACKERS]);
+  assign rd_tail_run = rd_after_take ? wr_run : run_of(rd_match, run);
+  assign rd_tail_go = |(rd_match & (go | wake));
 
   // A read behind the write taken with it waits for that write's B, even when the write joins a
   // run whose last response leaves in this cycle.
@@ -266,6 +312,18 @@ module idl_mem_port_track
   end
 
   // entry state
+  // the write behind a picked write may go
+  logic [TRACKERS-1:0] behind_clear;
+  logic [TrackW-1:0] picked_next;
+
+  always_comb begin
+    picked_next = '0;
+    for (int i = 0; i < TRACKERS; i++) begin
+      picked_next = picked_next | (next_write[i] & {TrackW{wr_pick_onehot[i]}});
+    end
+    behind_clear = (|(wr_pick_onehot & has_next)) ? (TRACKERS'(1) << picked_next) : '0;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       live <= '0;
@@ -279,95 +337,91 @@ module idl_mem_port_track
       tail <= (tail & ~freeing) | tail_move;
       go <= go | wake;
       if (rd_pick) begin
-        sent[{1'b0, rd_pick_idx}] <= 1'b1;
+        sent[TRACKERS-1:0] <= sent[TRACKERS-1:0] | rd_pick_onehot;
       end
       if (wr_pick) begin
-        sent[{1'b1, wr_pick_idx}] <= 1'b1;
-        if (has_next[wr_pick_idx]) begin
-          behind[{1'b1, next_write[wr_pick_idx]}] <= 1'b0;
+        sent[Entries-1:TRACKERS] <= sent[Entries-1:TRACKERS] | wr_pick_onehot;
+        behind[Entries-1:TRACKERS] <= behind[Entries-1:TRACKERS] & ~behind_clear;
+      end
+      for (int i = 0; i < Entries; i++) begin
+        if (wr_take && wr_entry_onehot[i]) begin
+          live[i] <= 1'b1;
+          go[i] <= wr_go;
+          sent[i] <= 1'b0;
+          behind[i] <= wr_behind;
+          tail[i] <= 1'b1;
+        end
+        if (wr_take && wr_match[i]) begin
+          tail[i] <= 1'b0;
+        end
+        if (rd_take && rd_entry_onehot[i]) begin
+          live[i] <= 1'b1;
+          go[i] <= rd_go;
+          sent[i] <= 1'b0;
+          behind[i] <= 1'b0;
+          tail[i] <= 1'b1;
+        end
+        if (rd_take && (rd_after_take ? wr_entry_onehot[i] : rd_match[i])) begin
+          tail[i] <= 1'b0;
         end
       end
-      if (wr_take) begin
-        live[wr_entry] <= 1'b1;
-        go[wr_entry] <= wr_go;
-        sent[wr_entry] <= 1'b0;
-        behind[wr_entry] <= wr_behind;
-        has_next[wr_alloc_idx] <= 1'b0;
-        if (wr_found) begin
-          tail[wr_tail] <= 1'b0;
+      for (int i = 0; i < TRACKERS; i++) begin
+        if (wr_take && wr_alloc_onehot[i]) begin
+          has_next[i] <= 1'b0;
         end
-        if (wr_after_write) begin
-          has_next[wr_tail[TrackW-1:0]] <= 1'b1;
+        if (wr_take && wr_after_write && wr_match[TRACKERS+i]) begin
+          has_next[i] <= 1'b1;
         end
-        tail[wr_entry] <= 1'b1;
-      end
-      if (rd_take) begin
-        live[rd_entry] <= 1'b1;
-        go[rd_entry] <= rd_go;
-        sent[rd_entry] <= 1'b0;
-        behind[rd_entry] <= 1'b0;
-        if (rd_found) begin
-          tail[rd_tail] <= 1'b0;
-        end
-        tail[rd_entry] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (wr_take) begin
-      line[wr_entry] <= wr_take_line;
-      run[wr_entry]  <= wr_run;
+    for (int i = 0; i < Entries; i++) begin
+      if (wr_take && wr_entry_onehot[i]) begin
+        line[i] <= wr_take_line;
+        run[i]  <= wr_run;
+      end
+      if (rd_take && rd_entry_onehot[i]) begin
+        line[i] <= rd_take_line;
+        run[i]  <= rd_run;
+      end
     end
-    if (rd_take) begin
-      line[rd_entry] <= rd_take_line;
-      run[rd_entry]  <= rd_run;
-    end
-    if (wr_take && wr_after_write) begin
-      next_write[wr_tail[TrackW-1:0]] <= wr_alloc_idx;
+    for (int i = 0; i < TRACKERS; i++) begin
+      if (wr_take && wr_after_write && wr_match[TRACKERS+i]) begin
+        next_write[i] <= wr_alloc_idx;
+      end
     end
   end
 
   // allocation
-  // The next free entry of each kind is picked a cycle ahead from registered state, so a take
-  // writes through a registered index.
-  logic [TRACKERS-1:0] rd_taken;
-  logic [TRACKERS-1:0] wr_taken;
-  logic [TrackW-1:0] rd_free_pick;
-  logic [TrackW-1:0] wr_free_pick;
+  // The next free entry of each kind is picked a cycle ahead from registered state and kept both
+  // one-hot, for the entry state, and as an index, for the stores.
+  logic [TRACKERS-1:0] rd_free;
+  logic [TRACKERS-1:0] wr_free;
+  logic [TRACKERS-1:0] rd_free_onehot;
+  logic [TRACKERS-1:0] wr_free_onehot;
 
-  always_comb begin
-    rd_taken = live[0+:TRACKERS];
-    wr_taken = live[TRACKERS+:TRACKERS];
-    if (rd_take) begin
-      rd_taken[rd_alloc_idx] = 1'b1;
-    end
-    if (wr_take) begin
-      wr_taken[wr_alloc_idx] = 1'b1;
-    end
-    rd_free_pick = '0;
-    wr_free_pick = '0;
-    for (int i = TRACKERS - 1; i >= 0; i--) begin
-      if (!rd_taken[i]) begin
-        rd_free_pick = TrackW'(i);
-      end
-      if (!wr_taken[i]) begin
-        wr_free_pick = TrackW'(i);
-      end
-    end
-  end
+  assign rd_free = ~(live[TRACKERS-1:0] | (rd_take ? rd_alloc_onehot : '0));
+  assign wr_free = ~(live[Entries-1:TRACKERS] | (wr_take ? wr_alloc_onehot : '0));
+  assign rd_free_onehot = TRACKERS'(lowest(Entries'(rd_free)));
+  assign wr_free_onehot = TRACKERS'(lowest(Entries'(wr_free)));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rd_alloc_idx  <= '0;
-      wr_alloc_idx  <= '0;
-      rd_free_count <= CountW'(TRACKERS);
-      wr_free_count <= CountW'(TRACKERS);
+      rd_alloc_idx    <= '0;
+      wr_alloc_idx    <= '0;
+      rd_alloc_onehot <= TRACKERS'(1);
+      wr_alloc_onehot <= TRACKERS'(1);
+      rd_free_count   <= CountW'(TRACKERS);
+      wr_free_count   <= CountW'(TRACKERS);
     end else begin
-      rd_alloc_idx  <= rd_free_pick;
-      wr_alloc_idx  <= wr_free_pick;
-      rd_free_count <= rd_free_count + CountW'(done_valid[0]) - CountW'(rd_take);
-      wr_free_count <= wr_free_count + CountW'(done_valid[1]) - CountW'(wr_take);
+      rd_alloc_idx    <= TrackW'(onehot_index(Entries'(rd_free_onehot)));
+      wr_alloc_idx    <= TrackW'(onehot_index(Entries'(wr_free_onehot)));
+      rd_alloc_onehot <= rd_free_onehot;
+      wr_alloc_onehot <= wr_free_onehot;
+      rd_free_count   <= rd_free_count + CountW'(done_valid[0]) - CountW'(rd_take);
+      wr_free_count   <= wr_free_count + CountW'(done_valid[1]) - CountW'(wr_take);
     end
   end
 
@@ -376,55 +430,29 @@ module idl_mem_port_track
   // the writes of a line leave in the order of take.
   logic [TrackW-1:0] rd_last;
   logic [TrackW-1:0] wr_last;
+  logic [TRACKERS-1:0] rd_above;
+  logic [TRACKERS-1:0] wr_above;
 
   always_comb begin
     for (int i = 0; i < TRACKERS; i++) begin
       rd_ready[i] = live[i] && go[i] && !sent[i];
       wr_ready[i] = live[TRACKERS+i] && go[TRACKERS+i] && !sent[TRACKERS+i] &&
           !behind[TRACKERS+i];
+      rd_above[i] = TrackW'(i) > rd_last;
+      wr_above[i] = TrackW'(i) > wr_last;
     end
   end
 
   // lowest ready entry above the last pick, else the lowest
-  always_comb begin
-    logic rd_above;
-    logic wr_above;
-    rd_first = '0;
-    wr_first = '0;
-    rd_above = 1'b0;
-    wr_above = 1'b0;
-    for (int i = TRACKERS - 1; i >= 0; i--) begin
-      if (rd_ready[i] && (TrackW'(i) > rd_last)) begin
-        rd_first = TrackW'(i);
-        rd_above = 1'b1;
-      end
-      if (wr_ready[i] && (TrackW'(i) > wr_last)) begin
-        wr_first = TrackW'(i);
-        wr_above = 1'b1;
-      end
-    end
-    if (!rd_above) begin
-      for (int i = TRACKERS - 1; i >= 0; i--) begin
-        if (rd_ready[i]) begin
-          rd_first = TrackW'(i);
-        end
-      end
-    end
-    if (!wr_above) begin
-      for (int i = TRACKERS - 1; i >= 0; i--) begin
-        if (wr_ready[i]) begin
-          wr_first = TrackW'(i);
-        end
-      end
-    end
-  end
+  assign rd_pick_onehot = (|(rd_ready & rd_above)) ? TRACKERS'(lowest(Entries'(rd_ready & rd_above))) :
+      TRACKERS'(lowest(Entries'(rd_ready)));
+  assign wr_pick_onehot = (|(wr_ready & wr_above)) ? TRACKERS'(lowest(Entries'(wr_ready & wr_above))) :
+      TRACKERS'(lowest(Entries'(wr_ready)));
 
   assign rd_pick = rd_room && (|rd_ready);
   assign wr_pick = wr_room && (|wr_ready);
-  assign rd_pick_idx = rd_first;
-  assign wr_pick_idx = wr_first;
-  assign rd_sel_line = line[{1'b0, rd_sel_idx}];
-  assign wr_sel_line = line[{1'b1, wr_sel_idx}];
+  assign rd_pick_idx = TrackW'(onehot_index(Entries'(rd_pick_onehot)));
+  assign wr_pick_idx = TrackW'(onehot_index(Entries'(wr_pick_onehot)));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -439,9 +467,5 @@ module idl_mem_port_track
       end
     end
   end
-
-  // lookups for the responses
-  assign rd_look_line = line[{1'b0, rd_look_idx}];
-  assign wr_done_line = line[{1'b1, wr_done_idx}];
 
 endmodule

@@ -253,7 +253,7 @@ module tb_mem_port;
 
   // expected error report: a write error three cycles after its B handshake (B is registered on
   // input), a read error one cycle after its fill reaches the slice
-  localparam int WriteReportDelay = 3;
+  localparam int WriteReportDelay = 4;
   localparam int ReadReportDelay = 1;
   logic expect_werr[WriteReportDelay+1];
   line_addr_t expect_wline[WriteReportDelay+1];

@@ -22,7 +22,7 @@ module idl_mem_port_chk
     input logic [CountW-1:0] rd_free_count,
     input logic [CountW-1:0] wr_free_count,
     input logic              b_valid,
-    input logic [CountW-1:0] b_id_count,
+    input logic              b_id_busy,
     input logic              aw_push,
     input logic              aw_full,
     input logic              w_full,
@@ -88,7 +88,7 @@ module idl_mem_port_chk
 
   // a B always finds a write of its ID in flight
   write_response_known :
-  assert property (@(posedge clk) disable iff (!rst_n) b_valid |-> b_id_count != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) b_valid |-> b_id_busy);
 
   // output queues never overflow
   write_queue_room :
@@ -123,7 +123,7 @@ bind idl_mem_port_chan idl_mem_port_chk #(
     .rd_free_count(rd_free_count),
     .wr_free_count(wr_free_count),
     .b_valid      (b_valid_q),
-    .b_id_count   (id_count[b_slot]),
+    .b_id_busy    (id_busy[b_slot]),
     .aw_push      (aw_push),
     .aw_full      (aw_full),
     .w_full       (w_full),

@@ -5,6 +5,7 @@ module idl_mem_port_issue_chk
     parameter int unsigned WRITE_IDS = 1 << MEM_ID_W,
     parameter int unsigned OUT_DEPTH = 4,
     localparam int unsigned TrackW = $clog2(TRACKERS),
+    localparam int unsigned IdW = (WRITE_IDS > 1) ? $clog2(WRITE_IDS) : 1,
     localparam int unsigned CountW = $clog2(TRACKERS + 1),
     localparam int unsigned OutCountW = $clog2(OUT_DEPTH + 1)
 ) (
@@ -41,8 +42,11 @@ module idl_mem_port_issue_chk
     input logic       [TrackW-1:0] aw_idx,
     input line_addr_t              aw_line,
     input logic     [MEM_ID_W-1:0] aw_id,
-    // a sent write that has not yet joined its ID's count
+    // a sent write that has not yet joined its ID's list, and a B leaving its list
     input logic                    aw_counting,
+    input logic       [   IdW-1:0] aw_slot,
+    input logic                    b_valid,
+    input logic       [   IdW-1:0] b_slot,
 
     // responses
     input logic                    rd_done,
@@ -54,7 +58,7 @@ module idl_mem_port_issue_chk
     // tracker counts
     input logic [CountW-1:0] rd_free_count,
     input logic [CountW-1:0] wr_free_count,
-    input logic [CountW-1:0] id_count     [WRITE_IDS]
+    input logic [WRITE_IDS-1:0] id_busy
 );
 
   // A model of the trackers kept from the port's own events: every taken request is picked once
@@ -223,6 +227,22 @@ module idl_mem_port_issue_chk
     end
   end
 
+  // writes in each ID's list, from the events that join and leave them
+  logic [CountW-1:0] id_count[WRITE_IDS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < WRITE_IDS; i++) begin
+        id_count[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < WRITE_IDS; i++) begin
+        id_count[i] <= id_count[i] + CountW'(aw_counting && (aw_slot == IdW'(i))) -
+            CountW'(b_valid && (b_slot == IdW'(i)));
+      end
+    end
+  end
+
   // the oldest write of its ID is the one a B answers
   logic b_oldest;
 
@@ -245,6 +265,7 @@ module idl_mem_port_issue_chk
   logic [CountW-1:0] rd_waiting_count;
   logic [CountW-1:0] wr_waiting_count;
   logic [CountW+MEM_ID_W-1:0] id_total;
+  logic busy_match;
   logic over_passed;
 
   always_comb begin
@@ -268,8 +289,12 @@ module idl_mem_port_issue_chk
       end
     end
     id_total = '0;
+    busy_match = 1'b1;
     for (int unsigned i = 0; i < WRITE_IDS; i++) begin
       id_total = id_total + (CountW + MEM_ID_W)'(id_count[i]);
+      if (id_busy[i] != (id_count[i] != '0)) begin
+        busy_match = 1'b0;
+      end
     end
   end
 
@@ -299,7 +324,8 @@ module idl_mem_port_issue_chk
       (32'(wr_free_count) + 32'(wr_live_count) + 32'(wr_done_q) == TRACKERS) &&
       (32'(id_total) + 32'(aw_counting) + 32'(wr_done) == 32'(wr_issued_count)) &&
       (32'(rd_waiting_count) == 32'(ar_count) + 32'(rd_sel_valid) + 32'(rd_out_valid)) &&
-      (32'(wr_waiting_count) == 32'(aw_count) + 32'(wr_sel_valid) + 32'(wr_out_valid));
+      (32'(wr_waiting_count) == 32'(aw_count) + 32'(wr_sel_valid) + 32'(wr_out_valid)) &&
+      busy_match;
 
 `ifdef FORMAL
   always_comb begin
@@ -384,6 +410,9 @@ bind idl_mem_port_chan idl_mem_port_issue_chk #(
     .aw_line      (aw_head.line),
     .aw_id        (m_axi_awid),
     .aw_counting  (aw_sent),
+    .aw_slot      (aw_slot),
+    .b_valid      (b_valid_q),
+    .b_slot       (b_slot),
     .rd_done      (rd_done),
     .rd_done_idx  (rd_done_idx),
     .wr_done      (wr_done),
@@ -391,5 +420,5 @@ bind idl_mem_port_chan idl_mem_port_issue_chk #(
     .b_id         (wr_done_id),
     .rd_free_count(rd_free_count),
     .wr_free_count(wr_free_count),
-    .id_count     (id_count)
+    .id_busy      (id_busy)
 );

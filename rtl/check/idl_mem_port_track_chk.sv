@@ -18,13 +18,15 @@ module idl_mem_port_track_chk
     input logic       [Entries-1:0] tail,
     input logic       [Entries-1:0] go,
     input logic       [Entries-1:0] sent,
-    input logic       [Entries-1:0] behind
+    input logic       [Entries-1:0] behind,
+    input logic                     wr_picked,
+    input logic       [ TrackW-1:0] wr_picked_idx
 );
 
   // Take order of the live entries, a write before a read of the same cycle. An entry may go
   // exactly when no older live entry of its line is of the other kind, so a request waits only
   // for its line and for nothing else. A write may be picked only once every older write of its
-  // line has been.
+  // line has been. A write picked in the previous cycle still holds back the write behind it.
   // wide enough that no live entry is a wrap older than the newest
   localparam int unsigned SeqW = 32;
 
@@ -72,7 +74,8 @@ module idl_mem_port_track_chk
     logic found;
     found = 1'b0;
     for (int unsigned f = TRACKERS; f < Entries; f++) begin
-      if (live[f] && !sent[f] && line[f] == line[e] && older(entry_t'(f), e)) begin
+      if (live[f] && (!sent[f] || (wr_picked && entry_t'(f) == {1'b1, wr_picked_idx})) &&
+          line[f] == line[e] && older(entry_t'(f), e)) begin
         found = 1'b1;
       end
     end
@@ -196,5 +199,7 @@ bind idl_mem_port_track idl_mem_port_track_chk #(
     .tail        (tail),
     .go          (go),
     .sent        (sent),
-    .behind      (behind)
+    .behind      (behind),
+    .wr_picked   (wr_picked),
+    .wr_picked_idx(wr_picked_idx)
 );

@@ -226,7 +226,7 @@ module idl_mem_port_chan
   logic ar_fire;
 
   // writes in flight per ID, oldest first
-  logic [CountW-1:0] id_count[WRITE_IDS];
+  logic [WRITE_IDS-1:0] id_busy;
   track_idx_t id_head[WRITE_IDS];
   track_idx_t id_tail[WRITE_IDS];
   track_idx_t id_next[TRACKERS];
@@ -235,6 +235,7 @@ module idl_mem_port_chan
   track_idx_t aw_sent_idx;
   logic [IdW-1:0] b_slot;
   track_idx_t b_head;
+  logic b_last;
 
   // responses
   r_entry_t r_push_data;
@@ -602,8 +603,6 @@ module idl_mem_port_chan
   // Memory answers the writes of one ID in the order of their addresses, so a B belongs to the
   // oldest write of its ID. A sent AW joins its ID's list in the cycle after its handshake, which
   // is before its B can be seen, and may meet the B of another write of the ID there.
-  logic [CountW-1:0] b_id_left;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       aw_sent <= 1'b0;
@@ -619,25 +618,20 @@ module idl_mem_port_chan
     end
   end
 
+  // an ID whose head is its tail has one write in flight
   assign b_slot = IdW'(b_id_q);
   assign b_head = id_head[b_slot];
-  assign b_id_left = id_count[b_slot] - CountW'(b_valid_q);
+  assign b_last = (b_head == id_tail[b_slot]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int i = 0; i < WRITE_IDS; i++) begin
-        id_count[i] <= '0;
-      end
+      id_busy <= '0;
     end else begin
-      if (b_valid_q) begin
-        id_count[b_slot] <= id_count[b_slot] - 1'b1;
+      if (b_valid_q && b_last) begin
+        id_busy[b_slot] <= 1'b0;
       end
       if (aw_sent) begin
-        if (b_valid_q && (b_slot == aw_slot)) begin
-          id_count[aw_slot] <= id_count[aw_slot];
-        end else begin
-          id_count[aw_slot] <= id_count[aw_slot] + 1'b1;
-        end
+        id_busy[aw_slot] <= 1'b1;
       end
     end
   end
@@ -647,7 +641,7 @@ module idl_mem_port_chan
       id_head[b_slot] <= id_next[b_head];
     end
     if (aw_sent) begin
-      if (((b_valid_q && (b_slot == aw_slot)) ? b_id_left : id_count[aw_slot]) == '0) begin
+      if (!id_busy[aw_slot] || (b_valid_q && b_last && (b_slot == aw_slot))) begin
         id_head[aw_slot] <= aw_sent_idx;
       end else begin
         id_next[id_tail[aw_slot]] <= aw_sent_idx;

@@ -68,17 +68,28 @@ module idl_mem_port_track
   // entries written at this edge, whose stored line is not yet the one compared
   logic [Entries-1:0] writing;
 
-  // responses, registered with their run and their line compare
+  // responses, registered with the entries of their line in their own run and in the next
   entry_t done_entry[2];
   logic [1:0] done_valid;
-  line_addr_t done_line[2];
   run_t done_run[2];
-  logic [Entries-1:0] done_same[2];
+  logic [Entries-1:0] done_same_run[2];
+  logic [Entries-1:0] done_next_run[2];
+  logic [1:0] done_same_wr;
+  logic [1:0] done_same_rd;
   logic [Entries-1:0] done_onehot[2];
   logic [Entries-1:0] freeing;
+  logic [Entries-1:0] done_run_live[2];
+  logic [Entries-1:0] done_next_live[2];
   logic [Entries-1:0] done_rest[2];
-  logic [Entries-1:0] done_wake[2];
   logic [1:0] done_last;
+
+  // the takes of the previous cycle, whose runs the response compares could not see yet
+  logic taken_wr;
+  logic taken_rd;
+  logic [TrackW-1:0] taken_wr_idx;
+  logic [TrackW-1:0] taken_rd_idx;
+  run_t taken_wr_run;
+  run_t taken_rd_run;
   logic [1:0] done_taken_over;
   logic [Entries-1:0] wake;
   logic [Entries-1:0] tail_move;
@@ -196,19 +207,60 @@ module idl_mem_port_track
     end
   end
 
+  // An entry written at this edge gets its line compare from the take, and its run compare in the
+  // next cycle from the registered run of that take.
+  function automatic logic [Entries-1:0] run_match(input logic [Entries-1:0] same, input run_t key);
+    logic [Entries-1:0] result;
+    for (int i = 0; i < Entries; i++) begin
+      result[i] = same[i] && !writing[i] && (run[i] == key);
+    end
+    return result;
+  endfunction
+
+  run_t rd_done_run;
+  run_t wr_done_run;
+  logic [Entries-1:0] rd_done_same;
+  logic [Entries-1:0] wr_done_same;
+
+  assign rd_done_run = run[{1'b0, rd_done_idx}];
+  assign wr_done_run = run[{1'b1, wr_done_idx}];
+  assign rd_done_same = same_line(rd_done_line);
+  assign wr_done_same = same_line(wr_done_line);
+
   always_ff @(posedge clk) begin
     if (rd_done) begin
-      done_entry[0] <= {1'b0, rd_done_idx};
-      done_line[0]  <= rd_done_line;
-      done_run[0]   <= run[{1'b0, rd_done_idx}];
-      done_same[0]  <= same_line(rd_done_line);
+      done_entry[0]    <= {1'b0, rd_done_idx};
+      done_run[0]      <= rd_done_run;
+      done_same_run[0] <= run_match(rd_done_same, rd_done_run);
+      done_next_run[0] <= run_match(rd_done_same, rd_done_run + 1'b1);
+      done_same_wr[0]  <= wr_take && (wr_take_line == rd_done_line);
+      done_same_rd[0]  <= rd_take && (rd_take_line == rd_done_line);
     end
     if (wr_done) begin
-      done_entry[1] <= {1'b1, wr_done_idx};
-      done_line[1]  <= wr_done_line;
-      done_run[1]   <= run[{1'b1, wr_done_idx}];
-      done_same[1]  <= same_line(wr_done_line);
+      done_entry[1]    <= {1'b1, wr_done_idx};
+      done_run[1]      <= wr_done_run;
+      done_same_run[1] <= run_match(wr_done_same, wr_done_run);
+      done_next_run[1] <= run_match(wr_done_same, wr_done_run + 1'b1);
+      done_same_wr[1]  <= wr_take && (wr_take_line == wr_done_line);
+      done_same_rd[1]  <= rd_take && (rd_take_line == wr_done_line);
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      taken_wr <= 1'b0;
+      taken_rd <= 1'b0;
+    end else begin
+      taken_wr <= wr_take;
+      taken_rd <= rd_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    taken_wr_idx <= wr_alloc_idx;
+    taken_rd_idx <= rd_alloc_idx;
+    taken_wr_run <= wr_run;
+    taken_rd_run <= rd_run;
   end
 
   always_comb begin
@@ -221,17 +273,40 @@ module idl_mem_port_track
     end
   end
 
+  // the live entries of each response's run and of the run after it
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      done_run_live[k] = done_same_run[k];
+      done_next_live[k] = done_next_run[k];
+      if (done_same_wr[k] && taken_wr) begin
+        if (taken_wr_run == done_run[k]) begin
+          done_run_live[k][{1'b1, taken_wr_idx}] = 1'b1;
+        end
+        if (taken_wr_run == done_run[k] + 1'b1) begin
+          done_next_live[k][{1'b1, taken_wr_idx}] = 1'b1;
+        end
+      end
+      if (done_same_rd[k] && taken_rd) begin
+        if (taken_rd_run == done_run[k]) begin
+          done_run_live[k][{1'b0, taken_rd_idx}] = 1'b1;
+        end
+        if (taken_rd_run == done_run[k] + 1'b1) begin
+          done_next_live[k][{1'b0, taken_rd_idx}] = 1'b1;
+        end
+      end
+      done_run_live[k] = done_run_live[k] & live;
+      done_next_live[k] = done_next_live[k] & live;
+      done_rest[k] = done_run_live[k] & ~freeing;
+      done_last[k] = done_valid[k] && !(|done_rest[k]);
+    end
+  end
+
   always_comb begin
     wake = '0;
     tail_move = '0;
     for (int k = 0; k < 2; k++) begin
-      for (int i = 0; i < Entries; i++) begin
-        done_rest[k][i] = done_same[k][i] && live[i] && !freeing[i] && (run[i] == done_run[k]);
-        done_wake[k][i] = done_same[k][i] && live[i] && (run[i] == done_run[k] + 1'b1);
-      end
-      done_last[k] = done_valid[k] && !(|done_rest[k]);
       if (done_last[k]) begin
-        wake = wake | done_wake[k];
+        wake = wake | done_next_live[k];
       end else if (done_valid[k] && (|(tail & done_onehot[k])) && !done_taken_over[k]) begin
         tail_move = tail_move | lowest(done_rest[k]);
       end
@@ -247,14 +322,23 @@ module idl_mem_port_track
     end
   end
 
-  // the run after a response that ended its run goes in the same cycle
-  function automatic logic woken(input line_addr_t take_line, input run_t take_run);
+  // The run after a response that ended its run goes in the same cycle. The entries of the ended
+  // run are all leaving, so a take whose tail is one of them starts the next run with go set. The
+  // take's own reductions run beside the last-response decision and meet it at the end.
+  function automatic logic tail_woken(input logic [Entries-1:0] match);
     logic hit;
     hit = 1'b0;
     for (int k = 0; k < 2; k++) begin
-      if (done_last[k] && (done_line[k] == take_line) && (done_run[k] + 1'b1 == take_run)) begin
-        hit = 1'b1;
-      end
+      hit = hit || (done_last[k] && (|(match & done_run_live[k])));
+    end
+    return hit;
+  endfunction
+
+  function automatic logic tail_goes(input logic [Entries-1:0] match);
+    logic hit;
+    hit = |(match & go);
+    for (int k = 0; k < 2; k++) begin
+      hit = hit || (done_last[k] && (|(match & done_next_live[k])));
     end
     return hit;
   endfunction
@@ -266,9 +350,8 @@ module idl_mem_port_track
   assign wr_found = |wr_match;
   assign wr_tail_write = |wr_match[Entries-1:TRACKERS];
   assign wr_tail_run = run_of(wr_match, run);
-  assign wr_tail_go = |(wr_match & (go | wake));
-  assign wr_tail_sent = |(wr_match[Entries-1:TRACKERS] & (sent[Entries-1:TRACKERS] |
-      (wr_pick ? wr_pick_onehot : '0)));
+  assign wr_tail_go = tail_goes(wr_match);
+  assign wr_tail_sent = |(wr_match & sent);
   assign wr_after_write = wr_found && wr_tail_write;
 
   always_comb begin
@@ -282,7 +365,7 @@ module idl_mem_port_track
         wr_behind = !wr_tail_sent;
       end else begin
         wr_run = wr_tail_run + 1'b1;
-        wr_go = woken(wr_take_line, wr_tail_run + 1'b1);
+        wr_go = tail_woken(wr_match);
       end
     end
   end
@@ -293,7 +376,7 @@ module idl_mem_port_track
   assign rd_found = rd_after_take || (|rd_match);
   assign rd_tail_write = rd_after_take || (|rd_match[Entries-1:TRACKERS]);
   assign rd_tail_run = rd_after_take ? wr_run : run_of(rd_match, run);
-  assign rd_tail_go = |(rd_match & (go | wake));
+  assign rd_tail_go = tail_goes(rd_match);
 
   // A read behind the write taken with it waits for that write's B, even when the write joins a
   // run whose last response leaves in this cycle.
@@ -306,23 +389,34 @@ module idl_mem_port_track
         rd_go  = rd_tail_go;
       end else begin
         rd_run = rd_tail_run + 1'b1;
-        rd_go  = !rd_after_take && woken(rd_take_line, rd_tail_run + 1'b1);
+        rd_go  = !rd_after_take && tail_woken(rd_match);
       end
     end
   end
 
   // entry state
-  // the write behind a picked write may go
+  // The write behind a picked write may go from the cycle after the pick, so the pick's search
+  // does not run on into the list of writes.
+  logic wr_picked;
+  logic [TrackW-1:0] wr_picked_idx;
   logic [TRACKERS-1:0] behind_clear;
-  logic [TrackW-1:0] picked_next;
 
-  always_comb begin
-    picked_next = '0;
-    for (int i = 0; i < TRACKERS; i++) begin
-      picked_next = picked_next | (next_write[i] & {TrackW{wr_pick_onehot[i]}});
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_picked <= 1'b0;
+    end else begin
+      wr_picked <= wr_pick;
     end
-    behind_clear = (|(wr_pick_onehot & has_next)) ? (TRACKERS'(1) << picked_next) : '0;
   end
+
+  always_ff @(posedge clk) begin
+    if (wr_pick) begin
+      wr_picked_idx <= wr_pick_idx;
+    end
+  end
+
+  assign behind_clear = (wr_picked && has_next[wr_picked_idx]) ?
+      (TRACKERS'(1) << next_write[wr_picked_idx]) : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -341,8 +435,8 @@ module idl_mem_port_track
       end
       if (wr_pick) begin
         sent[Entries-1:TRACKERS] <= sent[Entries-1:TRACKERS] | wr_pick_onehot;
-        behind[Entries-1:TRACKERS] <= behind[Entries-1:TRACKERS] & ~behind_clear;
       end
+      behind[Entries-1:TRACKERS] <= behind[Entries-1:TRACKERS] & ~behind_clear;
       for (int i = 0; i < Entries; i++) begin
         if (wr_take && wr_entry_onehot[i]) begin
           live[i] <= 1'b1;

@@ -130,6 +130,14 @@ module idl_mem_port_chan
     line_data_t data;
   } r_entry_t;
 
+  // line and run of a tracker, read when its response frees it
+  typedef logic [TrackW:0] run_t;
+
+  typedef struct packed {
+    run_t run;
+    line_addr_t line;
+  } done_store_t;
+
   localparam int unsigned RDepth = 2;
   localparam int unsigned RCountW = $clog2(RDepth + 1);
 
@@ -188,6 +196,10 @@ module idl_mem_port_chan
   logic wr_done;
   track_idx_t wr_done_idx;
   line_addr_t wr_done_line;
+  run_t rd_take_run;
+  run_t wr_take_run;
+  done_store_t rd_done_out;
+  done_store_t wr_done_out;
   slice_idx_t rd_slice[TRACKERS];
   mshr_idx_t rd_mshr[TRACKERS];
   slice_idx_t wr_slice[TRACKERS];
@@ -369,11 +381,13 @@ module idl_mem_port_chan
       .rd_take_line   (rd_take_req.line),
       .rd_alloc_idx   (rd_alloc_idx),
       .rd_alloc_onehot(rd_alloc_onehot),
+      .rd_take_run    (rd_take_run),
       .rd_free_count  (rd_free_count),
       .wr_take        (wr_take),
       .wr_take_line   (wr_take_req.line),
       .wr_alloc_idx   (wr_alloc_idx),
       .wr_alloc_onehot(wr_alloc_onehot),
+      .wr_take_run    (wr_take_run),
       .wr_free_count  (wr_free_count),
       .rd_room        (rd_room),
       .rd_pick        (rd_pick),
@@ -384,9 +398,11 @@ module idl_mem_port_chan
       .rd_done        (rd_done),
       .rd_done_idx    (rd_done_idx),
       .rd_done_line   (rd_done_line),
+      .rd_done_run    (rd_done_out.run),
       .wr_done        (wr_done),
       .wr_done_idx    (wr_done_idx),
-      .wr_done_line   (wr_done_line)
+      .wr_done_line   (wr_done_line),
+      .wr_done_run    (wr_done_out.run)
   );
 
   always_ff @(posedge clk) begin
@@ -474,32 +490,35 @@ module idl_mem_port_chan
 
   // read at the response, whose line the output holds until the next response
   idl_ram_1r1w #(
-      .WIDTH($bits(line_addr_t)),
+      .WIDTH($bits(done_store_t)),
       .DEPTH(TRACKERS)
-  ) u_rd_done_line (
+  ) u_rd_done_store (
       .clk    (clk),
       .powered(1'b1),
       .ren    (r_take),
       .raddr  (r_head.id),
-      .rdata  (rd_done_line),
+      .rdata  (rd_done_out),
       .wen    (rd_take),
       .waddr  (rd_alloc_idx),
-      .wdata  (rd_take_req.line)
+      .wdata  ({rd_take_run, rd_take_req.line})
   );
 
   idl_ram_1r1w #(
-      .WIDTH($bits(line_addr_t)),
+      .WIDTH($bits(done_store_t)),
       .DEPTH(TRACKERS)
-  ) u_wr_done_line (
+  ) u_wr_done_store (
       .clk    (clk),
       .powered(1'b1),
       .ren    (b_valid_q),
       .raddr  (b_head),
-      .rdata  (wr_done_line),
+      .rdata  (wr_done_out),
       .wen    (wr_take),
       .waddr  (wr_alloc_idx),
-      .wdata  (wr_take_req.line)
+      .wdata  ({wr_take_run, wr_take_req.line})
   );
+
+  assign rd_done_line = rd_done_out.line;
+  assign wr_done_line = wr_done_out.line;
 
   // output queues
   // picks on their way count against the room of the queues, so a push never finds one full

@@ -3,6 +3,7 @@ module idl_mem_port_track
 #(
     parameter int unsigned TRACKERS = MEM_TRACKERS,
     localparam int unsigned TrackW = $clog2(TRACKERS),
+    localparam int unsigned EntryW = TrackW + 1,
     localparam int unsigned CountW = $clog2(TRACKERS + 1)
 ) (
     input logic clk,
@@ -19,11 +20,13 @@ module idl_mem_port_track
     input  line_addr_t                rd_take_line,
     output logic       [  TrackW-1:0] rd_alloc_idx,
     output logic       [TRACKERS-1:0] rd_alloc_onehot,
+    output logic       [  EntryW-1:0] rd_take_run,
     output logic       [  CountW-1:0] rd_free_count,
     input  logic                      wr_take,
     input  line_addr_t                wr_take_line,
     output logic       [  TrackW-1:0] wr_alloc_idx,
     output logic       [TRACKERS-1:0] wr_alloc_onehot,
+    output logic       [  EntryW-1:0] wr_take_run,
     output logic       [  CountW-1:0] wr_free_count,
 
     // entries whose line allows them downstream, one of each kind per cycle
@@ -34,20 +37,21 @@ module idl_mem_port_track
     output logic              wr_pick,
     output logic [TrackW-1:0] wr_pick_idx,
 
-    // responses free their entries; the line comes from the port's own copy
+    // responses free their entries; line and run come from the port's own copy
     input logic                    rd_done,
     input logic       [TrackW-1:0] rd_done_idx,
     input line_addr_t              rd_done_line,
+    input logic       [EntryW-1:0] rd_done_run,
     input logic                    wr_done,
     input logic       [TrackW-1:0] wr_done_idx,
-    input line_addr_t              wr_done_line
+    input line_addr_t              wr_done_line,
+    input logic       [EntryW-1:0] wr_done_run
 );
 
   // Reads sit at entries 0 to 255 and writes at 256 to 511. The live requests of a line form
   // runs of one kind in the order of take, and only the oldest run is downstream. Run numbers
   // count per line and are wide enough that no two live runs of a line share one.
   localparam int unsigned Entries = 2 * TRACKERS;
-  localparam int unsigned EntryW = TrackW + 1;
   localparam int unsigned RunW = EntryW;
   localparam int unsigned Group = 16;
   localparam int unsigned Groups = (Entries + Group - 1) / Group;
@@ -217,13 +221,9 @@ module idl_mem_port_track
     return result;
   endfunction
 
-  run_t rd_done_run;
-  run_t wr_done_run;
   logic [Entries-1:0] rd_done_same;
   logic [Entries-1:0] wr_done_same;
 
-  assign rd_done_run = run[{1'b0, rd_done_idx}];
-  assign wr_done_run = run[{1'b1, wr_done_idx}];
   assign rd_done_same = same_line(rd_done_line);
   assign wr_done_same = same_line(wr_done_line);
 
@@ -372,6 +372,8 @@ module idl_mem_port_track
 
   // read take
   // A write taken in the same cycle is the older of the two.
+  assign wr_take_run = wr_run;
+
   assign rd_match = rd_same & live & tail;
   assign rd_found = rd_after_take || (|rd_match);
   assign rd_tail_write = rd_after_take || (|rd_match[Entries-1:TRACKERS]);
@@ -393,6 +395,8 @@ module idl_mem_port_track
       end
     end
   end
+
+  assign rd_take_run = rd_run;
 
   // entry state
   // The write behind a picked write may go from the cycle after the pick, so the pick's search
@@ -537,16 +541,30 @@ module idl_mem_port_track
     end
   end
 
-  // lowest ready entry above the last pick, else the lowest
-  assign rd_pick_onehot = (|(rd_ready & rd_above)) ? TRACKERS'(lowest(Entries'(rd_ready & rd_above))) :
-      TRACKERS'(lowest(Entries'(rd_ready)));
-  assign wr_pick_onehot = (|(wr_ready & wr_above)) ? TRACKERS'(lowest(Entries'(wr_ready & wr_above))) :
-      TRACKERS'(lowest(Entries'(wr_ready)));
+  // Lowest ready entry above the last pick, else the lowest. Both are encoded before the choice,
+  // so the choice selects an index and not the whole vector.
+  logic [TRACKERS-1:0] rd_first_above;
+  logic [TRACKERS-1:0] rd_first_any;
+  logic [TRACKERS-1:0] wr_first_above;
+  logic [TRACKERS-1:0] wr_first_any;
+  logic rd_any_above;
+  logic wr_any_above;
 
+  assign rd_first_above = TRACKERS'(lowest(Entries'(rd_ready & rd_above)));
+  assign rd_first_any = TRACKERS'(lowest(Entries'(rd_ready)));
+  assign wr_first_above = TRACKERS'(lowest(Entries'(wr_ready & wr_above)));
+  assign wr_first_any = TRACKERS'(lowest(Entries'(wr_ready)));
+  assign rd_any_above = |(rd_ready & rd_above);
+  assign wr_any_above = |(wr_ready & wr_above);
+
+  assign rd_pick_onehot = rd_any_above ? rd_first_above : rd_first_any;
+  assign wr_pick_onehot = wr_any_above ? wr_first_above : wr_first_any;
   assign rd_pick = rd_room && (|rd_ready);
   assign wr_pick = wr_room && (|wr_ready);
-  assign rd_pick_idx = TrackW'(onehot_index(Entries'(rd_pick_onehot)));
-  assign wr_pick_idx = TrackW'(onehot_index(Entries'(wr_pick_onehot)));
+  assign rd_pick_idx = rd_any_above ? TrackW'(onehot_index(Entries'(rd_first_above))) :
+      TrackW'(onehot_index(Entries'(rd_first_any)));
+  assign wr_pick_idx = wr_any_above ? TrackW'(onehot_index(Entries'(wr_first_above))) :
+      TrackW'(onehot_index(Entries'(wr_first_any)));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -262,8 +262,8 @@ module idl_mem_chan_formal
       end
       rd_handed <= rd_handed + 4'(u_chan.rd_take);
       wr_handed <= wr_handed + 4'(u_chan.wr_take);
-      rd_answered <= rd_answered + 4'(u_chan.u_track.done_valid[0]);
-      wr_answered <= wr_answered + 4'(u_chan.u_track.done_valid[1]);
+      rd_answered <= rd_answered + 4'(u_chan.rd_done);
+      wr_answered <= wr_answered + 4'(u_chan.wr_done);
     end
   end
 

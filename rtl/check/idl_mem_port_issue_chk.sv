@@ -86,8 +86,6 @@ module idl_mem_port_issue_chk
   logic [SeqW-1:0] aw_seq[TRACKERS];
   logic [SeqW-1:0] next_aw_seq;
   logic [MEM_ID_W-1:0] sent_id[TRACKERS];
-  logic rd_done_q;
-  logic wr_done_q;
 
   entry_t rd_entry;
   entry_t wr_entry;
@@ -157,11 +155,7 @@ module idl_mem_port_issue_chk
       picked <= '0;
       issued <= '0;
       next_aw_seq <= '0;
-      rd_done_q <= 1'b0;
-      wr_done_q <= 1'b0;
     end else begin
-      rd_done_q <= rd_done;
-      wr_done_q <= wr_done;
       next_aw_seq <= next_aw_seq + SeqW'(aw_fire);
 
       // a response frees its entry and releases the younger entries of the other kind
@@ -320,8 +314,8 @@ module idl_mem_port_issue_chk
   assign wr_done_issued = live[wr_done_entry] && issued[wr_done_entry] &&
       (sent_id[wr_done_idx] == b_id) && b_oldest;
   assign counts_match =
-      (32'(rd_free_count) + 32'(rd_live_count) + 32'(rd_done_q) == TRACKERS) &&
-      (32'(wr_free_count) + 32'(wr_live_count) + 32'(wr_done_q) == TRACKERS) &&
+      (32'(rd_free_count) + 32'(rd_live_count) == TRACKERS) &&
+      (32'(wr_free_count) + 32'(wr_live_count) == TRACKERS) &&
       (32'(id_total) + 32'(aw_counting) + 32'(wr_done) == 32'(wr_issued_count)) &&
       (32'(rd_waiting_count) == 32'(ar_count) + 32'(rd_sel_valid) + 32'(rd_out_valid)) &&
       (32'(wr_waiting_count) == 32'(aw_count) + 32'(wr_sel_valid) + 32'(wr_out_valid)) &&

@@ -175,28 +175,41 @@ module idl_mem_port_track
   // Each request and each response compares its line against the store a cycle ahead and keeps
   // the result. An entry written in that cycle still holds its old line, so its bit comes from a
   // compare with the line being taken instead.
-  function automatic logic [Entries-1:0] same_line(input line_addr_t key);
-    logic [Entries-1:0] same;
-    for (int i = 0; i < Entries; i++) begin
-      same[i] = (line[i] == key);
+  localparam int unsigned Keys = 4;
+  localparam int unsigned KeyRdLook = 0;
+  localparam int unsigned KeyWrLook = 1;
+  localparam int unsigned KeyRdDone = 2;
+  localparam int unsigned KeyWrDone = 3;
+
+  line_addr_t key[Keys];
+  logic [Entries-1:0] same[Keys];
+
+  assign key[KeyRdLook] = rd_look_line;
+  assign key[KeyWrLook] = wr_look_line;
+  assign key[KeyRdDone] = rd_done_line;
+  assign key[KeyWrDone] = wr_done_line;
+
+  always_comb begin
+    for (int c = 0; c < Keys; c++) begin
+      for (int i = 0; i < Entries; i++) begin
+        same[c][i] = (line[i] == key[c]) && !writing[i];
+      end
+      if (wr_take && (wr_take_line == key[c])) begin
+        same[c] = same[c] | wr_entry_onehot;
+      end
+      if (rd_take && (rd_take_line == key[c])) begin
+        same[c] = same[c] | rd_entry_onehot;
+      end
     end
-    same = same & ~writing;
-    if (wr_take && (wr_take_line == key)) begin
-      same = same | wr_entry_onehot;
-    end
-    if (rd_take && (rd_take_line == key)) begin
-      same = same | rd_entry_onehot;
-    end
-    return same;
-  endfunction
+  end
 
   always_ff @(posedge clk) begin
     if (rd_look) begin
-      rd_same <= same_line(rd_look_line);
+      rd_same <= same[KeyRdLook];
       rd_after_take <= wr_look && (wr_look_line == rd_look_line);
     end
     if (wr_look) begin
-      wr_same <= same_line(wr_look_line);
+      wr_same <= same[KeyWrLook];
     end
   end
 
@@ -213,34 +226,34 @@ module idl_mem_port_track
 
   // An entry written at this edge gets its line compare from the take, and its run compare in the
   // next cycle from the registered run of that take.
-  function automatic logic [Entries-1:0] run_match(input logic [Entries-1:0] same, input run_t key);
-    logic [Entries-1:0] result;
+  logic [Entries-1:0] rd_done_same_run;
+  logic [Entries-1:0] rd_done_next_run;
+  logic [Entries-1:0] wr_done_same_run;
+  logic [Entries-1:0] wr_done_next_run;
+
+  always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      result[i] = same[i] && !writing[i] && (run[i] == key);
+      rd_done_same_run[i] = same[KeyRdDone][i] && !writing[i] && (run[i] == rd_done_run);
+      rd_done_next_run[i] = same[KeyRdDone][i] && !writing[i] && (run[i] == rd_done_run + 1'b1);
+      wr_done_same_run[i] = same[KeyWrDone][i] && !writing[i] && (run[i] == wr_done_run);
+      wr_done_next_run[i] = same[KeyWrDone][i] && !writing[i] && (run[i] == wr_done_run + 1'b1);
     end
-    return result;
-  endfunction
-
-  logic [Entries-1:0] rd_done_same;
-  logic [Entries-1:0] wr_done_same;
-
-  assign rd_done_same = same_line(rd_done_line);
-  assign wr_done_same = same_line(wr_done_line);
+  end
 
   always_ff @(posedge clk) begin
     if (rd_done) begin
       done_entry[0]    <= {1'b0, rd_done_idx};
       done_run[0]      <= rd_done_run;
-      done_same_run[0] <= run_match(rd_done_same, rd_done_run);
-      done_next_run[0] <= run_match(rd_done_same, rd_done_run + 1'b1);
+      done_same_run[0] <= rd_done_same_run;
+      done_next_run[0] <= rd_done_next_run;
       done_same_wr[0]  <= wr_take && (wr_take_line == rd_done_line);
       done_same_rd[0]  <= rd_take && (rd_take_line == rd_done_line);
     end
     if (wr_done) begin
       done_entry[1]    <= {1'b1, wr_done_idx};
       done_run[1]      <= wr_done_run;
-      done_same_run[1] <= run_match(wr_done_same, wr_done_run);
-      done_next_run[1] <= run_match(wr_done_same, wr_done_run + 1'b1);
+      done_same_run[1] <= wr_done_same_run;
+      done_next_run[1] <= wr_done_next_run;
       done_same_wr[1]  <= wr_take && (wr_take_line == wr_done_line);
       done_same_rd[1]  <= rd_take && (rd_take_line == wr_done_line);
     end
@@ -325,23 +338,21 @@ module idl_mem_port_track
   // The run after a response that ended its run goes in the same cycle. The entries of the ended
   // run are all leaving, so a take whose tail is one of them starts the next run with go set. The
   // take's own reductions run beside the last-response decision and meet it at the end.
-  function automatic logic tail_woken(input logic [Entries-1:0] match);
-    logic hit;
-    hit = 1'b0;
-    for (int k = 0; k < 2; k++) begin
-      hit = hit || (done_last[k] && (|(match & done_run_live[k])));
-    end
-    return hit;
-  endfunction
+  logic wr_tail_woken;
+  logic rd_tail_woken;
 
-  function automatic logic tail_goes(input logic [Entries-1:0] match);
-    logic hit;
-    hit = |(match & go);
+  always_comb begin
+    wr_tail_go = |(wr_match & go);
+    rd_tail_go = |(rd_match & go);
+    wr_tail_woken = 1'b0;
+    rd_tail_woken = 1'b0;
     for (int k = 0; k < 2; k++) begin
-      hit = hit || (done_last[k] && (|(match & done_next_live[k])));
+      wr_tail_go = wr_tail_go || (done_last[k] && (|(wr_match & done_next_live[k])));
+      rd_tail_go = rd_tail_go || (done_last[k] && (|(rd_match & done_next_live[k])));
+      wr_tail_woken = wr_tail_woken || (done_last[k] && (|(wr_match & done_run_live[k])));
+      rd_tail_woken = rd_tail_woken || (done_last[k] && (|(rd_match & done_run_live[k])));
     end
-    return hit;
-  endfunction
+  end
 
   // write take
   // A write of a line that has live requests joins the run of the newest one when that is a
@@ -350,7 +361,6 @@ module idl_mem_port_track
   assign wr_found = |wr_match;
   assign wr_tail_write = |wr_match[Entries-1:TRACKERS];
   assign wr_tail_run = run_of(wr_match, run);
-  assign wr_tail_go = tail_goes(wr_match);
   assign wr_tail_sent = |(wr_match & sent);
   assign wr_after_write = wr_found && wr_tail_write;
 
@@ -365,7 +375,7 @@ module idl_mem_port_track
         wr_behind = !wr_tail_sent;
       end else begin
         wr_run = wr_tail_run + 1'b1;
-        wr_go = tail_woken(wr_match);
+        wr_go = wr_tail_woken;
       end
     end
   end
@@ -378,7 +388,6 @@ module idl_mem_port_track
   assign rd_found = rd_after_take || (|rd_match);
   assign rd_tail_write = rd_after_take || (|rd_match[Entries-1:TRACKERS]);
   assign rd_tail_run = rd_after_take ? wr_run : run_of(rd_match, run);
-  assign rd_tail_go = tail_goes(rd_match);
 
   // A read behind the write taken with it waits for that write's B, even when the write joins a
   // run whose last response leaves in this cycle.
@@ -391,7 +400,7 @@ module idl_mem_port_track
         rd_go  = rd_tail_go;
       end else begin
         rd_run = rd_tail_run + 1'b1;
-        rd_go  = !rd_after_take && tail_woken(rd_match);
+        rd_go  = !rd_after_take && rd_tail_woken;
       end
     end
   end
@@ -494,7 +503,9 @@ module idl_mem_port_track
 
   // allocation
   // The next free entry of each kind is picked a cycle ahead from registered state and kept both
-  // one-hot, for the entry state, and as an index, for the stores.
+  // one-hot, for the entry state, and as an index, for the stores. A response counts its entry
+  // free a cycle before the entry leaves, because a request granted on that count is taken two
+  // cycles after its grant, when the entry is free.
   logic [TRACKERS-1:0] rd_free;
   logic [TRACKERS-1:0] wr_free;
   logic [TRACKERS-1:0] rd_free_onehot;
@@ -518,8 +529,8 @@ module idl_mem_port_track
       wr_alloc_idx    <= TrackW'(onehot_index(Entries'(wr_free_onehot)));
       rd_alloc_onehot <= rd_free_onehot;
       wr_alloc_onehot <= wr_free_onehot;
-      rd_free_count   <= rd_free_count + CountW'(done_valid[0]) - CountW'(rd_take);
-      wr_free_count   <= wr_free_count + CountW'(done_valid[1]) - CountW'(wr_take);
+      rd_free_count   <= rd_free_count + CountW'(rd_done) - CountW'(rd_take);
+      wr_free_count   <= wr_free_count + CountW'(wr_done) - CountW'(wr_take);
     end
   end
 

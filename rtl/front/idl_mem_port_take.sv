@@ -40,13 +40,14 @@ module idl_mem_port_take
   logic [NUM_SLICES-1:0] any_request;
   logic [NUM_SLICES-1:0] arb_request;
   logic [NUM_SLICES-1:0] grant;
-  // the one-hot grant is used, its index is not
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [SliceW-1:0] grant_idx;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic grant_valid;
+  logic [NUM_SLICES-1:0] priority_mask;
+  logic [NUM_SLICES-1:0] masked;
   logic [NUM_SLICES-1:0] fire;
   logic [PendW-1:0] pending;
+  logic [CountW-1:0] normal_left;
+  logic [1:0] normal_room_if;
+  logic [1:0] drain_room_if;
   logic normal_room;
   logic drain_room;
   logic priority_mode;
@@ -55,10 +56,22 @@ module idl_mem_port_take
   mem_req_t ready_req;
   logic [SliceW-1:0] ready_slice;
 
-  // room left after the grants still on their way to a tracker
-  assign pending = PendW'(|req_ready) + PendW'(take_valid) + PendW'(taking);
-  assign drain_room = free_count > CountW'(pending);
-  assign normal_room = drain_room && ((normal_used + CountW'(pending)) < normal_limit);
+  // Room left after the requests still on their way to a tracker. The room is worked out for
+  // either value of this cycle's ready, which then only selects, because ready also starts the
+  // arbitration.
+  assign pending = PendW'(take_valid) + PendW'(taking);
+  assign normal_left = (normal_limit > normal_used) ? normal_limit - normal_used : '0;
+
+  always_comb begin
+    for (int unsigned ready = 0; ready < 2; ready++) begin
+      drain_room_if[ready] = free_count > (CountW'(pending) + CountW'(ready));
+      normal_room_if[ready] = drain_room_if[ready] &&
+          (normal_left > (CountW'(pending) + CountW'(ready)));
+    end
+  end
+
+  assign drain_room = (|req_ready) ? drain_room_if[1] : drain_room_if[0];
+  assign normal_room = (|req_ready) ? normal_room_if[1] : normal_room_if[0];
 
   // The arbiter sees the requests of the previous cycle that were not taken, which the slices
   // still hold. The slice given ready in this cycle is left out, because its next request is not
@@ -85,19 +98,30 @@ module idl_mem_port_take
   assign priority_mode = (|drain_request) && (share_count >= share_limit);
   assign arb_request = priority_mode ? drain_request : any_request;
 
-  idl_rr_arb #(
-      .N(NUM_SLICES)
-  ) u_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (arb_request),
-      .advance    (1'b1),
-      .grant      (grant),
-      .grant_idx  (grant_idx),
-      .grant_valid(grant_valid)
-  );
+  // round-robin grant, one-hot throughout: the lowest request above the last grant, else the
+  // lowest
+  function automatic logic [NUM_SLICES-1:0] lowest(input logic [NUM_SLICES-1:0] vector);
+    logic [NUM_SLICES-1:0] below;
+    for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+      below[s] = |(vector & ((NUM_SLICES'(1) << s) - NUM_SLICES'(1)));
+    end
+    return vector & ~below;
+  endfunction
 
+  assign masked = arb_request & priority_mask;
+  assign grant_valid = |arb_request;
+  assign grant = (|masked) ? lowest(masked) : lowest(arb_request);
   assign grant_drain = |(grant & drain_request);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      priority_mask <= '1;
+    end else if (grant_valid) begin
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        priority_mask[s] <= |(grant & ((NUM_SLICES'(1) << s) - NUM_SLICES'(1)));
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -505,16 +505,42 @@ module idl_mem_port_track
   // The next free entry of each kind is picked a cycle ahead from registered state and kept both
   // one-hot, for the entry state, and as an index, for the stores. A response counts its entry
   // free a cycle before the entry leaves, because a request granted on that count is taken two
-  // cycles after its grant, when the entry is free.
-  logic [TRACKERS-1:0] rd_free;
-  logic [TRACKERS-1:0] wr_free;
+  // cycles after its grant, when the entry is free. The candidates with and without this cycle's
+  // take are found side by side, and the take only chooses.
+  logic [TRACKERS-1:0] rd_free_kept;
+  logic [TRACKERS-1:0] wr_free_kept;
+  logic [TRACKERS-1:0] rd_free_taken;
+  logic [TRACKERS-1:0] wr_free_taken;
+  logic [TrackW-1:0] rd_free_kept_idx;
+  logic [TrackW-1:0] wr_free_kept_idx;
+  logic [TrackW-1:0] rd_free_taken_idx;
+  logic [TrackW-1:0] wr_free_taken_idx;
   logic [TRACKERS-1:0] rd_free_onehot;
   logic [TRACKERS-1:0] wr_free_onehot;
+  logic [TrackW-1:0] rd_free_idx;
+  logic [TrackW-1:0] wr_free_idx;
 
-  assign rd_free = ~(live[TRACKERS-1:0] | (rd_take ? rd_alloc_onehot : '0));
-  assign wr_free = ~(live[Entries-1:TRACKERS] | (wr_take ? wr_alloc_onehot : '0));
-  assign rd_free_onehot = TRACKERS'(lowest(Entries'(rd_free)));
-  assign wr_free_onehot = TRACKERS'(lowest(Entries'(wr_free)));
+  logic [TRACKERS-1:0] rd_idle;
+  logic [TRACKERS-1:0] wr_idle;
+  logic [TRACKERS-1:0] rd_idle_after;
+  logic [TRACKERS-1:0] wr_idle_after;
+
+  assign rd_idle = ~live[TRACKERS-1:0];
+  assign wr_idle = ~live[Entries-1:TRACKERS];
+  assign rd_idle_after = rd_idle & ~rd_alloc_onehot;
+  assign wr_idle_after = wr_idle & ~wr_alloc_onehot;
+  assign rd_free_kept = TRACKERS'(lowest(Entries'(rd_idle)));
+  assign wr_free_kept = TRACKERS'(lowest(Entries'(wr_idle)));
+  assign rd_free_taken = TRACKERS'(lowest(Entries'(rd_idle_after)));
+  assign wr_free_taken = TRACKERS'(lowest(Entries'(wr_idle_after)));
+  assign rd_free_kept_idx = TrackW'(onehot_index(Entries'(rd_free_kept)));
+  assign wr_free_kept_idx = TrackW'(onehot_index(Entries'(wr_free_kept)));
+  assign rd_free_taken_idx = TrackW'(onehot_index(Entries'(rd_free_taken)));
+  assign wr_free_taken_idx = TrackW'(onehot_index(Entries'(wr_free_taken)));
+  assign rd_free_onehot = rd_take ? rd_free_taken : rd_free_kept;
+  assign wr_free_onehot = wr_take ? wr_free_taken : wr_free_kept;
+  assign rd_free_idx = rd_take ? rd_free_taken_idx : rd_free_kept_idx;
+  assign wr_free_idx = wr_take ? wr_free_taken_idx : wr_free_kept_idx;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -525,8 +551,8 @@ module idl_mem_port_track
       rd_free_count   <= CountW'(TRACKERS);
       wr_free_count   <= CountW'(TRACKERS);
     end else begin
-      rd_alloc_idx    <= TrackW'(onehot_index(Entries'(rd_free_onehot)));
-      wr_alloc_idx    <= TrackW'(onehot_index(Entries'(wr_free_onehot)));
+      rd_alloc_idx    <= rd_free_idx;
+      wr_alloc_idx    <= wr_free_idx;
       rd_alloc_onehot <= rd_free_onehot;
       wr_alloc_onehot <= wr_free_onehot;
       rd_free_count   <= rd_free_count + CountW'(rd_done) - CountW'(rd_take);

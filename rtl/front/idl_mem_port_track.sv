@@ -563,6 +563,8 @@ module idl_mem_port_track
   // picks
   // Reads go in any order. A write waits for the write of its line ahead of it to be picked, so
   // the writes of a line leave in the order of take.
+  logic [TrackW-1:0] rd_last;
+  logic [TrackW-1:0] wr_last;
   logic [TRACKERS-1:0] rd_above;
   logic [TRACKERS-1:0] wr_above;
 
@@ -571,11 +573,13 @@ module idl_mem_port_track
       rd_ready[i] = live[i] && go[i] && !sent[i];
       wr_ready[i] = live[TRACKERS+i] && go[TRACKERS+i] && !sent[TRACKERS+i] &&
           !behind[TRACKERS+i];
+      rd_above[i] = TrackW'(i) > rd_last;
+      wr_above[i] = TrackW'(i) > wr_last;
     end
   end
 
-  // Lowest ready entry at or above the pointer, else the lowest. Both are encoded before the
-  // choice, so the choice selects an index and not the whole vector.
+  // Lowest ready entry above the last pick, else the lowest. Both are encoded before the choice,
+  // so the choice selects an index and not the whole vector.
   logic [TRACKERS-1:0] rd_first_above;
   logic [TRACKERS-1:0] rd_first_any;
   logic [TRACKERS-1:0] wr_first_above;
@@ -599,19 +603,16 @@ module idl_mem_port_track
   assign wr_pick_idx = wr_any_above ? TrackW'(onehot_index(Entries'(wr_first_above))) :
       TrackW'(onehot_index(Entries'(wr_first_any)));
 
-  // The pick starts its search at a pointer that moves up one entry with every pick and wraps,
-  // kept as the mask of the entries at or above it. A ready entry is reached within one turn of
-  // the pointer, and no pick result feeds the next search.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rd_above <= '1;
-      wr_above <= '1;
+      rd_last <= '0;
+      wr_last <= '0;
     end else begin
       if (rd_pick) begin
-        rd_above <= rd_above[TRACKERS-2] ? {rd_above[TRACKERS-2:0], 1'b0} : '1;
+        rd_last <= rd_pick_idx;
       end
       if (wr_pick) begin
-        wr_above <= wr_above[TRACKERS-2] ? {wr_above[TRACKERS-2:0], 1'b0} : '1;
+        wr_last <= wr_pick_idx;
       end
     end
   end

@@ -5,6 +5,7 @@ module idl_mem_port_issue_chk
     parameter int unsigned WRITE_IDS = 1 << MEM_ID_W,
     parameter int unsigned OUT_DEPTH = 4,
     localparam int unsigned TrackW = $clog2(TRACKERS),
+    localparam int unsigned IdW = (WRITE_IDS > 1) ? $clog2(WRITE_IDS) : 1,
     localparam int unsigned CountW = $clog2(TRACKERS + 1),
     localparam int unsigned OutCountW = $clog2(OUT_DEPTH + 1)
 ) (
@@ -27,6 +28,7 @@ module idl_mem_port_issue_chk
     input logic                    wr_pick,
     input logic       [TrackW-1:0] wr_pick_idx,
     input logic                    rd_sel_valid,
+    input logic                    rd_out_valid,
     input logic                    wr_sel_valid,
     input logic                    wr_out_valid,
     input logic    [OutCountW-1:0] ar_count,
@@ -40,6 +42,11 @@ module idl_mem_port_issue_chk
     input logic       [TrackW-1:0] aw_idx,
     input line_addr_t              aw_line,
     input logic     [MEM_ID_W-1:0] aw_id,
+    // a sent write that has not yet joined its ID's list, and a B leaving its list
+    input logic                    aw_counting,
+    input logic       [   IdW-1:0] aw_slot,
+    input logic                    b_valid,
+    input logic       [   IdW-1:0] b_slot,
 
     // responses
     input logic                    rd_done,
@@ -51,7 +58,7 @@ module idl_mem_port_issue_chk
     // tracker counts
     input logic [CountW-1:0] rd_free_count,
     input logic [CountW-1:0] wr_free_count,
-    input logic [CountW-1:0] id_count     [WRITE_IDS]
+    input logic [WRITE_IDS-1:0] id_busy
 );
 
   // A model of the trackers kept from the port's own events: every taken request is picked once
@@ -79,8 +86,6 @@ module idl_mem_port_issue_chk
   logic [SeqW-1:0] aw_seq[TRACKERS];
   logic [SeqW-1:0] next_aw_seq;
   logic [MEM_ID_W-1:0] sent_id[TRACKERS];
-  logic rd_done_q;
-  logic wr_done_q;
 
   entry_t rd_entry;
   entry_t wr_entry;
@@ -150,11 +155,7 @@ module idl_mem_port_issue_chk
       picked <= '0;
       issued <= '0;
       next_aw_seq <= '0;
-      rd_done_q <= 1'b0;
-      wr_done_q <= 1'b0;
     end else begin
-      rd_done_q <= rd_done;
-      wr_done_q <= wr_done;
       next_aw_seq <= next_aw_seq + SeqW'(aw_fire);
 
       // a response frees its entry and releases the younger entries of the other kind
@@ -220,6 +221,22 @@ module idl_mem_port_issue_chk
     end
   end
 
+  // writes in each ID's list, from the events that join and leave them
+  logic [CountW-1:0] id_count[WRITE_IDS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < WRITE_IDS; i++) begin
+        id_count[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < WRITE_IDS; i++) begin
+        id_count[i] <= id_count[i] + CountW'(aw_counting && (aw_slot == IdW'(i))) -
+            CountW'(b_valid && (b_slot == IdW'(i)));
+      end
+    end
+  end
+
   // the oldest write of its ID is the one a B answers
   logic b_oldest;
 
@@ -242,6 +259,7 @@ module idl_mem_port_issue_chk
   logic [CountW-1:0] rd_waiting_count;
   logic [CountW-1:0] wr_waiting_count;
   logic [CountW+MEM_ID_W-1:0] id_total;
+  logic busy_match;
   logic over_passed;
 
   always_comb begin
@@ -265,8 +283,12 @@ module idl_mem_port_issue_chk
       end
     end
     id_total = '0;
+    busy_match = 1'b1;
     for (int unsigned i = 0; i < WRITE_IDS; i++) begin
       id_total = id_total + (CountW + MEM_ID_W)'(id_count[i]);
+      if (id_busy[i] != (id_count[i] != '0)) begin
+        busy_match = 1'b0;
+      end
     end
   end
 
@@ -292,11 +314,12 @@ module idl_mem_port_issue_chk
   assign wr_done_issued = live[wr_done_entry] && issued[wr_done_entry] &&
       (sent_id[wr_done_idx] == b_id) && b_oldest;
   assign counts_match =
-      (32'(rd_free_count) + 32'(rd_live_count) + 32'(rd_done_q) == TRACKERS) &&
-      (32'(wr_free_count) + 32'(wr_live_count) + 32'(wr_done_q) == TRACKERS) &&
-      (32'(id_total) == 32'(wr_issued_count)) &&
-      (32'(rd_waiting_count) == 32'(ar_count) + 32'(rd_sel_valid)) &&
-      (32'(wr_waiting_count) == 32'(aw_count) + 32'(wr_sel_valid) + 32'(wr_out_valid));
+      (32'(rd_free_count) + 32'(rd_live_count) == TRACKERS) &&
+      (32'(wr_free_count) + 32'(wr_live_count) == TRACKERS) &&
+      (32'(id_total) + 32'(aw_counting) + 32'(wr_done) == 32'(wr_issued_count)) &&
+      (32'(rd_waiting_count) == 32'(ar_count) + 32'(rd_sel_valid) + 32'(rd_out_valid)) &&
+      (32'(wr_waiting_count) == 32'(aw_count) + 32'(wr_sel_valid) + 32'(wr_out_valid)) &&
+      busy_match;
 
 `ifdef FORMAL
   always_comb begin
@@ -368,6 +391,7 @@ bind idl_mem_port_chan idl_mem_port_issue_chk #(
     .wr_pick      (wr_pick),
     .wr_pick_idx  (wr_pick_idx),
     .rd_sel_valid (rd_sel_valid),
+    .rd_out_valid (rd_out_valid),
     .wr_sel_valid (wr_sel_valid),
     .wr_out_valid (wr_out_valid),
     .ar_count     (ar_count),
@@ -379,12 +403,16 @@ bind idl_mem_port_chan idl_mem_port_issue_chk #(
     .aw_idx       (aw_head.idx),
     .aw_line      (aw_head.line),
     .aw_id        (m_axi_awid),
+    .aw_counting  (aw_sent),
+    .aw_slot      (aw_slot),
+    .b_valid      (b_valid_q),
+    .b_slot       (b_slot),
     .rd_done      (rd_done),
     .rd_done_idx  (rd_done_idx),
     .wr_done      (wr_done),
     .wr_done_idx  (wr_done_idx),
-    .b_id         (b_id_q),
+    .b_id         (wr_done_id),
     .rd_free_count(rd_free_count),
     .wr_free_count(wr_free_count),
-    .id_count     (id_count)
+    .id_busy      (id_busy)
 );

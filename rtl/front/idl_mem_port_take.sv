@@ -22,8 +22,10 @@ module idl_mem_port_take
     input logic [    CountW-1:0] free_count,
     input logic [    CountW-1:0] normal_used,
     input logic [    CountW-1:0] normal_limit,
+    // a taken request still on its way to a tracker
+    input logic                  taking,
 
-    // request taken two cycles after its grant
+    // request registered in the cycle after its handshake
     output logic                take_valid,
     output mem_req_t            take_req,
     output logic   [SliceW-1:0] take_slice,
@@ -38,25 +40,38 @@ module idl_mem_port_take
   logic [NUM_SLICES-1:0] any_request;
   logic [NUM_SLICES-1:0] arb_request;
   logic [NUM_SLICES-1:0] grant;
-  // the one-hot grant is used, its index is not
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [SliceW-1:0] grant_idx;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic grant_valid;
+  logic [NUM_SLICES-1:0] priority_mask;
+  logic [NUM_SLICES-1:0] masked;
   logic [NUM_SLICES-1:0] fire;
-  logic fire_any;
-  logic [SliceW-1:0] fire_idx;
   logic [PendW-1:0] pending;
+  logic [CountW-1:0] normal_left;
+  logic [1:0] normal_room_if;
+  logic [1:0] drain_room_if;
   logic normal_room;
   logic drain_room;
   logic priority_mode;
   logic [ShareW-1:0] share_count;
   logic grant_drain;
+  mem_req_t ready_req;
+  logic [SliceW-1:0] ready_slice;
 
-  // room left after the grants still on their way to a tracker
-  assign pending = PendW'(|req_ready) + PendW'(take_valid);
-  assign drain_room = free_count > CountW'(pending);
-  assign normal_room = drain_room && ((normal_used + CountW'(pending)) < normal_limit);
+  // Room left after the requests still on their way to a tracker. The room is worked out for
+  // either value of this cycle's ready, which then only selects, because ready also starts the
+  // arbitration.
+  assign pending = PendW'(take_valid) + PendW'(taking);
+  assign normal_left = (normal_limit > normal_used) ? normal_limit - normal_used : '0;
+
+  always_comb begin
+    for (int unsigned ready = 0; ready < 2; ready++) begin
+      drain_room_if[ready] = free_count > (CountW'(pending) + CountW'(ready));
+      normal_room_if[ready] = drain_room_if[ready] &&
+          (normal_left > (CountW'(pending) + CountW'(ready)));
+    end
+  end
+
+  assign drain_room = (|req_ready) ? drain_room_if[1] : drain_room_if[0];
+  assign normal_room = (|req_ready) ? normal_room_if[1] : normal_room_if[0];
 
   // The arbiter sees the requests of the previous cycle that were not taken, which the slices
   // still hold. The slice given ready in this cycle is left out, because its next request is not
@@ -83,19 +98,30 @@ module idl_mem_port_take
   assign priority_mode = (|drain_request) && (share_count >= share_limit);
   assign arb_request = priority_mode ? drain_request : any_request;
 
-  idl_rr_arb #(
-      .N(NUM_SLICES)
-  ) u_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (arb_request),
-      .advance    (1'b1),
-      .grant      (grant),
-      .grant_idx  (grant_idx),
-      .grant_valid(grant_valid)
-  );
+  // round-robin grant, one-hot throughout: the lowest request above the last grant, else the
+  // lowest
+  function automatic logic [NUM_SLICES-1:0] lowest(input logic [NUM_SLICES-1:0] vector);
+    logic [NUM_SLICES-1:0] below;
+    for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+      below[s] = |(vector & ((NUM_SLICES'(1) << s) - NUM_SLICES'(1)));
+    end
+    return vector & ~below;
+  endfunction
 
+  assign masked = arb_request & priority_mask;
+  assign grant_valid = |arb_request;
+  assign grant = (|masked) ? lowest(masked) : lowest(arb_request);
   assign grant_drain = |(grant & drain_request);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      priority_mask <= '1;
+    end else if (grant_valid) begin
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        priority_mask[s] <= |(grant & ((NUM_SLICES'(1) << s) - NUM_SLICES'(1)));
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -114,15 +140,16 @@ module idl_mem_port_take
   end
 
   // handshake and input register
+  // The registered one-hot ready selects the request, so a slice's valid reaches only the take
+  // flag and the held flags.
   assign fire = req_valid & req_ready;
-  assign fire_any = |fire;
 
   always_comb begin
-    fire_idx = '0;
+    ready_req   = '0;
+    ready_slice = '0;
     for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-      if (fire[s]) begin
-        fire_idx = fire_idx | SliceW'(s);
-      end
+      ready_req   = ready_req | (req_data[s] & {$bits(mem_req_t){req_ready[s]}});
+      ready_slice = ready_slice | (SliceW'(s) & {SliceW{req_ready[s]}});
     end
   end
 
@@ -130,15 +157,15 @@ module idl_mem_port_take
     if (!rst_n) begin
       take_valid <= 1'b0;
     end else begin
-      take_valid <= fire_any;
+      take_valid <= |fire;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (fire_any) begin
-      take_req   <= req_data[fire_idx];
-      take_slice <= fire_idx;
-      take_drain <= share_enable && slice_draining[fire_idx];
+    if (|req_ready) begin
+      take_req   <= ready_req;
+      take_slice <= ready_slice;
+      take_drain <= share_enable && (|(req_ready & slice_draining));
     end
   end
 

@@ -779,10 +779,10 @@ Measure                        Result                         Measured by
 killed                         43                             ``make mutants MUTANT_JOBS=2``
 proved equivalent              4                              ``make mutants MUTANT_JOBS=2``
 waived, known or survived      0                              ``make mutants MUTANT_JOBS=2``
-wall-clock time                1,593 s                        ``make mutants MUTANT_JOBS=2``
-CPU time                       1,887 s (1,766 s user)         ``make mutants MUTANT_JOBS=2``
-disk left in ``build/mutants`` 38 MB                          ``make mutants MUTANT_JOBS=2``
-longest row                    ``mem_port-9``, 327 s          ``make mutants MUTANT_JOBS=2``
+wall-clock time                1,277 s                        ``make mutants MUTANT_JOBS=2``
+CPU time                       2,002 s (1,895 s user)         ``make mutants MUTANT_JOBS=2``
+disk left in ``build/mutants`` 39 MB                          ``make mutants MUTANT_JOBS=2``
+longest row                    ``bucket_map-2``, 241 s        ``make mutants MUTANT_JOBS=2``
 ============================== ============================== ==================================
 
 Proofs of equivalence

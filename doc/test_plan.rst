@@ -382,8 +382,8 @@ has a time-out of 600 s in its ``.sby`` file and a wall-clock limit of ``FORMAL_
 Makefile. CI runs ``make formal``.
 
 The proofs run at two slices and the full bucket count of 256. The bucket count is a package constant, so it
-is not reduced. Instead every request carries only its bucket, port and a tag bit, and the data, mask and
-address fields are held at zero, so that the storage for them drops out of the model. Neither property of
+is not reduced. Instead every request carries only its bucket, its port and one transaction bit, and the data,
+mask and address fields are held at zero, so that the storage for them drops out of the model. Neither property of
 the handoff reads data. A property of one bucket is checked for a watched bucket chosen by a parameter. The
 per-bucket logic is one generate loop, so the other buckets differ only in their index.
 
@@ -499,8 +499,8 @@ all 256 made the harness some 70% slower), ``idl_mem_order_chk`` binds one memor
 ``idl_mem_port``, so every top-level test and ``unit-mem_port`` run them, and
 ``dv/unit/bucket_map/handoff_props.sv`` binds the handoff and hold queue checkers into the crossbar
 testbench of ``unit-bucket_map``. In simulation the handoff checker learns a request's path at the slice
-input from the crossbar's own record of which source loaded its output register. In the proof it reads the
-tag bit that the harness set from the table.
+input from the crossbar's own record of which source loaded its output register, and the proof harnesses read
+the same record.
 
 Hold-before-flip is stated as the specification states the flip (Bucket handoff, Counting): a flip needs a
 zero in-flight counter, and the return to NORMAL, which frees the hold queue, needs an empty queue and a zero
@@ -627,8 +627,8 @@ Run times were measured one or two jobs at a time on the shared eight-core machi
    * - ``handoff.sby``, task ``induct_1``
      - as ``bmc_1``
      - as ``bmc_1``
-     - k-induction, smtbmc with yices, depth 4
-     - base case passes, the induction step fails on ``counter_exact`` and ``flip_within_bound``, 166 s
+     - k-induction, smtbmc with yices, depth 2, with the lemmas of ``HANDOFF_LEMMAS``
+     - base case passes, the induction step undecided at the 600 s time-out (TIMEOUT), 602 s
    * - ``mem_chan.sby``, task ``bmc``
      - ``idl_mem_port_chan`` with two slices and two trackers of each kind
      - every property of ``idl_mem_order_prop`` and ``idl_mem_port_track_chk``, and the harness's
@@ -649,31 +649,51 @@ Run times were measured one or two jobs at a time on the shared eight-core machi
      - k-induction, smtbmc with yices, depth 2
      - unbounded proof, 40 to 83 s
 
-The handoff job is bounded. Ten cycles from reset reach a complete move of bucket 1 without a walk (drain,
+The task ``bmc_1`` is bounded. Ten cycles from reset reach a complete move of bucket 1 without a walk (drain,
 hold, flip and the first request at the new slice, at cycle 9 in the cover trace), a flip at cycle 6
 followed by departures from the hold queue, or a flip at cycle 9 after a request routed to the old slice
 has retired, but not the return to NORMAL, and not a move after traffic has filled the queues. Earlier runs
 deeper than ten cycles took longer than five minutes. Ten cycles leave too little time for a held bucket to
 wait behind three others, so ``flip_within_bound`` is shown mainly by simulation (``unit-bucket_map`` and
 the top-level tests), and so are the other handoff properties beyond ten cycles, in part backed by the
-unbounded bucket map and hold queue proofs. An unbounded proof of ``flip_within_bound`` on the bucket map
-alone did not finish: with a bound of seven cycles, k-induction at depth 6 found an induction
-counterexample that flips on the eighth, which set the bound at eight, and with eight, PDR had not finished
-at a 400 s time-out. The tasks ``bmc_0`` and ``bmc_255`` watch buckets 0 and 255
-and are left out of the target.
+unbounded bucket map and hold queue proofs. On the bucket map alone, with a bound of seven cycles,
+k-induction at depth 6 found an induction counterexample that flips on the eighth, which set the bound at
+eight, and with eight, PDR had not finished at a 400 s time-out. The tasks ``bmc_0`` and ``bmc_255`` watch buckets 0 and 255 and are left out of the
+target.
 
-An unbounded proof of the handoff job has not closed, so the tasks ``prove_1``, ``induct_1`` and
-``cover_drain_1`` are left out of ``make formal`` and are listed among the README's known issues. PDR proves
-only the two hold queue properties that follow from the queue's own flip flag. K-induction without helper
-invariants fails in its first step, because from a free state the reference counters of the checker are not
-tied to the requests stored in the crossbar's stages and port queues and in the hold queues, nor to the
-counter pipeline of the map. The lemmas that would close it relate, for the watched bucket, the number of its
-requests in the lookup and route stages and the per-slice queues to ``direct`` and ``staged``, the hold
-queue count of its queue to ``queued``, the bucket of every stored hold queue entry to the queue's owner,
-and the age and zero flag of its queue to the checker's idle count. Each of them reads the contents of a
-FIFO or a hold queue store. A move in which the home slice holds a request of the bucket while the bucket
-drains needs more than 12 cycles from reset (``cover_drain_1``), which is past the 10 cycles of ``bmc_1``,
-so the bounded proof does not reach such a move. Simulation covers it.
+An unbounded proof of the handoff job has not closed yet, so ``induct_1``, ``prove_1`` and
+``cover_drain_1`` are left out of ``make formal``. PDR proves only the two hold queue properties that follow
+from the queue's own flip flag. In a free state the checker's reference counts are not
+tied to the requests the fabric holds, so k-induction needs helper invariants (lemmas). The harness defines
+them under ``HANDOFF_LEMMAS``, and the induction proves them with the properties. The lemmas state:
+
+* ``direct``, ``staged``, ``queued`` and ``departed`` equal the watched bucket's requests in the lookup
+  and route stages, the per-slice queues, the output registers and the hold queues, split by the route
+  each took, and ``routed`` is ``direct`` and ``departed`` plus the requests in the slices. A hold queue
+  head granted in the last cycle sits in an output register and is counted in its queue until its pop.
+* Every routed request of the bucket heads to the slice that the table names, only that slice holds any,
+  and the registered lookup answer in use belongs to the request that uses it.
+* Every request on its way to a hold queue names a busy queue of its own bucket, every stored entry of a
+  queue is of the queue's bucket, and each queue's hold-bound count equals its requests in the stages,
+  its entries and its departures. A busy queue's bucket is HELD, and no two busy queues share a bucket.
+* The hold queue's and the slice queues' pointers and counts agree, and the traced request sits where
+  the hold queue checker places it, as in the hold queue job.
+* The map's counter pipeline holds exactly the events between the checker's delayed counts, and the age of
+  the bucket's queue is nonzero exactly when the lookups of the last cycle saw HELD. Before the flip the
+  count of a bucket HELD for two cycles can only fall, and a settled queue's zero flag means it is zero.
+* While the bucket waits HELD with nothing in flight, its queue's age and zero flag keep step with the
+  checker's idle count. From the fourth idle cycle, a lower queue can flip ahead only if it was held early
+  enough to settle in time, and each flip ahead uses one up, so no more than three flips come ahead of the
+  bucket's own by the eighth cycle.
+
+With them the base case passes and the step no longer fails on ``counter_exact`` or ``flip_within_bound``.
+Runs at depth 2, each in about 2.5 to 5 minutes, found free states that the lemmas still allowed and no run
+from reset reaches (a hold queue popping after a grant that no output register shows, a flipped queue that had
+not settled, a HELD answer naming a queue about to leave), and each was closed by one more lemma. With all of
+them the last step at depth 2 was undecided at the 600 s time-out, and so were runs at depth 3 and 4 with
+fewer lemmas, so no unbounded proof is claimed. A move in which the home slice holds a request of the bucket
+while the bucket drains needs more than 12 cycles from reset (``cover_drain_1``), which is past the 10 cycles
+of ``bmc_1``, so the bounded proof does not reach such a move. Simulation covers it.
 
 The memory port job is bounded as well. Its depth of 12 cycles covers a request
 taken, sent and answered, and a request of the same line taken behind it and waiting, but not yet the

@@ -16,7 +16,7 @@ cover_long: mode cover
 cover_long: depth 20
 prove: mode prove
 induct: mode prove
-induct: depth 4
+induct: depth 2
 timeout 600
 
 [engines]

@@ -520,13 +520,13 @@ module idl_fabric_formal
 
     fresh_held_answer_names_owner :
     assert property (@(posedge clk) !rst_n || !u_xbar_req.look_fresh[p] || !lookup_held[p] ||
-        u_bucket_map.queue_busy[lookup_queue[p]] &&
+        u_bucket_map.queue_busy[lookup_queue[p]] && !u_bucket_map.queue_flip_old[lookup_queue[p]] &&
         u_bucket_map.queue_bucket[lookup_queue[p]] == look_bucket[p]);
 
     stage_held_answer_names_owner :
     assert property (@(posedge clk) !rst_n || !u_xbar_req.answer_for_stage[p] ||
         !u_xbar_req.stage_wait[p] || !lookup_held[p] ||
-        u_bucket_map.queue_busy[lookup_queue[p]] &&
+        u_bucket_map.queue_busy[lookup_queue[p]] && !u_bucket_map.queue_flip_old[lookup_queue[p]] &&
         u_bucket_map.queue_bucket[lookup_queue[p]] == stage_bucket[p]);
   end
 
@@ -538,7 +538,32 @@ module idl_fabric_formal
     assert property (@(posedge clk) !rst_n || !departure_astray[s]);
   end
 
+  // a queue pops the head that an output register took in the last cycle
+  logic [MAX_HOLD_QUEUES-1:0] granted_out;
+
+  always_comb begin
+    granted_out = '0;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      granted_out |= u_xbar_req.out_hold[s];
+    end
+  end
+
   for (genvar h = 0; h < MAX_HOLD_QUEUES; h++) begin : g_lemma_bound
+    pop_follows_grant :
+    assert property (@(posedge clk) !rst_n || !u_xbar_req.hold_pop[h] ||
+        granted_out[h] && hold_req[h].valid);
+
+    flip_seen_after_flip :
+    assert property (@(posedge clk) !rst_n || !u_bucket_map.queue_flip_old[h] ||
+        u_bucket_map.queue_flipped[h]);
+
+    flipped_only_settled :
+    assert property (@(posedge clk) !rst_n || !u_bucket_map.queue_flipped[h] ||
+        32'(u_bucket_map.queue_age[h]) == 4);
+
+    queue_age_in_range :
+    assert property (@(posedge clk) !rst_n || 32'(u_bucket_map.queue_age[h]) <= 4);
+
     queue_target_exists :
     assert property (@(posedge clk) !rst_n || int'(u_bucket_map.queue_target[h]) < int'(NUM_SLICES));
 
@@ -725,6 +750,60 @@ module idl_fabric_formal
       (idle_count < 4'd1 || u_handoff_prop.routed_d1 == '0) &&
       (idle_count < 4'd2 || u_handoff_prop.routed_d2 == '0) &&
       (idle_count < 4'd3 || u_bucket_map.queue_zero[owner_idx]));
+
+  // the map's counter pipeline holds exactly the events between the checker's delayed counts
+  lemma_count_t piped_in;
+  lemma_count_t piped_out;
+
+  always_comb begin
+    piped_in = '0;
+    piped_out = '0;
+    for (int i = 0; i < NUM_PORTS + MAX_HOLD_QUEUES; i++) begin
+      if (u_bucket_map.inc_valid_q[i] && u_bucket_map.inc_bucket_q[i] == watch) begin
+        piped_in = piped_in + 1'b1;
+      end
+    end
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (u_bucket_map.dec_valid_q[s] && u_bucket_map.dec_retire_q[s].bucket == watch) begin
+        piped_out = piped_out + lemma_count_t'(u_bucket_map.dec_retire_q[s].count);
+      end
+    end
+  end
+
+  counter_stage_one :
+  assert property (@(posedge clk) !rst_n ||
+      u_handoff_prop.routed == u_handoff_prop.routed_d1 + piped_in - piped_out);
+
+  counter_stage_two :
+  assert property (@(posedge clk) !rst_n || u_handoff_prop.routed_d1 ==
+      lemma_count_t'(inflight[watch]) + lemma_count_t'(u_bucket_map.inc_delta_q[watch]) -
+      lemma_count_t'(u_bucket_map.dec_delta_q[watch]));
+
+  // Once HELD for two cycles no route to a slice is counted, and before the flip nothing leaves a
+  // hold queue, so the count can only fall, and a settled queue's zero flag means it is zero.
+  logic waiting_held;
+
+  assign waiting_held = u_handoff_prop.held && !u_handoff_prop.flipped;
+
+  delayed_counts_never_negative :
+  assert property (@(posedge clk) !rst_n ||
+      !u_handoff_prop.routed_d1[LemmaCountW-1] && !u_handoff_prop.routed_d2[LemmaCountW-1]);
+
+  held_count_falls :
+  assert property (@(posedge clk) !rst_n || !waiting_held ||
+      (32'(u_bucket_map.queue_age[owner_idx]) < 2 ||
+       u_handoff_prop.routed <= u_handoff_prop.routed_d1) &&
+      (32'(u_bucket_map.queue_age[owner_idx]) < 3 ||
+       u_handoff_prop.routed_d1 <= u_handoff_prop.routed_d2));
+
+  settled_zero_means_empty :
+  assert property (@(posedge clk) !rst_n || !waiting_held ||
+      32'(u_bucket_map.queue_age[owner_idx]) != 4 || !u_bucket_map.queue_zero[owner_idx] ||
+      u_handoff_prop.routed_d2 == '0);
+
+  held_age_matches_seen :
+  assert property (@(posedge clk) !rst_n || !u_handoff_prop.held ||
+      u_handoff_prop.seen_held == (u_bucket_map.queue_age[owner_idx] != '0));
 
   idle_owner_settles :
   assert property (@(posedge clk) !rst_n || !u_handoff_prop.idle_held || owner_settled_enough);

@@ -54,7 +54,8 @@ issues of the README.
      - Separate walker slots for the normal ways and the reserve row, 32 write-back entries reserved at stage
        4, and a slot that cannot reserve all it needs replays.
      - ``make model`` (``slice_pipe``, ``FIX_DR4``), ``unit-slice`` (walker admission phase),
-       ``unit-tag_pipe`` (walker slots under traffic), top-level test ``dr4_walker_wbb_reserve``
+       ``unit-tag_pipe`` (walker slots under traffic, walker slots at their cap of 24 entries), top-level
+       test ``dr4_walker_wbb_reserve``
    * - DR-5
      - A dirty line of a moving bucket sits in the old slice's write-back buffer when the walk ends. The bucket
        flips and a read at the new slice fetches old data before the write-back.
@@ -535,7 +536,10 @@ issues of the README.
        W3 then replays behind it in the replay table (DR-1), so W3 reaches stage 4 only after the atomic.
        This was found by reading the RTL.
      - top-level tests ``dp2_write_atomic_write`` and ``dp2_write_read_write`` (the sequence with the memory
-       write channel stalled, and with a read in the atomic's place; read data and memory image checked)
+       write channel stalled, and with a read in the atomic's place; read data and memory image checked),
+       ``unit-tag_pipe`` (the read and the later write of the line held at stage 4 while the write-through
+       waits, the read passing first), ``unit-wbb`` (a merged entry not read out before its bytes are
+       written)
    * - DP-3
      - A bucket-mask walk passes a group's reserve row, then a fill in a member set not yet walked moves a
        dirty line of the walked bucket into the row as a victim. The set's slot does not find it and the

@@ -575,7 +575,11 @@ fetched without install. Every write is written through, as follows.
 
 An atomic that hits writes a dirty line back and drops it, then fetches the line without install like a
 miss. An atomic miss computes in its fill buffer and writes the line through. Later writes to a line whose
-write-through still waits in the write-back buffer merge into that entry, a full-line write hit included.
+write-through still waits in the write-back buffer merge into that entry, a full-line write hit included, but
+only while no fetching miss of the line (a read, a partial write or an atomic) waits behind the entry. A
+fetching miss of such a line waits at the ordering point, and later requests of the line wait behind it in
+arrival order and join its miss entry, so no write reaches memory ahead of an older operation of its line.
+An entry that has taken a merge is not offered to the memory port until the merged bytes are in it.
 
 Lines of a draining bucket therefore stay valid and readable until the invalidating walk of the drain (see
 `Walk unit and write-back fence`_) visits their set, unless a partial write to a dirty line or an atomic
@@ -610,12 +614,16 @@ ends within 1.25 x SETS x max(STEAL, 8) + 16 cycles of its start, whatever the s
 filter. Slots rank below fills, merges that run again, replayed requests and, in one slot of eight, new
 requests at the tag pipeline, so a steady stream of those can still delay a walk.
 
-A clean or invalidate slot leaves the three pipeline slots behind it empty, and one more for each of its
-write-backs beyond the fourth. The slot issues its write-backs from stage 5 one per cycle, so nothing may follow
-it into stage 5 while it does, and their number is known only at stage 4. A slot with E write-backs therefore
-occupies the pipeline for max(4, E) cycles, and a walk of a fully dirty slice for about one cycle per dirty
-line. A revision that hands the data array one walk command per slot, which its banks expand into the line
-reads, takes the write-backs off the pipeline and removes these empty slots.
+A clean or invalidate slot takes one pipeline slot, whatever the number of its dirty lines. It reserves its
+write-back entries at stage 4, writes the tag row (or the reserve row) once at stage 5, and in the same cycle
+takes all its write-back entries and sends the data array one walk command with the mask of its dirty ways.
+Each bank expands the command into one line read per dirty way of its own, in way order, and the two banks do
+so in parallel. The command keeps its place in each bank's in-order command queue, so a later fill, write or
+move to a way that the slot freed is applied only after the old line has been read. The line reads share the
+write-back buffer's one line per cycle from the array, and the pipeline never waits for them. Operations may
+follow a slot in the next cycle. A fill or an ECC re-run, which cannot replay, is admitted behind a slot in
+stages 2 to 4 only when the write-back buffer could still take the slot's largest possible share, and waits
+otherwise.
 
 Downstream AXI behaviour
 ------------------------
@@ -1077,7 +1085,8 @@ install's miss entry. After a unit of the invalidating walk, no line of a covere
 the mask bit stops every install.
 
 A walker slot, of a normal set or of a reserve row, passes stage 4 only when the write-back buffer can take every
-dirty line that it writes back, and a slot that cannot reserve them replays. A waiting slot collects the entries
+dirty line that it writes back and walker slots then hold at most 24 of its 32 entries, so that evictions and
+write-throughs always find one. A slot that cannot reserve them replays. A waiting slot collects the entries
 that free up. While requests also replay for want of an entry, freed entries go to the slot and to the oldest
 such request in turn, so that neither a stream of write-throughs to one busy line nor the walk can starve the
 other. A later write to a line whose write-through still waits in the write-back buffer merges into that entry

@@ -67,7 +67,11 @@ watchdog.
        entries that the waiting slot still lacks, and an entry freed on the writes' turn must go to the
        oldest waiting write), walker slots beside a line locked while the data array stands still (the
        reserve rows and the set slots that do not cover the line pass at once, the set slot of the line
-       waits for the lock)
+       waits for the lock), each passing slot's one walk command and all its write-back entries in one cycle,
+       walker slots at their cap of 24 entries with the memory port stopped (the fourth slot waits although
+       the buffer has room, and draining writes of other lines still find entries), and review row DP-2 with
+       the memory port stopped (a read of a line whose write-through waits must wait, and a later write of
+       the line neither merges into that entry nor passes the read)
    * - ``unit-mshr``
      - ``idl_mshr``
      - merges, full-line writes without fetch, fetch held behind a write-back entry, downstream errors, all
@@ -80,7 +84,9 @@ watchdog.
      - ``idl_wbb``
      - per-port order, a stalled port not blocking the others, data from the allocation and from the array,
        status until the memory port takes an entry, later write-throughs merged into the youngest waiting
-       entry of their line after a claim, a draining write laid over the line read from the array
+       entry of their line after a claim, a draining write laid over the line read from the array, walker
+       slots taking up to 16 entries in one cycle (the k-th line in the k-th free entry, queued in way
+       order), the count of entries that walker slots hold, and the write-back event at each line's arrival
    * - ``unit-data_array``
      - ``idl_data_array``
      - reads, writes, merges, atomics, evictions, and moves and swaps inside and between banks against a
@@ -88,7 +94,9 @@ watchdog.
        (replay in a clean line, SLVERR in a dirty line when the atomic's own words are bad, poison kept in the
        other words), poison, credits, atomics to one line in order, atomics to alternating banks starting
        every cycle, swaps right behind atomics to either of their lines, the ECC code for every single-bit
-       flip
+       flip, walk commands of sets and reserve rows expanded in both banks into evictions, followed at once
+       by fills, writes, merges and moves to the ways they free (each eviction carries the line from before
+       them), with the ECC event of each walk read naming its line
    * - ``unit-atomic``
      - ``idl_atomic``
      - every operation, size, endianness and aligned offset in the line against an integer model written

@@ -13,6 +13,7 @@ package idl_pkg;
   localparam int unsigned MSHR_ENTRIES = 48;
   localparam int unsigned MSHR_TARGETS = 4;
   localparam int unsigned WBB_ENTRIES = 32;
+  localparam int unsigned WBB_WALK_CAP = 24;
   localparam int unsigned MAX_HOLD_QUEUES = 4;
   localparam int unsigned HOLD_QUEUE_DEPTH = 16;
 
@@ -284,16 +285,22 @@ package idl_pkg;
   } slice_rsp_t;
 
   // data array commands
-  typedef enum logic [2:0] {
-    DA_READ        = 3'd0,
-    DA_WRITE       = 3'd1,
-    DA_MERGE       = 3'd2,
-    DA_EVICT       = 3'd3,
-    DA_EVICT_WRITE = 3'd4,
-    DA_MOVE        = 3'd5,
-    DA_ATOMIC      = 3'd6,
-    DA_SWAP        = 3'd7
+  typedef enum logic [3:0] {
+    DA_READ        = 4'd0,
+    DA_WRITE       = 4'd1,
+    DA_MERGE       = 4'd2,
+    DA_EVICT       = 4'd3,
+    DA_EVICT_WRITE = 4'd4,
+    DA_MOVE        = 4'd5,
+    DA_ATOMIC      = 4'd6,
+    DA_SWAP        = 4'd7,
+    DA_WALK        = 4'd8
   } da_op_e;
+
+  // A walker slot sends one DA_WALK for its set or reserve row. Each bank reads the dirty ways of
+  // its own in walk_mask (ways of the set, or entries of the group's row when walk_rsv is set) into
+  // the write-back entries given in walk_wbb.
+  typedef wbb_idx_t [RSV_ROW_ENTRIES-1:0] walk_wbb_t;
 
   typedef struct packed {
     da_op_e op;
@@ -304,6 +311,9 @@ package idl_pkg;
     logic line_clean;
     wbb_idx_t wbb;
     line_addr_t evict_line;
+    logic walk_rsv;
+    logic [RSV_ROW_ENTRIES-1:0] walk_mask;
+    walk_wbb_t walk_wbb;
     line_req_t req;
   } da_cmd_t;
 

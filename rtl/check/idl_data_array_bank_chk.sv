@@ -25,8 +25,35 @@ module idl_data_array_bank_chk
     input logic r_swap_within,
     input logic e_valid,
     input logic swap_wait,
-    input logic swap_write
+    input logic swap_write,
+
+    // walk commands at the head of the queue
+    input logic                       queue_pop,
+    input logic                       queue_empty,
+    input logic                       head_walk,
+    input logic [RSV_ROW_ENTRIES-1:0] head_walk_mask,
+    input logic [RSV_ROW_ENTRIES-1:0] own_ways,
+    input logic [RSV_ROW_ENTRIES-1:0] walk_pick,
+    input logic                       walk_last
 );
+
+  // A walk command leaves the queue with its bank's last line read, one line per issue, and
+  // reaches only the banks that hold one of its dirty ways.
+  walk_in_own_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !queue_empty && head_walk |-> (head_walk_mask & own_ways) != '0);
+
+  walk_reads_own_way :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop && head_walk |-> $onehot(walk_pick) && ((walk_pick & ~own_ways) == '0));
+
+  walk_leaves_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_pop |-> pop && (!head_walk || walk_last));
+
+  walk_stays_until_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop && head_walk && !walk_last |-> !queue_pop);
 
   // issue slot
   pop_wanted :
@@ -86,7 +113,7 @@ endmodule
 bind idl_data_array_bank idl_data_array_bank_chk u_data_array_bank_chk (
     .clk              (clk),
     .rst_n            (rst_n),
-    .pop              (pop),
+    .pop              (issue_fire),
     .issue_want       (issue_want),
     .d_writes         (d_writes),
     .a_writes         (a_writes),
@@ -108,5 +135,12 @@ bind idl_data_array_bank idl_data_array_bank_chk u_data_array_bank_chk (
     .r_swap_within    (r_swap_within),
     .e_valid          (e_valid),
     .swap_wait        (swap_wait),
-    .swap_write       (swap_write)
+    .swap_write       (swap_write),
+    .queue_pop        (pop),
+    .queue_empty      (queue_empty),
+    .head_walk        (head_walk),
+    .head_walk_mask   (head.cmd.walk_mask),
+    .own_ways         (OwnWays),
+    .walk_pick        (walk_pick),
+    .walk_last        (walk_last)
 );

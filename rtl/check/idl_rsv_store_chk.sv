@@ -22,7 +22,6 @@ module idl_rsv_store_chk
     input logic         s4_place_valid,
     input rsv_mask_t    s4_new_dirty_vec,
 
-    input logic s5_hold,
     input logic s5_write
 );
 
@@ -76,9 +75,6 @@ module idl_rsv_store_chk
       ((s4_new_dirty_vec & ~s4_free_vec & s4_request.walk_covered) == '0) &&
       (s4_plan.walk_evict == (s4_dirty_vec & ~s4_free_vec & s4_request.walk_covered)));
 
-  hold_writes_once :
-  assert property (@(posedge clk) disable iff (!rst_n) s5_hold |=> !s5_write);
-
   write_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(s5_write));
 
@@ -99,6 +95,5 @@ bind idl_rsv_store idl_rsv_store_chk u_rsv_store_chk (
     .s4_dirty_vec    (s4_dirty_vec),
     .s4_place_valid  (s4_place_tag.valid),
     .s4_new_dirty_vec(s4_new_dirty_vec),
-    .s5_hold         (s5_hold),
     .s5_write        (s5_write_q)
 );

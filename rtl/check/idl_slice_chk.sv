@@ -38,7 +38,16 @@ module idl_slice_chk
     input logic walk_done,
     input logic idle,
     input logic mshr_marked_clear,
-    input logic mshr_empty
+    input logic mshr_empty,
+
+    // walker write-backs
+    input logic                       da_walk_valid,
+    input logic [RSV_ROW_ENTRIES-1:0] da_walk_mask,
+    input walk_wbb_t                  da_walk_wbb,
+    input logic                       wbb_walk_valid,
+    input logic [RSV_ROW_ENTRIES-1:0] wbb_walk_mask,
+    input walk_wbb_t                  wbb_walk_idx,
+    input logic [WBB_IDX_W:0]         wbb_walk_count
 );
 
   // entry state of an MSHR that gathers its targets and data
@@ -76,6 +85,20 @@ module idl_slice_chk
       idle |-> !walk_busy && mshr_empty && mshr_marked_clear && !line_rsp_valid &&
       (mem_req_valid == '0));
 
+  // a walker slot's one walk command and its write-back entries go out together, and walker slots
+  // never hold more than their cap of entries
+  walk_command_with_entries :
+  assert property (@(posedge clk) disable iff (!rst_n || !alive)
+      da_walk_valid == wbb_walk_valid && (!da_walk_valid || da_walk_mask == wbb_walk_mask));
+
+  walk_command_names_entries :
+  assert property (@(posedge clk) disable iff (!rst_n || !alive)
+      da_walk_valid |-> da_walk_wbb == wbb_walk_idx);
+
+  walk_entries_capped :
+  assert property (@(posedge clk) disable iff (!rst_n || !alive)
+      wbb_walk_count <= (WBB_IDX_W + 1)'(WBB_WALK_CAP));
+
   mem_rsp_only_while_alive :
   assert property (@(posedge clk) disable iff (!rst_n) mem_rsp_valid |-> alive);
 
@@ -112,5 +135,12 @@ bind idl_slice idl_slice_chk u_slice_chk (
     .walk_done        (ctl.walk_done),
     .idle             (ctl.idle),
     .mshr_marked_clear(ctl.mshr_marked_clear),
-    .mshr_empty       (mshr_empty)
+    .mshr_empty       (mshr_empty),
+    .da_walk_valid    (da_cmd.valid && (da_cmd.cmd.op == idl_pkg::DA_WALK)),
+    .da_walk_mask     (da_cmd.cmd.walk_mask),
+    .da_walk_wbb      (da_cmd.cmd.walk_wbb),
+    .wbb_walk_valid   (wbb_alloc.walk_valid),
+    .wbb_walk_mask    (wbb_alloc.walk_mask),
+    .wbb_walk_idx     (wbb_alloc.walk_idx),
+    .wbb_walk_count   (wbb_alloc.walk_count)
 );

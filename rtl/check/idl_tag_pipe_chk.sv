@@ -33,15 +33,16 @@ module idl_tag_pipe_chk
     input logic walk_valid,
     input logic walk_ready,
 
-    // walker slots in stage 5 and the walk unit lock
-    input logic s5_hold,
+    // walker slots in stage 5, their write-back entries and the walk unit lock
     input logic s5_valid,
-    input logic walk_block,
     input logic walk_evicting,
+    input logic walk_command,
+    input logic [WBB_IDX_W:0] walk_held_count,
+    input logic [WBB_IDX_W:0] walk_room,
+    input logic [WBB_IDX_W:0] wbb_room,
     input logic [WBB_IDX_W:0] walk_need,
     input logic [WBB_IDX_W:0] walk_held,
     input logic unit_locked,
-    input logic issue,
     input logic swap_room
 );
 
@@ -51,15 +52,22 @@ module idl_tag_pipe_chk
     (s4_valid && s4_dec.replay) |-> ((s4_op.src == PSRC_NEW) || (s4_op.src == PSRC_REPLAY) ||
     ((s4_op.src == PSRC_WALK) && (s4_op.walk.op != WALK_INIT))));
 
-  // a walker slot issues its write-backs from stage 5 with nothing behind it
-  walk_hold_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) s5_hold |-> !s4_valid);
-
-  walk_hold_blocks_issue :
-  assert property (@(posedge clk) disable iff (!rst_n) walk_block |-> !issue);
-
+  // a walker slot sends one walk command, and takes its write-back entries, in one cycle
   walk_evicting_in_stage5 :
   assert property (@(posedge clk) disable iff (!rst_n) walk_evicting |-> s5_valid);
+
+  walk_one_command :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_evicting == walk_command);
+
+  walk_single_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_evicting |=> !walk_evicting);
+
+  // walker slots never hold more than their cap of write-back entries
+  walk_entries_capped :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_held_count <= (WBB_IDX_W + 1)'(WBB_WALK_CAP));
+
+  walk_room_within_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_room <= wbb_room);
 
   walk_claim_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) walk_need <= (WBB_IDX_W + 1)'(RSV_ROW_ENTRIES));
@@ -162,13 +170,14 @@ bind idl_tag_pipe idl_tag_pipe_chk #(
     .req_ready     (req_in.ready),
     .walk_valid    (walk.valid),
     .walk_ready    (walk.ready),
-    .s5_hold       (s5_hold),
     .s5_valid      (s5_valid),
-    .walk_block    (walk_block),
     .walk_evicting (walk_evicting),
+    .walk_command  (da_cmd.valid && (da_cmd.cmd.op == idl_pkg::DA_WALK)),
+    .walk_held_count(walk_held_count),
+    .walk_room     (walk_room),
+    .wbb_room      (wbb_room),
     .walk_need     (walk_need),
     .walk_held     (walk_held),
     .unit_locked   (unit_locked),
-    .issue         (issue),
     .swap_room     (swap_room)
 );

@@ -18,6 +18,9 @@ module idl_wbb_chk
     input logic [ENTRIES-1:0] entry_valid,
     input logic [ENTRIES-1:0] data_ready,
     input logic [ENTRIES-1:0] from_alloc,
+    input logic [ENTRIES-1:0] entry_walk,
+    input logic               walk_valid,
+    input logic [RSV_ROW_ENTRIES-1:0] walk_mask,
 
     input logic     data_valid,
     input wbb_idx_t data_idx,
@@ -35,6 +38,26 @@ module idl_wbb_chk
   merge_into_open :
   assert property (@(posedge clk) disable iff (!rst_n)
       alloc_valid && alloc_merge |-> open[merge_idx] && !started[merge_idx]);
+
+  // a walker slot's write-backs take entries in a cycle of their own, all of them free
+  walk_alloc_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_valid |-> !alloc_valid);
+
+  walk_alloc_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_valid |-> 32'(free_count) >= $countones(walk_mask));
+
+  walk_entries_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) (open & entry_walk & entry_valid) == '0);
+
+  // an entry that takes a merge is not read out before the merged bytes are written
+  merge_then_read_same_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid && alloc_merge |-> !(read_fire && (read_idx == merge_idx)));
+
+  merge_then_read_next_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid && alloc_merge |=> !(read_fire && (read_idx == $past(merge_idx))));
 
   read_not_blocked :
   assert property (@(posedge clk) disable iff (!rst_n) read_fire |-> !read_blocked[read_idx]);
@@ -87,6 +110,9 @@ bind idl_wbb idl_wbb_chk #(
     .entry_valid(entry_valid),
     .data_ready (data_ready),
     .from_alloc (from_alloc),
+    .entry_walk (entry_walk),
+    .walk_valid (alloc_if.walk_valid),
+    .walk_mask  (alloc_if.walk_mask),
     .data_valid (data_if.valid),
     .data_idx   (data_if.data.idx),
     .req_valid  (out_valid),

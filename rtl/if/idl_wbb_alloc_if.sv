@@ -12,6 +12,13 @@ interface idl_wbb_alloc_if;
   logic [WBB_ENTRIES-1:0] open;
   logic [WBB_ENTRIES-1:0] claim;
 
+  // write-backs of a walker slot, all taken in one cycle
+  logic walk_valid;
+  logic [RSV_ROW_ENTRIES-1:0] walk_mask;
+  line_addr_t [RSV_ROW_ENTRIES-1:0] walk_lines;
+  walk_wbb_t walk_idx;
+  logic [WBB_IDX_W:0] walk_count;
+
   modport pipe(
       output valid,
       output alloc,
@@ -22,7 +29,12 @@ interface idl_wbb_alloc_if;
       output merge,
       output merge_idx,
       input open,
-      output claim
+      output claim,
+      output walk_valid,
+      output walk_mask,
+      output walk_lines,
+      input walk_idx,
+      input walk_count
   );
   modport wbb(
       input valid,
@@ -34,7 +46,12 @@ interface idl_wbb_alloc_if;
       input merge,
       input merge_idx,
       output open,
-      input claim
+      input claim,
+      input walk_valid,
+      input walk_mask,
+      input walk_lines,
+      output walk_idx,
+      output walk_count
   );
   modport mon(
       input valid,
@@ -46,6 +63,11 @@ interface idl_wbb_alloc_if;
       input merge,
       input merge_idx,
       input open,
-      input claim
+      input claim,
+      input walk_valid,
+      input walk_mask,
+      input walk_lines,
+      input walk_idx,
+      input walk_count
   );
 endinterface

@@ -13,6 +13,9 @@ module idl_data_array
     idl_wbb_data_if.src   wbb_if,
     idl_da_merge_if.array merge_if,
 
+    // write-back buffer lines, for the ecc events of walk reads
+    input line_status_t [WBB_ENTRIES-1:0] wbb_status,
+
     // ecc event of one line
     output logic       ecc_corrected,
     output logic       ecc_uncorrectable,
@@ -55,11 +58,26 @@ module idl_data_array
   assign cmd_cross = ((cmd_if.cmd.op == DA_MOVE) || (cmd_if.cmd.op == DA_SWAP)) &&
       (cmd_if.cmd.way[0] != cmd_if.cmd.move_way[0]);
 
+  // A walk command goes to each bank that holds one of its dirty ways, and reserve entry e sits
+  // in way 12 + e[1:0], so bit 0 of the mask index names the bank in both kinds of row.
+  logic [DA_BANKS-1:0] walk_banks;
+
+  always_comb begin
+    walk_banks = '0;
+    for (int e = 0; e < RSV_ROW_ENTRIES; e++) begin
+      walk_banks[e%DA_BANKS] |= cmd_if.cmd.walk_mask[e];
+    end
+  end
+
   always_comb begin
     for (int bank = 0; bank < DA_BANKS; bank++) begin
       push_entry[bank].cmd = cmd_if.cmd;
       push_entry[bank].move_dest = cmd_cross && (cmd_if.cmd.move_way[0] == 1'(bank));
-      push[bank] = cmd_if.valid && ((cmd_if.cmd.way[0] == 1'(bank)) || push_entry[bank].move_dest);
+      if (cmd_if.cmd.op == DA_WALK) begin
+        push[bank] = cmd_if.valid && walk_banks[bank];
+      end else begin
+        push[bank] = cmd_if.valid && ((cmd_if.cmd.way[0] == 1'(bank)) || push_entry[bank].move_dest);
+      end
     end
   end
 
@@ -111,11 +129,13 @@ module idl_data_array
   // banks
   for (genvar bank = 0; bank < DA_BANKS; bank++) begin : gen_bank
     idl_data_array_bank #(
-        .SETS(SETS)
+        .SETS(SETS),
+        .BANK(bank)
     ) u_bank (
         .clk            (clk),
         .rst_n          (rst_n),
         .powered        (powered),
+        .wbb_status     (wbb_status),
         .push           (push[bank]),
         .push_entry     (push_entry[bank]),
         .pop            (pop[bank]),

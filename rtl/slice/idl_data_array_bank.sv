@@ -3,6 +3,7 @@ module idl_data_array_bank
   import idl_data_array_pkg::*;
 #(
     parameter int unsigned SETS = 1024,
+    parameter int unsigned BANK = 0,
     localparam int unsigned SetBits = $clog2(SETS),
     localparam int unsigned LineIdxW = SetBits + WAY_W - 1,
     localparam int unsigned BankLines = SETS * (NUM_WAYS + NUM_RSV_WAYS) / DA_BANKS,
@@ -18,6 +19,9 @@ module idl_data_array_bank
     input  logic      push,
     input  da_entry_t push_entry,
     output logic      pop,
+
+    // write-back buffer lines, for the ecc events of walk reads
+    input line_status_t [WBB_ENTRIES-1:0] wbb_status,
 
     // issue arbitration between the banks
     output logic    issue_want,
@@ -102,15 +106,73 @@ module idl_data_array_bank
       .count    (queue_count)
   );
 
+  // walk expansion
+  // A walk command stays at the head of the queue until this bank has read each of its own dirty
+  // ways, one per issue, as an eviction into the write-back entry given for that way. Commands
+  // behind it therefore reach the freed ways only after their old lines have been read.
+  localparam logic [RSV_ROW_ENTRIES-1:0] OwnWays = RSV_ROW_ENTRIES'((BANK != 0) ? 32'haaaa : 32'h5555);
+  localparam int unsigned EntryW = $clog2(RSV_ROW_ENTRIES);
+
+  logic                       issue_fire;
+  logic                       head_walk;
+  logic [RSV_ROW_ENTRIES-1:0] walk_issued;
+  logic [RSV_ROW_ENTRIES-1:0] walk_left;
+  logic [RSV_ROW_ENTRIES-1:0] walk_pick;
+  logic [         EntryW-1:0] walk_entry;
+  logic                       walk_last;
+  da_cmd_t                    head_cmd;
+
+  assign head_walk = (head.cmd.op == DA_WALK);
+  assign walk_left = head.cmd.walk_mask & OwnWays & ~walk_issued;
+  assign walk_pick = walk_left & ~(walk_left - 1'b1);
+  assign walk_last = ((walk_left & ~walk_pick) == '0);
+
+  always_comb begin
+    walk_entry = '0;
+    for (int e = 0; e < RSV_ROW_ENTRIES; e++) begin
+      if (walk_pick[e]) begin
+        walk_entry = EntryW'(e);
+      end
+    end
+  end
+
+  // entry e of a reserve row sits in the set of member e[3:2], way 12 + e[1:0]
+  always_comb begin
+    head_cmd = head.cmd;
+    if (head_walk) begin
+      head_cmd.op  = DA_EVICT;
+      head_cmd.wbb = head.cmd.walk_wbb[walk_entry];
+      if (head.cmd.walk_rsv) begin
+        head_cmd.set = (set_idx_t'(walk_entry[EntryW-1:2]) << (SetBits - 2)) | head.cmd.set;
+        head_cmd.way = way_t'(NUM_WAYS) + way_t'(walk_entry[1:0]);
+      end else begin
+        head_cmd.way = way_t'(walk_entry);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_issued <= '0;
+    end else if (issue_fire && head_walk) begin
+      walk_issued <= walk_last ? '0 : (walk_issued | walk_pick);
+    end
+  end
+
   // pipeline registers
   // Stage r holds a command while the ram returns its line and the decoders run. Stage d merges,
   // drives the outputs and makes the second access.
   logic                       r_valid;
   da_cmd_t                    r_cmd;
   logic                       r_cross;
+  logic                       r_walk;
+  logic                       d_walk;
 
   logic                       d_valid;
+  // the walk fields were expanded at the head
+  /* verilator lint_off UNUSEDSIGNAL */
   da_cmd_t                    d_cmd;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                       d_cross;
   line_data_t                 d_data;
   line_ecc_t                  d_raw;
@@ -130,29 +192,29 @@ module idl_data_array_bank
   logic head_swap_cross;
   logic head_dest_only;
 
-  assign head_swap = (head.cmd.op == DA_SWAP);
-  assign head_cross = ((head.cmd.op == DA_MOVE) || head_swap) &&
-      (head.cmd.way[0] != head.cmd.move_way[0]);
+  assign head_swap = (head_cmd.op == DA_SWAP);
+  assign head_cross = ((head_cmd.op == DA_MOVE) || head_swap) &&
+      (head_cmd.way[0] != head_cmd.move_way[0]);
   assign head_swap_cross = head_swap && head_cross;
   assign head_dest_only = head.move_dest && !head_swap;
   assign head_cross_source = head_cross && !head_dest_only;
-  assign head_reads = !head_dest_only && (head.cmd.op != DA_WRITE);
-  assign head_checked = head_reads && (head.cmd.op != DA_MOVE) && !head_swap;
+  assign head_reads = !head_dest_only && (head_cmd.op != DA_WRITE);
+  assign head_checked = head_reads && (head_cmd.op != DA_MOVE) && !head_swap;
 
   always_comb begin
     if (head.move_dest) begin
-      head_line = line_index(head.cmd.move_set, head.cmd.move_way);
+      head_line = line_index(head_cmd.move_set, head_cmd.move_way);
     end else begin
-      head_line = line_index(head.cmd.set, head.cmd.way);
+      head_line = line_index(head_cmd.set, head_cmd.way);
     end
   end
 
   always_comb begin
     issue_outputs = '0;
     if (!head.move_dest) begin
-      issue_outputs.rsp   = (head.cmd.op == DA_READ) || (head.cmd.op == DA_ATOMIC);
-      issue_outputs.wbb   = (head.cmd.op == DA_EVICT) || (head.cmd.op == DA_EVICT_WRITE);
-      issue_outputs.merge = (head.cmd.op == DA_MERGE) || (head.cmd.op == DA_ATOMIC);
+      issue_outputs.rsp   = (head_cmd.op == DA_READ) || (head_cmd.op == DA_ATOMIC);
+      issue_outputs.wbb   = (head_cmd.op == DA_EVICT) || (head_cmd.op == DA_EVICT_WRITE);
+      issue_outputs.merge = (head_cmd.op == DA_MERGE) || (head_cmd.op == DA_ATOMIC);
     end
   end
 
@@ -207,10 +269,10 @@ module idl_data_array_bank
   logic      head_second_access;
 
   assign head_write_line = later_line(
-      head.cmd.op, head.cmd.set, head.cmd.way, head.cmd.move_set, head.cmd.move_way
+      head_cmd.op, head_cmd.set, head_cmd.way, head_cmd.move_set, head_cmd.move_way
   );
   assign d_line = line_index(d_cmd.set, d_cmd.way);
-  assign head_second_access = !head_dest_only && writes_later(head.cmd.op, head_cross);
+  assign head_second_access = !head_dest_only && writes_later(head_cmd.op, head_cross);
 
   always_comb begin
     a_line_busy = 1'b0;
@@ -239,8 +301,9 @@ module idl_data_array_bank
       !swap_wait && !(head_swap && !head_cross && r_writes) && !(head_swap && atomic_in_flight) &&
       !(head_cross_source && xfer_busy) && !(head_dest_only && !peer_xfer_valid) &&
       !(head_checked && !event_room);
-  assign pop = issue_want && issue_grant;
-  assign peer_xfer_take = (pop && head_dest_only) || swap_write;
+  assign issue_fire = issue_want && issue_grant;
+  assign pop = issue_fire && (!head_walk || walk_last);
+  assign peer_xfer_take = (issue_fire && head_dest_only) || swap_write;
 
   // merge and second-access data
   logic       [ECC_WORDS-1:0] word_full;
@@ -265,7 +328,7 @@ module idl_data_array_bank
   line_ecc_t                  encoded_line;
 
   always_comb begin
-    encode_data   = head.cmd.req.data;
+    encode_data   = head_cmd.req.data;
     encode_poison = '0;
     if (a_writes) begin
       encode_data   = atomic_new_line;
@@ -329,7 +392,7 @@ module idl_data_array_bank
       ram_we    = 1'b1;
       ram_addr  = swap_line;
       ram_wdata = peer_xfer_line;
-    end else if (pop) begin
+    end else if (issue_fire) begin
       ram_en = 1'b1;
       ram_we = !head_reads;
       if (head_dest_only) begin
@@ -408,18 +471,20 @@ module idl_data_array_bank
       r_valid <= 1'b0;
       d_valid <= 1'b0;
     end else begin
-      r_valid <= pop && head_reads;
+      r_valid <= issue_fire && head_reads;
       d_valid <= r_valid;
     end
   end
 
   // pipeline payload
   always_ff @(posedge clk) begin
-    if (pop) begin
-      r_cmd   <= head.cmd;
+    if (issue_fire) begin
+      r_cmd   <= head_cmd;
       r_cross <= head_cross;
+      r_walk  <= head_walk;
     end
     if (r_valid) begin
+      d_walk <= r_walk;
       d_cmd <= r_cmd;
       d_cross <= r_cross;
       d_data <= read_data;
@@ -441,7 +506,7 @@ module idl_data_array_bank
       swap_wait <= 1'b0;
     end else begin
       e_valid <= d_valid && (d_cmd.op == DA_SWAP) && !d_cross;
-      if (pop && head_swap_cross) begin
+      if (issue_fire && head_swap_cross) begin
         swap_wait <= 1'b1;
       end else if (swap_write) begin
         swap_wait <= 1'b0;
@@ -454,7 +519,7 @@ module idl_data_array_bank
       e_line <= line_index(d_cmd.set, d_cmd.way);
       e_raw  <= read_line;
     end
-    if (pop && head_swap_cross) begin
+    if (issue_fire && head_swap_cross) begin
       swap_line <= head_line;
     end
   end
@@ -499,7 +564,7 @@ module idl_data_array_bank
       xfer_busy <= 1'b0;
       xfer_valid_q <= 1'b0;
     end else begin
-      if (pop && head_cross_source) begin
+      if (issue_fire && head_cross_source) begin
         xfer_busy <= 1'b1;
       end else if (xfer_take) begin
         xfer_busy <= 1'b0;
@@ -555,8 +620,16 @@ module idl_data_array_bank
   assign event_new.corrected = |d_word_corrected;
   assign event_new.uncorrectable = |d_word_uncorrectable;
   // an eviction reports the line it reads, not the line that replaces it
-  assign event_new.line = (d_cmd.op == DA_EVICT || d_cmd.op == DA_EVICT_WRITE) ? d_cmd.evict_line :
-      d_cmd.req.line;
+  // a walk read names its line through the write-back entry that it fills
+  always_comb begin
+    if (d_walk) begin
+      event_new.line = wbb_status[d_cmd.wbb].line;
+    end else if (d_cmd.op == DA_EVICT || d_cmd.op == DA_EVICT_WRITE) begin
+      event_new.line = d_cmd.evict_line;
+    end else begin
+      event_new.line = d_cmd.req.line;
+    end
+  end
   assign event_push = d_checked && (event_new.corrected || event_new.uncorrectable);
   assign event_room = (event_count + EventCountW'(r_checked) + EventCountW'(d_checked)) <
       EventCountW'(EventDepth);

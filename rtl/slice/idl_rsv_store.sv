@@ -28,12 +28,9 @@ module idl_rsv_store
     output rsv_plan_t    s4_plan,
     input  logic         s4_commit,
 
-    // stage 5: row write, held while a walker slot issues its write-backs
-    input  logic       s5_hold,
+    // stage 5: row write, and the lines of the row for a walker slot's write-backs
     output logic       s5_write,
-    output line_addr_t s5_lines[RSV_ROW_ENTRIES],
-    output set_idx_t   s5_sets [RSV_ROW_ENTRIES],
-    output way_t       s5_ways [RSV_ROW_ENTRIES]
+    output line_addr_t s5_lines[RSV_ROW_ENTRIES]
 );
 
   typedef struct packed {
@@ -353,22 +350,18 @@ module idl_rsv_store
     if (!rst_n) begin
       s5_write_q <= 1'b0;
     end else begin
-      s5_write_q <= !s5_hold && s4_valid && s4_commit && s4_plan.row_write && !s4_plan.replay;
+      s5_write_q <= s4_valid && s4_commit && s4_plan.row_write && !s4_plan.replay;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!s5_hold) begin
-      s5_group <= s4_group;
-      s5_row   <= s4_new_row;
-    end
+    s5_group <= s4_group;
+    s5_row   <= s4_new_row;
   end
 
   always_comb begin
     for (int e = 0; e < RSV_ROW_ENTRIES; e++) begin
       s5_lines[e] = entry_line(s5_row.entry[e], s5_group);
-      s5_sets[e]  = entry_set(RSV_ENTRY_W'(e), s5_group);
-      s5_ways[e]  = entry_way(RSV_ENTRY_W'(e));
     end
   end
 

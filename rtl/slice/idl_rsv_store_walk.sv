@@ -57,8 +57,9 @@ module idl_rsv_store_walk
       evict_bank[s4_ways[e][0]] += EvictCountW'(s4_evict[e]);
     end
     room_ok = (wbb_room >= (WBB_IDX_W + 1)'(evict_count));
+    // the walk command takes one queue entry in each bank with a dirty entry
     for (int b = 0; b < DA_BANKS; b++) begin
-      if ((BankCreditW + 1)'(evict_bank[b]) > (BankCreditW + 1)'(bank_credit[b])) begin
+      if ((evict_bank[b] != '0) && (bank_credit[b] == '0)) begin
         room_ok = 1'b0;
       end
     end

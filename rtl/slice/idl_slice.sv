@@ -255,6 +255,7 @@ module idl_slice
       .rsp_if           (da_rsp.src),
       .wbb_if           (wbb_data.src),
       .merge_if         (da_merge.array),
+      .wbb_status       (wbb_alloc.status),
       .ecc_corrected    (ecc_corrected),
       .ecc_uncorrectable(ecc_uncorrectable),
       .ecc_line         (ecc_line)

@@ -105,7 +105,6 @@ module idl_tag_pipe
   pipe_op_t s1_op;
   set_idx_t s1_set;
   logic s4_walk;
-  logic walk_block;
 
   // stages 2 and 3
   logic s2_valid;
@@ -150,7 +149,6 @@ module idl_tag_pipe
   /* verilator lint_on UNUSEDSIGNAL */
   tag_row_t s5_row;
   logic [EvictCountW-1:0] s5_evict_count;
-  logic s5_hold;
   logic s5_row_write;
 
   // resource counters
@@ -200,8 +198,14 @@ module idl_tag_pipe
       .count    (ecc_count)
   );
 
-  // write-back buffer room, and the entries held for a waiting walker slot
+  // a walker slot's write-backs entering the buffer, seen from stage 3
+  logic walk_fresh_s3;
+
+  // write-back buffer room, the room left to walker slots under their cap, and the entries
+  // held for a waiting walker slot
   logic [WBB_IDX_W:0] wbb_room;
+  logic [WBB_IDX_W:0] walk_room;
+  logic [WBB_IDX_W:0] walk_share;
   logic [WBB_IDX_W:0] walk_need;
   logic [WBB_IDX_W:0] walk_held;
   logic [WBB_IDX_W:0] walk_held_new;
@@ -371,7 +375,7 @@ module idl_tag_pipe
       .s5_valid       (s5_valid),
       .s5_line        (s5_op.req.line),
       .s5_evict_count (s5_evict_count),
-      .s5_hold        (s5_hold),
+      .walk_share     (walk_share),
       .mshr_free      (mshr_cmd.free_count),
       .wbb_free       (wbb_alloc.free_count),
       .bank_credit    (bank_credit),
@@ -385,7 +389,6 @@ module idl_tag_pipe
       .s1_op          (s1_op),
       .s1_set         (s1_set),
       .s4_walk        (s4_walk),
-      .walk_block     (walk_block),
       .swap_in_pipe   (swap_in_pipe),
       .request_in_pipe(request_in_pipe)
   );
@@ -432,6 +435,7 @@ module idl_tag_pipe
       .wbb_status       (wbb_alloc.status),
       .wbb_fresh_valid  (wbb_alloc.valid && !wbb_alloc.merge),
       .wbb_fresh_line   (wbb_alloc.alloc.line),
+      .wbb_fresh_walk   (walk_fresh_s3),
       .table_search_hit (table_search_hit),
       .table_s3_first   (table_s3_first),
       .lock_search_hit  (lock_search_hit),
@@ -482,15 +486,43 @@ module idl_tag_pipe
     end
   end
 
-  // write-back buffer room, with the entries that a waiting walker slot has claimed
-  assign wbb_room = wbb_alloc.free_count -
-      (WBB_IDX_W + 1)'(s5_valid && s5_dec.wbb_valid && !s5_dec.wbb_merge);
+  // write-back buffer room, after the allocations of the op in stage 5
+  logic [WBB_IDX_W:0] walk_held_count;
+  logic [WBB_IDX_W:0] walk_cap_left;
 
-  // A walker slot may still be issuing write-backs at stage 5 while this op is at stages 3
-  // and 4, so an allocation of its line in either cycle counts as a match too.
+  assign wbb_room = wbb_alloc.free_count -
+      (WBB_IDX_W + 1)'(s5_valid && s5_dec.wbb_valid && !s5_dec.wbb_merge) -
+      (WBB_IDX_W + 1)'(s5_evict_count);
+
+  // Walker slots hold at most WBB_WALK_CAP entries at once, so that evictions and write-throughs
+  // always find one.
+  assign walk_held_count = wbb_alloc.walk_count + (WBB_IDX_W + 1)'(s5_evict_count);
+  assign walk_cap_left = (walk_held_count < (WBB_IDX_W + 1)'(WBB_WALK_CAP)) ?
+      (WBB_IDX_W + 1)'(WBB_WALK_CAP) - walk_held_count : '0;
+  assign walk_room = (walk_cap_left < wbb_room) ? walk_cap_left : wbb_room;
+  assign walk_share = (walk_cap_left < (WBB_IDX_W + 1)'(RSV_ROW_ENTRIES)) ? walk_cap_left :
+      (WBB_IDX_W + 1)'(RSV_ROW_ENTRIES);
+
+  // An allocation at stage 5 is not in the status vector until the next cycle, so an op at
+  // stage 3 or 4 matches it here. A walker slot's write-backs are matched by their set, or by
+  // their group for a reserve row, because they are lines of that set or group.
+  localparam int unsigned FreshGroupW = (SetW > 2) ? SetW - 2 : 1;
+
+  // only the group bits are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic walk_covers(set_idx_t set, set_idx_t walk_set, logic rsv_row);
+    if (rsv_row) begin
+      return (SetW > 2) ? (set[FreshGroupW-1:0] == walk_set[FreshGroupW-1:0]) : 1'b1;
+    end
+    return set[SetW-1:0] == walk_set[SetW-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   logic s4_wbb_now;
 
-  assign s4_wbb_now = wbb_alloc.valid && !wbb_alloc.merge && (wbb_alloc.alloc.line == s4_op.req.line);
+  assign walk_fresh_s3 = wbb_alloc.walk_valid && walk_covers(s3_set, s5_set, s5_op.walk.rsv_row);
+  assign s4_wbb_now = (wbb_alloc.valid && !wbb_alloc.merge && (wbb_alloc.alloc.line == s4_op.req.line)) ||
+      (wbb_alloc.walk_valid && walk_covers(s4_set, s5_set, s5_op.walk.rsv_row));
 
   // A write-through merges into the open entry of its line, which is the line's youngest
   // and not yet read out. The entries matching the op are claimed so that none of them
@@ -548,7 +580,7 @@ module idl_tag_pipe
       .s4_rsv_row(s4_op.walk.rsv_row),
       .s4_pass(s4_dec.pass),
       .s4_replay(s4_dec.replay),
-      .wbb_room(wbb_room),
+      .wbb_room(walk_room),
       .bank_credit(bank_credit),
       .slot_evict_count(s4_evict_count),
       .requests_waiting(table_wbb_waiting),
@@ -574,8 +606,6 @@ module idl_tag_pipe
   logic rsv_room_ok;
   rsv_mask_t rsv_walk_covered;
   line_addr_t rsv_s5_lines[RSV_ROW_ENTRIES];
-  set_idx_t rsv_s5_sets[RSV_ROW_ENTRIES];
-  way_t rsv_s5_ways[RSV_ROW_ENTRIES];
 
   idl_tag_pipe_rsv #(
       .SETS        (SETS),
@@ -614,7 +644,7 @@ module idl_tag_pipe
       .walk_base         (walk_base),
       .walk_limit        (walk_limit),
       .walk_buckets      (walk_buckets),
-      .wbb_room          (wbb_room),
+      .wbb_room          (walk_room),
       .bank_credit       (bank_credit),
       .s4_way_evict_count(s4_way_evict_count),
       .s4_way_evict_bank (s4_way_evict_bank),
@@ -622,10 +652,7 @@ module idl_tag_pipe
       .s4_evict_bank     (s4_evict_bank),
       .walk_room_ok      (rsv_room_ok),
       .walk_covered      (rsv_walk_covered),
-      .s5_hold           (s5_hold),
-      .s5_lines          (rsv_s5_lines),
-      .s5_sets           (rsv_s5_sets),
-      .s5_ways           (rsv_s5_ways)
+      .s5_lines          (rsv_s5_lines)
   );
 
   idl_tag_pipe_decide #(
@@ -706,7 +733,7 @@ module idl_tag_pipe
             BankCreditW'(s4_valid && s4_dec.take_bank_credit && (s4_dec.da_way[0] == 1'(b))) -
             BankCreditW'(s4_valid && s4_dec.take_move_credit && (s4_dec.da_move_way[0] == 1'(b)) &&
                          (s4_dec.da_way[0] != s4_dec.da_move_way[0])) -
-            ((s4_valid && s4_walk && s4_dec.pass) ? BankCreditW'(s4_evict_bank[b]) : '0);
+            BankCreditW'(s4_valid && s4_walk && s4_dec.pass && (s4_evict_bank[b] != '0));
       end
       read_credit <= read_credit + ReadCreditW'(read_credit_return) + ReadCreditW'(atomic_credit_return) -
           ReadCreditW'(s4_valid && s4_dec.take_read_credit);
@@ -733,17 +760,15 @@ module idl_tag_pipe
       .s4_walk            (s4_walk),
       .s4_evict_count     (s4_evict_count),
       .rsv_lines          (rsv_s5_lines),
-      .rsv_sets           (rsv_s5_sets),
-      .rsv_ways           (rsv_s5_ways),
       .mshr_alloc_idx     (mshr_cmd.alloc_idx),
       .wbb_alloc_idx      (wbb_alloc.alloc_idx),
+      .wbb_walk_idx       (wbb_alloc.walk_idx),
       .s5_valid           (s5_valid),
       .s5_op              (s5_op),
       .s5_set             (s5_set),
       .s5_dec             (s5_dec),
       .s5_row             (s5_row_bits),
       .s5_row_write       (s5_row_write),
-      .s5_hold            (s5_hold),
       .s5_evict_count     (s5_evict_count),
       .walk_result_valid  (walk_result_valid),
       .walk_result_replay (walk_result_replay),
@@ -757,6 +782,9 @@ module idl_tag_pipe
       .wbb_overlay        (wbb_alloc.overlay),
       .wbb_merge          (wbb_alloc.merge),
       .wbb_merge_idx      (wbb_alloc.merge_idx),
+      .wbb_walk_valid     (wbb_alloc.walk_valid),
+      .wbb_walk_mask      (wbb_alloc.walk_mask),
+      .wbb_walk_lines     (wbb_alloc.walk_lines),
       .fill_done_valid    (fill.done_valid),
       .fill_done_idx      (fill.done_idx),
       .fill_done_installed(fill.done_installed),

@@ -49,7 +49,8 @@ module idl_tag_pipe_arb
     input logic                         s5_valid,
     input line_addr_t                   s5_line,
     input logic       [EvictCountW-1:0] s5_evict_count,
-    input logic                         s5_hold,
+    // entries that a walker slot may still take at stage 4
+    input logic       [    WBB_IDX_W:0] walk_share,
 
     // resources
     input logic [   MSHR_IDX_W:0] mshr_free,
@@ -68,14 +69,12 @@ module idl_tag_pipe_arb
 
     // walker slots in stages 2 to 4, and ops that may queue a swap
     output logic       s4_walk,
-    output logic       walk_block,
     output logic [1:0] swap_in_pipe,
     output logic [1:0] request_in_pipe
 );
 
   localparam int unsigned ShareW = $clog2(NEW_SHARE + 1);
   localparam int unsigned InflightW = 3;
-  localparam int unsigned WalkBubbles = 4;
   // a build of four sets or fewer has one group
   localparam int unsigned GroupW = (SetW > 2) ? SetW - 2 : 1;
 
@@ -105,9 +104,9 @@ module idl_tag_pipe_arb
       2'(s3_valid && ((s3_op.src == PSRC_NEW) || (s3_op.src == PSRC_REPLAY))) +
       2'(s4_valid && ((s4_op.src == PSRC_NEW) || (s4_op.src == PSRC_REPLAY)));
 
-  // walker bubbles
-  // Nothing may reach stage 5 while a walker slot still issues write-backs there. The
-  // count is known at stage 4 only, so the cycles behind a slot stay empty until then.
+  // write-back entries of a walker slot beyond the one counted for every op ahead
+  // A slot ahead in stages 2 to 4 may take up to its share at stage 4, and a slot in stage 5
+  // is taking its count now. The walker has one slot in the pipe at a time.
   logic s2_walk;
   logic s3_walk;
   logic [WBB_IDX_W:0] evict_extra;
@@ -115,9 +114,15 @@ module idl_tag_pipe_arb
   assign s2_walk = s2_valid && (s2_op.src == PSRC_WALK) && (s2_op.walk.op != WALK_INIT);
   assign s3_walk = s3_valid && (s3_op.src == PSRC_WALK) && (s3_op.walk.op != WALK_INIT);
   assign s4_walk = s4_valid && (s4_op.src == PSRC_WALK) && (s4_op.walk.op != WALK_INIT);
-  assign walk_block = s2_walk || s3_walk || s4_walk ||
-      (s5_valid && (s5_evict_count > EvictCountW'(WalkBubbles)));
-  assign evict_extra = s5_hold ? (WBB_IDX_W + 1)'(s5_evict_count - 1'b1) : '0;
+
+  always_comb begin
+    evict_extra = '0;
+    if (s2_walk || s3_walk || s4_walk) begin
+      evict_extra = (walk_share != '0) ? walk_share - 1'b1 : '0;
+    end else if (s5_valid && (s5_evict_count != '0)) begin
+      evict_extra = (WBB_IDX_W + 1)'(s5_evict_count - 1'b1);
+    end
+  end
 
   // admission
   logic ecc_ok;
@@ -174,9 +179,9 @@ module idl_tag_pipe_arb
 
   // arbitration
   always_comb begin
-    grant_ecc = ecc_ok && !walk_block;
-    grant_fill = !grant_ecc && fill_ok && !walk_block;
-    lower_open = !walk_block && !grant_ecc && !grant_fill && !fill_valid && !ecc_valid;
+    grant_ecc = ecc_ok;
+    grant_fill = !grant_ecc && fill_ok;
+    lower_open = !grant_ecc && !grant_fill && !fill_valid && !ecc_valid;
     grant_new = lower_open && swap_request_ok && new_ok &&
         (new_first || (!table_valid && !walk_valid));
     grant_table = lower_open && swap_request_ok && !grant_new && table_valid;

@@ -587,10 +587,7 @@ module idl_tag_pipe_decide
             decision.rsv_commit = 1'b1;
             decision.walk_evict = rsv.walk_evict;
             decision.da_valid = (rsv.walk_evict != '0);
-            decision.da_op = DA_EVICT;
-            decision.wbb_valid = (rsv.walk_evict != '0);
-            decision.wbb_writeback = 1'b1;
-            decision.wbb_strobe = '1;
+            decision.da_op = DA_WALK;
           end
         end else if (walk_set_busy || !walk_room_ok) begin
           decision.replay = 1'b1;
@@ -600,10 +597,7 @@ module idl_tag_pipe_decide
           decision.tag_change = 1'b1;
           decision.walk_evict = RSV_ROW_ENTRIES'(walk_evict);
           decision.da_valid = (walk_evict != '0);
-          decision.da_op = DA_EVICT;
-          decision.wbb_valid = (walk_evict != '0);
-          decision.wbb_writeback = 1'b1;
-          decision.wbb_strobe = '1;
+          decision.da_op = DA_WALK;
           for (int w = 0; w < NUM_WAYS; w++) begin
             if (walk_covered[w]) begin
               row_out.way[w].dirty = 1'b0;

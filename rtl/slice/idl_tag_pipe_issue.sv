@@ -21,13 +21,12 @@ module idl_tag_pipe_issue
     input logic                             s4_walk,
     input logic           [EvictCountW-1:0] s4_evict_count,
 
-    // locations of the reserve row written at stage 5, for a walker slot's write-backs
+    // lines of the reserve row written at stage 5, for a walker slot's write-backs
     input line_addr_t rsv_lines[RSV_ROW_ENTRIES],
-    input set_idx_t   rsv_sets [RSV_ROW_ENTRIES],
-    input way_t       rsv_ways [RSV_ROW_ENTRIES],
 
     input mshr_idx_t mshr_alloc_idx,
     input wbb_idx_t  wbb_alloc_idx,
+    input walk_wbb_t wbb_walk_idx,
 
     // stage 5
     output logic                             s5_valid,
@@ -36,7 +35,6 @@ module idl_tag_pipe_issue
     output pipe_decision_t                   s5_dec,
     output logic           [       RowW-1:0] s5_row,
     output logic                             s5_row_write,
-    output logic                             s5_hold,
     output logic           [EvictCountW-1:0] s5_evict_count,
 
     // outcome of each walker slot
@@ -54,6 +52,9 @@ module idl_tag_pipe_issue
     output logic                        wbb_overlay,
     output logic                        wbb_merge,
     output wbb_idx_t                    wbb_merge_idx,
+    output logic                        wbb_walk_valid,
+    output logic       [RSV_ROW_ENTRIES-1:0] wbb_walk_mask,
+    output line_addr_t [RSV_ROW_ENTRIES-1:0] wbb_walk_lines,
     output logic                        fill_done_valid,
     output mshr_idx_t                   fill_done_idx,
     output logic                        fill_done_installed,
@@ -78,85 +79,55 @@ module idl_tag_pipe_issue
   /* verilator lint_off UNUSEDSIGNAL */
   tag_row_t s5_tags;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic s5_first;
-  rsv_mask_t s5_evict_mask;
 
   assign s5_tags = tag_row_t'(s5_row);
   assign s5_row_write = s5_valid && s5_dec.row_write;
-
-  // A walker slot stays in stage 5 while it issues its write-backs, one per cycle.
-  assign s5_hold = s5_valid && (s5_evict_count > EvictCountW'(1));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s5_valid <= 1'b0;
     end else begin
-      s5_valid <= s4_valid || s5_hold;
+      s5_valid <= s4_valid;
     end
   end
-
-  // walker write-backs
-  rsv_mask_t s5_evict_next;
-  rsv_mask_t s5_evict_pick;
-  logic [EvictCountW-1:0] s4_pass_evicts;
-
-  assign s5_evict_pick  = s5_evict_mask & ~(s5_evict_mask - 1'b1);
-  assign s5_evict_next  = s5_evict_mask & ~s5_evict_pick;
-  assign s4_pass_evicts = (s4_valid && s4_dec.pass) ? s4_evict_count : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s5_evict_count <= '0;
-      s5_first <= 1'b0;
-    end else if (s5_hold) begin
-      s5_evict_count <= s5_evict_count - 1'b1;
-      s5_first <= 1'b0;
     end else begin
-      s5_evict_count <= (s4_valid && s4_walk) ? s4_pass_evicts : '0;
-      s5_first <= s4_valid;
+      s5_evict_count <= (s4_valid && s4_walk && s4_dec.pass) ? s4_evict_count : '0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s5_hold) begin
-      s5_evict_mask <= s5_evict_next;
-      s5_dec.row_write <= 1'b0;
-      s5_dec.tag_change <= 1'b0;
-    end else begin
-      s5_op <= s4_op;
-      s5_set <= s4_set;
-      s5_dec <= s4_dec;
-      s5_row <= s4_new_row;
-      s5_evict_mask <= s4_dec.walk_evict;
-    end
+    s5_op  <= s4_op;
+    s5_set <= s4_set;
+    s5_dec <= s4_dec;
+    s5_row <= s4_new_row;
   end
 
-  // line of the walker write-back in stage 5
-  line_addr_t s5_evict_line;
-  set_idx_t s5_evict_set;
-  way_t s5_evict_way;
+  // lines of the walker write-backs in stage 5
+  line_addr_t [RSV_ROW_ENTRIES-1:0] s5_evict_lines;
 
   always_comb begin
-    s5_evict_line = '0;
-    s5_evict_set  = s5_set;
-    s5_evict_way  = '0;
     for (int e = 0; e < RSV_ROW_ENTRIES; e++) begin
-      if (s5_evict_pick[e]) begin
-        if (s5_op.walk.rsv_row) begin
-          s5_evict_line = rsv_lines[e];
-          s5_evict_set  = rsv_sets[e];
-          s5_evict_way  = rsv_ways[e];
-        end else if (e < NUM_WAYS) begin
-          s5_evict_line = LINE_ADDR_W'({s5_tags.way[e].tag, s5_set[SetW-1:0]});
-          s5_evict_way  = WAY_W'(e);
-        end
+      if (s5_op.walk.rsv_row) begin
+        s5_evict_lines[e] = rsv_lines[e];
+      end else if (e < NUM_WAYS) begin
+        s5_evict_lines[e] = LINE_ADDR_W'({s5_tags.way[e%NUM_WAYS].tag, s5_set[SetW-1:0]});
+      end else begin
+        s5_evict_lines[e] = '0;
       end
     end
   end
 
-  assign walk_result_valid = s5_valid && s5_first && (s5_op.src == PSRC_WALK);
+  assign walk_result_valid = s5_valid && (s5_op.src == PSRC_WALK);
   assign walk_result_replay = s5_dec.replay;
   assign walk_evicting = s5_valid && (s5_evict_count != '0);
+
+  assign wbb_walk_valid = walk_evicting;
+  assign wbb_walk_mask = s5_dec.walk_evict;
+  assign wbb_walk_lines = s5_evict_lines;
 
   // stage 5: issue
   always_comb begin
@@ -170,12 +141,10 @@ module idl_tag_pipe_issue
     da_cmd.line_clean = s5_dec.da_line_clean;
     da_cmd.wbb = wbb_alloc_idx;
     da_cmd.evict_line = s5_dec.victim_line;
+    da_cmd.walk_rsv = s5_op.walk.rsv_row;
+    da_cmd.walk_mask = s5_dec.walk_evict;
+    da_cmd.walk_wbb = wbb_walk_idx;
     da_cmd.req = s5_op.req;
-    if (walk_evicting) begin
-      da_cmd.set = s5_evict_set;
-      da_cmd.way = s5_evict_way;
-      da_cmd.evict_line = s5_evict_line;
-    end
 
     mshr_valid = s5_valid && s5_dec.mshr_valid;
     mshr_cmd.alloc = s5_dec.mshr_alloc;
@@ -195,10 +164,6 @@ module idl_tag_pipe_issue
     wbb_overlay = s5_dec.wbb_overlay;
     wbb_merge = s5_dec.wbb_merge;
     wbb_merge_idx = s5_dec.wbb_merge_idx;
-    if (walk_evicting) begin
-      wbb_alloc.line   = s5_evict_line;
-      wbb_alloc.bucket = bucket_of(s5_evict_line);
-    end
 
     fill_done_valid = s5_valid && s5_dec.fill_done;
     fill_retry = s5_valid && s5_dec.fill_retry;

@@ -39,6 +39,7 @@ module idl_tag_pipe_lookup
     input line_status_t [ WBB_ENTRIES-1:0] wbb_status,
     input logic                            wbb_fresh_valid,
     input line_addr_t                      wbb_fresh_line,
+    input logic                            wbb_fresh_walk,
     input logic                            table_search_hit,
     input logic                            table_s3_first,
     input logic                            lock_search_hit,
@@ -177,7 +178,7 @@ module idl_tag_pipe_lookup
   );
 
   // an allocation in stage 5 this cycle is not in the status vector yet
-  assign s3_wbb_fresh = wbb_fresh_valid && (wbb_fresh_line == s3_op.req.line);
+  assign s3_wbb_fresh = (wbb_fresh_valid && (wbb_fresh_line == s3_op.req.line)) || wbb_fresh_walk;
 
   // A request that replayed changed nothing but the replay table. A table entry behind it in
   // the pipe that is older, which every entry is against a new request, does not replay on it.

@@ -73,10 +73,7 @@ module idl_tag_pipe_rsv
     output rsv_mask_t                                     walk_covered,
 
     // stage 5: the entries of the row written, for a walker slot's write-backs
-    input  logic       s5_hold,
-    output line_addr_t s5_lines[RSV_ROW_ENTRIES],
-    output set_idx_t   s5_sets [RSV_ROW_ENTRIES],
-    output way_t       s5_ways [RSV_ROW_ENTRIES]
+    output line_addr_t s5_lines[RSV_ROW_ENTRIES]
 );
 
   localparam int unsigned SwapCountW = $clog2(SWAP_ENTRIES + 1);
@@ -196,11 +193,8 @@ module idl_tag_pipe_rsv
       .s4_request  (request),
       .s4_plan     (s4_plan),
       .s4_commit   (s4_commit),
-      .s5_hold     (s5_hold),
       .s5_write    (s5_write),
-      .s5_lines    (s5_lines),
-      .s5_sets     (s5_sets),
-      .s5_ways     (s5_ways)
+      .s5_lines    (s5_lines)
   );
 
   // walker slots of reserve rows

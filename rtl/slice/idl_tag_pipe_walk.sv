@@ -137,8 +137,9 @@ module idl_tag_pipe_walk
     end
     wbb_ok  = (wbb_room >= (WBB_IDX_W + 1)'(evict_count));
     room_ok = wbb_ok;
+    // the walk command takes one queue entry in each bank with a dirty way
     for (int b = 0; b < DA_BANKS; b++) begin
-      if (BankCreditW'(evict_bank[b]) > bank_credit[b]) begin
+      if ((evict_bank[b] != '0) && (bank_credit[b] == '0)) begin
         room_ok = 1'b0;
       end
     end

@@ -39,6 +39,10 @@ module idl_wbb
   logic [ENTRIES-1:0] entry_through;
   logic [ENTRIES-1:0] started;
   logic [ENTRIES-1:0] youngest;
+  logic [ENTRIES-1:0] entry_walk;
+  logic [ENTRIES-1:0] entry_writeback;
+  logic [ENTRIES-1:0][ENTRIES-1:0] entry_older;
+  mem_port_idx_t [ENTRIES-1:0] entry_port;
   line_addr_t [ENTRIES-1:0] entry_line;
   bucket_t [ENTRIES-1:0] entry_bucket;
   logic [ENTRIES-1:0][RETIRE_COUNT_W-1:0] entry_retire;
@@ -48,6 +52,8 @@ module idl_wbb
   logic [ENTRIES-1:0] taken_sel;
   logic [ENTRIES-1:0] merge_sel;
   logic [ENTRIES-1:0] start_sel;
+  logic [ENTRIES-1:0] walk_sel;
+  line_addr_t [ENTRIES-1:0] walk_line;
 
   wbb_idx_t alloc_idx;
   logic [FreeW-1:0] free_count;
@@ -70,6 +76,51 @@ module idl_wbb
     end
   end
 
+  // walker write-backs
+  // The k-th write-back of a slot takes the k-th free entry, so the slot's entries keep its way
+  // order and each one's rank among the free entries names its line.
+  localparam int unsigned SlotRankW = $clog2(RSV_ROW_ENTRIES + 1);
+  localparam int unsigned FreeRankW = $clog2(ENTRIES + 1);
+
+  logic [SlotRankW-1:0] walk_total;
+  logic [RSV_ROW_ENTRIES-1:0][SlotRankW-1:0] slot_rank;
+  logic [ENTRIES-1:0][FreeRankW-1:0] free_rank;
+
+  always_comb begin
+    walk_total = '0;
+    for (int e = 0; e < RSV_ROW_ENTRIES; e++) begin
+      slot_rank[e] = walk_total;
+      walk_total += SlotRankW'(alloc_if.walk_mask[e]);
+    end
+  end
+
+  always_comb begin
+    logic [FreeRankW-1:0] rank;
+    rank = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      free_rank[i] = rank;
+      rank += FreeRankW'(!entry_valid[i]);
+    end
+  end
+
+  always_comb begin
+    walk_sel = '0;
+    walk_line = '0;
+    for (int e = 0; e < RSV_ROW_ENTRIES; e++) begin
+      alloc_if.walk_idx[e] = '0;
+    end
+    for (int i = 0; i < ENTRIES; i++) begin
+      walk_sel[i] = alloc_if.walk_valid && !entry_valid[i] &&
+          (free_rank[i] < FreeRankW'(walk_total));
+      for (int e = 0; e < RSV_ROW_ENTRIES; e++) begin
+        if (!entry_valid[i] && alloc_if.walk_mask[e] && (free_rank[i] == FreeRankW'(slot_rank[e]))) begin
+          walk_line[i] = alloc_if.walk_lines[e];
+          alloc_if.walk_idx[e] = WBB_IDX_W'(i);
+        end
+      end
+    end
+  end
+
   always_comb begin
     alloc_sel = '0;
     alloc_sel[alloc_idx] = alloc_fire;
@@ -83,18 +134,21 @@ module idl_wbb
     if (!rst_n) begin
       free_count <= FreeW'(ENTRIES);
     end else begin
-      free_count <= free_count - FreeW'(alloc_fire) + FreeW'($countones(taken_sel));
+      free_count <= free_count - FreeW'(alloc_fire) - FreeW'($countones(walk_sel)) +
+          FreeW'($countones(taken_sel));
     end
   end
 
   assign alloc_if.alloc_idx  = alloc_idx;
   assign alloc_if.free_count = free_count;
+  assign alloc_if.walk_count = (WBB_IDX_W + 1)'($countones(entry_valid & entry_walk));
 
+  // a write-back counts when its line comes from the array, one per cycle at most
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       writeback_event <= 1'b0;
     end else begin
-      writeback_event <= alloc_fire && alloc_if.alloc.writeback;
+      writeback_event <= data_if.valid && entry_writeback[data_if.data.idx];
     end
   end
 
@@ -108,6 +162,11 @@ module idl_wbb
       end else if (alloc_sel[i]) begin
         entry_valid[i] <= 1'b1;
         data_ready[i]  <= alloc_if.alloc.data_valid;
+        started[i]     <= 1'b0;
+        youngest[i]    <= 1'b1;
+      end else if (walk_sel[i]) begin
+        entry_valid[i] <= 1'b1;
+        data_ready[i]  <= 1'b0;
         started[i]     <= 1'b0;
         youngest[i]    <= 1'b1;
       end else begin
@@ -127,9 +186,35 @@ module idl_wbb
       end
     end
 
+    // age order: an entry is younger than every entry valid at its allocation, and than the
+    // entries of its own walker slot below it
     always_ff @(posedge clk) begin
       if (alloc_sel[i]) begin
+        entry_older[i] <= entry_valid;
+      end else if (walk_sel[i]) begin
+        entry_older[i] <= entry_valid | (walk_sel & ENTRIES'((64'd1 << i) - 64'd1));
+      end else begin
+        entry_older[i] <= entry_older[i] & ~alloc_sel & ~walk_sel;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (walk_sel[i]) begin
+        entry_line[i]   <= walk_line[i];
+        entry_bucket[i] <= bucket_of(walk_line[i]);
+        entry_retire[i] <= '0;
+        from_alloc[i]   <= 1'b0;
+        entry_overlay[i] <= 1'b0;
+        entry_through[i] <= 1'b0;
+        entry_poison[i] <= 1'b0;
+        entry_walk[i] <= 1'b1;
+        entry_writeback[i] <= 1'b1;
+        entry_port[i] <= mem_port_of(walk_line[i]);
+      end else if (alloc_sel[i]) begin
         entry_line[i]   <= alloc_if.alloc.line;
+        entry_walk[i] <= 1'b0;
+        entry_writeback[i] <= alloc_if.alloc.writeback;
+        entry_port[i] <= alloc_port;
         entry_bucket[i] <= alloc_if.alloc.bucket;
         entry_retire[i] <= alloc_if.alloc.retire_count;
         from_alloc[i]   <= alloc_if.alloc.data_valid;
@@ -264,10 +349,8 @@ module idl_wbb
 
   // per-port queues in allocation order
   logic [NUM_MEM_PORTS-1:0] queue_empty;
-  logic [NUM_MEM_PORTS-1:0] queue_pop;
   wbb_idx_t queue_head[NUM_MEM_PORTS];
   logic [NUM_MEM_PORTS-1:0] head_request;
-  logic [NUM_MEM_PORTS-1:0] read_grant;
   logic [PortArbW-1:0] read_port;
   logic capture_valid;
   mem_port_idx_t capture_port;
@@ -297,31 +380,33 @@ module idl_wbb
   logic [NUM_MEM_PORTS-1:0] out_empty;
   logic [OutCountW-1:0] out_count[NUM_MEM_PORTS];
 
+  // The head of a port's queue is its oldest entry not yet read out.
   for (genvar p = 0; p < NUM_MEM_PORTS; p++) begin : g_queue
-    // one slot per entry, so a queue can never overflow
-    /* verilator lint_off PINCONNECTEMPTY */
-    idl_fifo #(
-        .WIDTH(WBB_IDX_W),
-        .DEPTH(ENTRIES)
-    ) u_queue (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .push     (alloc_fire && alloc_port == mem_port_idx_t'(p)),
-        .push_data(alloc_idx),
-        .full     (),
-        .pop      (queue_pop[p]),
-        .pop_data (queue_head[p]),
-        .empty    (queue_empty[p]),
-        .count    ()
-    );
-    /* verilator lint_on PINCONNECTEMPTY */
+    logic [ENTRIES-1:0] waiting;
 
+    always_comb begin
+      for (int i = 0; i < ENTRIES; i++) begin
+        waiting[i] = entry_valid[i] && !started[i] && (entry_port[i] == mem_port_idx_t'(p));
+      end
+    end
+
+    always_comb begin
+      queue_head[p] = '0;
+      for (int i = 0; i < ENTRIES; i++) begin
+        if (waiting[i] && ((entry_older[i] & waiting) == '0)) begin
+          queue_head[p] = WBB_IDX_W'(i);
+        end
+      end
+    end
+
+    assign queue_empty[p] = (waiting == '0);
     assign head_request[p] = !queue_empty[p] && data_ready[queue_head[p]] &&
         ((out_count[p] + OutCountW'(out_push[p])) < OutCountW'(OutDepth)) && !merge_fire &&
         !read_blocked[queue_head[p]];
-    assign queue_pop[p] = read_grant[p];
   end
 
+  // the granted port's index is all that is read
+  /* verilator lint_off PINCONNECTEMPTY */
   idl_rr_arb #(
       .N(NUM_MEM_PORTS)
   ) u_read_arb (
@@ -329,10 +414,11 @@ module idl_wbb
       .rst_n      (rst_n),
       .request    (head_request),
       .advance    (1'b1),
-      .grant      (read_grant),
+      .grant      (),
       .grant_idx  (read_port),
       .grant_valid(read_fire)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign read_idx = queue_head[read_port];
 
@@ -355,7 +441,8 @@ module idl_wbb
     out_push_data.req.op = MREQ_WRITE;
     out_push_data.req.line = entry_line[capture_idx];
     out_push_data.req.poison = entry_poison[capture_idx];
-    out_push_data.req.strobe = entry_overlay[capture_idx] ? '1 : alloc_rdata.strobe;
+    out_push_data.req.strobe = (entry_overlay[capture_idx] || entry_walk[capture_idx]) ? '1 :
+        alloc_rdata.strobe;
     if (from_alloc[capture_idx]) begin
       out_push_data.req.data = alloc_rdata.data;
     end else if (entry_overlay[capture_idx]) begin

@@ -44,6 +44,7 @@ module tb_data_array;
   logic ecc_corrected;
   logic ecc_uncorrectable;
   line_addr_t ecc_line;
+  line_status_t [WBB_ENTRIES-1:0] wbb_status;
 
   idl_data_array #(
       .SETS(SETS)
@@ -55,6 +56,7 @@ module tb_data_array;
       .rsp_if           (rsp_if),
       .wbb_if           (wbb_if),
       .merge_if         (merge_if),
+      .wbb_status       (wbb_status),
       .ecc_corrected    (ecc_corrected),
       .ecc_uncorrectable(ecc_uncorrectable),
       .ecc_line         (ecc_line)
@@ -243,6 +245,9 @@ module tb_data_array;
   int unsigned seen_atomic_dirty_poison;
   int unsigned seen_atomic_unchanged;
   int unsigned seen_atomic_back_to_back;
+  int unsigned seen_walks_normal;
+  int unsigned seen_walks_reserve;
+  int unsigned seen_walk_lines;
 
   // command driver, runs on the falling edge
   int credits[DA_BANKS];
@@ -399,6 +404,39 @@ module tb_data_array;
           model_flips[set][way][word] = flips[word];
         end
       end
+      // Each bank reads its own dirty ways of the walk in way order, from the array as it stands
+      // at the walk's place among the bank's commands.
+      DA_WALK: begin
+        for (int walk_bank = 0; walk_bank < DA_BANKS; walk_bank++) begin
+          for (int entry = 0; entry < RSV_ROW_ENTRIES; entry++) begin
+            if (cmd.walk_mask[entry] && (entry % DA_BANKS == walk_bank)) begin
+              int walk_set;
+              int walk_way;
+              line_addr_t walk_line;
+              walk_set = cmd.walk_rsv ? ((entry / GROUP_SETS) * (SETS / GROUP_SETS)) | int'(cmd.set) :
+                  int'(cmd.set);
+              walk_way = cmd.walk_rsv ? NUM_WAYS + entry % NUM_RSV_WAYS : entry;
+              check(walk_way % DA_BANKS == walk_bank, "testbench walk way in the wrong bank");
+              walk_line = {32'($urandom), 10'(walk_set)};
+              wbb_status[cmd.walk_wbb[entry]].valid = 1'b1;
+              wbb_status[cmd.walk_wbb[entry]].line = walk_line;
+              wbb_entry.idx = cmd.walk_wbb[entry];
+              wbb_entry.data = model_data[walk_set][walk_way];
+              wbb_entry.unknown = model_uncorrectable(walk_set, walk_way);
+              wbb_entry.poison = |wbb_entry.unknown;
+              exp_wbb[walk_bank].push_back(wbb_entry);
+              expect_event(walk_bank, model_corrected(walk_set, walk_way), wbb_entry.unknown,
+                           walk_line);
+              seen_walk_lines++;
+            end
+          end
+        end
+        if (cmd.walk_rsv) begin
+          seen_walks_reserve++;
+        end else begin
+          seen_walks_normal++;
+        end
+      end
       default:  check(1'b0, "testbench built an illegal command");
     endcase
   endtask
@@ -459,21 +497,40 @@ module tb_data_array;
   endtask
 
   task automatic send(input da_cmd_t cmd);
-    int bank;
-    int other;
-    bit between;
-    bank = int'(cmd.way[0]);
-    other = DA_BANKS - 1 - bank;
-    between = (cmd.op == DA_MOVE || cmd.op == DA_SWAP) && (cmd.way[0] != cmd.move_way[0]);
+    bit [DA_BANKS-1:0] banks;
+    bit waiting;
+    banks = '0;
+    if (cmd.op == DA_WALK) begin
+      for (int entry = 0; entry < RSV_ROW_ENTRIES; entry++) begin
+        if (cmd.walk_mask[entry]) begin
+          banks[entry%DA_BANKS] = 1'b1;
+        end
+      end
+    end else begin
+      banks[cmd.way[0]] = 1'b1;
+      if ((cmd.op == DA_MOVE || cmd.op == DA_SWAP) && (cmd.way[0] != cmd.move_way[0])) begin
+        banks[cmd.move_way[0]] = 1'b1;
+      end
+    end
     cmd_if.valid = 1'b0;
-    while (credits[bank] == 0 || (between && credits[other] == 0)) begin
-      seen_bank_waits++;
-      @(negedge clk);
+    waiting = 1'b1;
+    while (waiting) begin
+      waiting = 1'b0;
+      for (int bank = 0; bank < DA_BANKS; bank++) begin
+        if (banks[bank] && credits[bank] == 0) begin
+          waiting = 1'b1;
+        end
+      end
+      if (waiting) begin
+        seen_bank_waits++;
+        @(negedge clk);
+      end
     end
     model_apply(cmd);
-    credits[bank]--;
-    if (between) begin
-      credits[other]--;
+    for (int bank = 0; bank < DA_BANKS; bank++) begin
+      if (banks[bank]) begin
+        credits[bank]--;
+      end
     end
     cmd_if.valid = 1'b1;
     cmd_if.cmd   = cmd;
@@ -516,6 +573,18 @@ module tb_data_array;
     return mask;
   endfunction
 
+  // write-back entries of a walk command, none of them still awaited by an earlier eviction
+  function automatic bit wbb_pending(int idx);
+    for (int bank = 0; bank < DA_BANKS; bank++) begin
+      foreach (exp_wbb[bank][k]) begin
+        if (int'(exp_wbb[bank][k].idx) == idx) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function automatic da_cmd_t make_cmd(da_op_e op, int set, int way);
     da_cmd_t cmd;
     cmd = '0;
@@ -525,6 +594,9 @@ module tb_data_array;
     cmd.move_set = set_idx_t'(set);
     cmd.move_way = way_t'(way);
     cmd.line_clean = 1'($urandom);
+    for (int tries = 0; tries < WBB_ENTRIES && wbb_pending(int'(next_wbb % WBB_ENTRIES)); tries++) begin
+      next_wbb++;
+    end
     cmd.wbb = wbb_idx_t'(next_wbb);
     next_wbb++;
     cmd.req.op = (op == DA_READ) ? LREQ_READ : (op == DA_ATOMIC) ? LREQ_ATOMIC : LREQ_WRITE;
@@ -541,6 +613,41 @@ module tb_data_array;
       set_atomic(cmd, random_atomic_desc());
     end
     return cmd;
+  endfunction
+
+  function automatic int pending_wbb_count();
+    return exp_wbb[0].size() + exp_wbb[1].size();
+  endfunction
+
+  function automatic da_cmd_t make_walk(int set, bit reserve_row, logic [RSV_ROW_ENTRIES-1:0] mask);
+    da_cmd_t cmd;
+    logic [WBB_ENTRIES-1:0] used;
+    int idx;
+    cmd = make_cmd(DA_WALK, set, 0);
+    cmd.walk_rsv = reserve_row;
+    cmd.walk_mask = reserve_row ? mask : (mask & RSV_ROW_ENTRIES'((1 << NUM_WAYS) - 1));
+    used = '0;
+    idx = int'(next_wbb % WBB_ENTRIES);
+    for (int entry = 0; entry < RSV_ROW_ENTRIES; entry++) begin
+      cmd.walk_wbb[entry] = '0;
+      if (cmd.walk_mask[entry]) begin
+        for (int tries = 0; tries < WBB_ENTRIES && (used[idx] || wbb_pending(idx)); tries++) begin
+          idx = (idx + 1) % WBB_ENTRIES;
+        end
+        check(!used[idx] && !wbb_pending(idx), "testbench ran out of write-back entries");
+        used[idx] = 1'b1;
+        cmd.walk_wbb[entry] = wbb_idx_t'(idx);
+      end
+    end
+    next_wbb = idx + 1;
+    return cmd;
+  endfunction
+
+  function automatic da_cmd_t random_walk();
+    int reserve_row;
+    reserve_row = ($urandom_range(2) == 0);
+    return make_walk(reserve_row ? $urandom_range(SETS / GROUP_SETS - 1) : $urandom_range(SETS - 1),
+                     reserve_row, RSV_ROW_ENTRIES'($urandom));
   endfunction
 
   function automatic da_cmd_t make_swap(int set, int way, int move_set, int move_way);
@@ -1195,8 +1302,48 @@ module tb_data_array;
       if ($urandom_range(19) == 0) begin
         idle($urandom_range(1, 6));
       end
-      send(random_cmd());
+      if ($urandom_range(24) == 0 && pending_wbb_count() < 8) begin
+        send(random_walk());
+      end else begin
+        send(random_cmd());
+      end
     end
+  endtask
+
+  // A walk command is followed at once by fills and writes of the ways it frees, in both banks;
+  // each eviction must carry the line from before them.
+  task automatic walk_directed();
+    da_cmd_t cmd;
+    quiesce();
+    send(make_walk(5, 1'b0, 16'h0927));
+    send(make_cmd(DA_WRITE, 5, 0));
+    send(make_cmd(DA_EVICT_WRITE, 5, 1));
+    send(make_cmd(DA_WRITE, 5, 2));
+    send(make_cmd(DA_MERGE, 5, 5));
+    send(make_cmd(DA_READ, 5, 0));
+    send(make_cmd(DA_READ, 5, 1));
+    send(make_cmd(DA_READ, 5, 2));
+    quiesce();
+
+    // a whole reserve row, then a move into one of its freed entries and a write to another
+    send(make_walk(2, 1'b1, 16'hffff));
+    send(make_move(3, 4, 2 + 3 * (SETS / GROUP_SETS), NUM_WAYS + 1));
+    send(make_cmd(DA_WRITE, 2, NUM_WAYS));
+    send(make_cmd(DA_READ, 2 + 3 * (SETS / GROUP_SETS), NUM_WAYS + 1));
+    send(make_cmd(DA_READ, 2, NUM_WAYS));
+    quiesce();
+
+    // walks back to back with the answer path held, and one bank only
+    rsp_ready_hold = 1'b1;
+    send(make_cmd(DA_READ, 7, 3));
+    send(make_walk(7, 1'b0, 16'h0555));
+    send(make_walk(8, 1'b0, 16'h0aaa));
+    cmd = make_cmd(DA_WRITE, 7, 4);
+    send(cmd);
+    send(make_cmd(DA_READ, 8, 1));
+    idle(6);
+    rsp_ready_hold = 1'b0;
+    quiesce();
   endtask
 
   task automatic reset_expectations();
@@ -1234,6 +1381,7 @@ module tb_data_array;
     rsp_ready_hold = 1'b0;
     cmd_if.valid = 1'b0;
     cmd_if.cmd = '0;
+    wbb_status = '0;
     for (int index = 0; index < 4; index++) begin
       recent_set[index] = 0;
       recent_way[index] = 0;
@@ -1247,6 +1395,7 @@ module tb_data_array;
     preload();
     directed();
     atomic_directed();
+    walk_directed();
 
     error_storm();
     event_pressure();
@@ -1286,9 +1435,12 @@ module tb_data_array;
     check(seen_atomic_dirty_poison > 0 && seen_atomic_unchanged > 0,
           "atomics next to a bad word or changing nothing not covered");
     check(seen_atomic_back_to_back > 0, "no atomics started back to back");
+    check(seen_walks_normal > 20 && seen_walks_reserve > 10, "walk commands not covered");
     $display("atomics answered %0d, replayed %0d, failed %0d, unchanged %0d, back to back %0d",
              seen_atomic_answers, seen_atomic_replays, seen_atomic_errors, seen_atomic_unchanged,
              seen_atomic_back_to_back);
+    $display("walks of sets %0d, of reserve rows %0d, lines %0d", seen_walks_normal,
+             seen_walks_reserve, seen_walk_lines);
     $display("read latency max %0d, held answers %0d, credit waits %0d, same-line pairs %0d",
              max_read_latency, seen_held_answers, seen_bank_waits, seen_same_line_pairs);
     $display("events corrected %0d uncorrectable %0d, replays %0d, dirty poison %0d, stalls %0d",

@@ -23,11 +23,8 @@ module tb_rsv_store;
   rsv_request_t s4_request;
   rsv_plan_t s4_plan;
   logic s4_commit;
-  logic s5_hold;
   logic s5_write;
   line_addr_t s5_lines[Entries];
-  set_idx_t s5_sets[Entries];
-  way_t s5_ways[Entries];
 
   idl_rsv_store #(
       .SETS(Sets)
@@ -45,11 +42,8 @@ module tb_rsv_store;
       .s4_request(s4_request),
       .s4_plan   (s4_plan),
       .s4_commit (s4_commit),
-      .s5_hold   (s5_hold),
       .s5_write  (s5_write),
-      .s5_lines  (s5_lines),
-      .s5_sets   (s5_sets),
-      .s5_ways   (s5_ways)
+      .s5_lines  (s5_lines)
   );
 
   initial begin
@@ -618,8 +612,6 @@ module tb_rsv_store;
           if (prev_evict[e]) begin
             check(s5_lines[e] == prev_evict_line[e], "walker write-back line at stage 5");
           end
-          check(s5_sets[e] == location_set(model_s5_group, e), "entry location set at stage 5");
-          check(s5_ways[e] == way_t'(NUM_WAYS + e % 4), "entry location way at stage 5");
         end
       end
 
@@ -630,7 +622,6 @@ module tb_rsv_store;
       request = make_request(stage[4]);
       s4_valid = stage[4].valid;
       s4_request = request;
-      s5_hold = 1'b0;
       #1;
       stale = model_s5_write && stage[4].valid && (model_s5_group == op_group(stage[4]));
       wrote = 1'b0;
@@ -699,7 +690,6 @@ module tb_rsv_store;
     s4_valid = 1'b0;
     s4_request = '0;
     s4_commit = 1'b0;
-    s5_hold = 1'b0;
     for (int s = 1; s <= 5; s++) begin
       stage[s] = '{op: RSV_OP_NONE, default: 0};
     end

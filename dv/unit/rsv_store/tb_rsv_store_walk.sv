@@ -187,7 +187,8 @@ module tb_rsv_store_walk;
       for (int b = 0; b < DA_BANKS; b++) begin
         check(int'(evict_bank[b]) == bank_count[b], $sformatf(
               "bank %0d write-backs %0d, expected %0d", b, evict_bank[b], bank_count[b]));
-        if (bank_count[b] > int'(bank_credit[b])) begin
+        // the slot's one walk command takes a queue entry in each bank that it reads from
+        if (bank_count[b] > 0 && bank_credit[b] == 0) begin
           cov_room_bank += int'(expect_room);
           expect_room = 1'b0;
         end

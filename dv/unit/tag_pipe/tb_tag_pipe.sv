@@ -401,6 +401,7 @@ module tb_tag_pipe;
     line_mask_t strobe;
     line_data_t data;
     int unsigned order;
+    logic walk;
   } wbb_t;
 
   wbb_t wbb[WBB_ENTRIES];
@@ -408,8 +409,50 @@ module tb_tag_pipe;
   // the pipe sees a new cap a few cycles late
   int wbb_cap_before = WBB_ENTRIES;
   int unsigned wbb_cap_cycle = 0;
+  // the pipe sees the walker slots' entries a cycle late, and decides a cycle before stage 5
+  int walk_held_seen[3] = '{0, 0, 0};
   int unsigned wbb_order = 0;
   int wbb_take_rate = 50;
+
+  // A walker slot's k-th write-back takes the k-th free entry, as the buffer hands them out.
+  logic [WBB_ENTRIES-1:0] wbb_free_vec;
+
+  always_comb begin
+    int rank;
+    int seen;
+    rank = 0;
+    for (int e = 0; e < RSV_ROW_ENTRIES; e++) begin
+      wbb_if.walk_idx[e] = '0;
+      if (wbb_if.walk_mask[e]) begin
+        seen = 0;
+        for (int i = 0; i < WBB_ENTRIES; i++) begin
+          if (wbb_free_vec[i]) begin
+            if (seen == rank) begin
+              wbb_if.walk_idx[e] = WBB_IDX_W'(i);
+            end
+            seen++;
+          end
+        end
+        rank++;
+      end
+    end
+  end
+
+  function automatic int wbb_walk_held();
+    int held = 0;
+    for (int i = 0; i < WBB_ENTRIES; i++) begin
+      held += int'(wbb[i].valid && wbb[i].walk);
+    end
+    return held;
+  endfunction
+
+  function automatic int walk_held_recent();
+    int held = wbb_walk_held();
+    foreach (walk_held_seen[i]) begin
+      held = (walk_held_seen[i] > held) ? walk_held_seen[i] : held;
+    end
+    return held;
+  endfunction
 
   function automatic int wbb_used();
     int used = 0;
@@ -546,7 +589,7 @@ module tb_tag_pipe;
             walk_filter_covers(walk_cur, {ref_tag[set][w], SET_W'(set)});
         if (covered[w] && ref_dirty[set][w]) begin
           wanted++;
-          bank_need[w%2]++;
+          bank_need[w%2] = 1;
         end
       end
     end
@@ -563,6 +606,7 @@ module tb_tag_pipe;
         // an install into the set right ahead of the slot changed a tag that it filtered
         walk_other_replays++;
       end else if (wbb_cap - wbb_used() < wanted + 2 ||
+                   walk_held_recent() + wanted > int'(WBB_WALK_CAP) ||
                    (cyc - wbb_cap_cycle <= 4 && wbb_cap_before - wbb_used() < wanted + 2) ||
                    bank_queue[0].size() + bank_need[0] + 2 > BANK_DEPTH ||
                    bank_queue[1].size() + bank_need[1] + 2 > BANK_DEPTH) begin
@@ -602,37 +646,66 @@ module tb_tag_pipe;
     end
   endtask
 
+  // A passing slot with dirty lines sends one walk command with its dirty ways, and takes all its
+  // write-back entries in the same cycle.
   task automatic observe_walk_writeback_first();
-    if (walk_writebacks.size() != 0) begin
-      observe_walk_writeback();
-    end else begin
-      expect_true(!da_if.valid && !wbb_if.valid && !mshr_if.valid && !ack_valid,
-                  "walker slot without write-backs issued commands");
-    end
-  endtask
-
-  task automatic observe_walk_writeback();
-    int way;
-    line_addr_t line;
+    logic [RSV_ROW_ENTRIES-1:0] mask;
+    line_addr_t lines[RSV_ROW_ENTRIES];
+    wbb_idx_t slot_idx[RSV_ROW_ENTRIES];
+    da_cmd_t cmd;
+    int rank;
     if (walk_writebacks.size() == 0) begin
-      expect_true(!da_if.valid && !wbb_if.valid, "walker write-back not expected");
+      expect_true(!da_if.valid && !wbb_if.valid && !wbb_if.walk_valid && !mshr_if.valid && !ack_valid,
+                  "walker slot without write-backs issued commands");
       return;
     end
-    way = walk_writebacks.pop_front();
-    line = walk_wb_line.pop_front();
-    expect_true(
-        da_if.valid && da_if.cmd.op == DA_EVICT && int'(da_if.cmd.way) == way &&
-                    da_if.cmd.set == set_idx_t'(walk_cur.set) && da_if.cmd.wbb == wbb_if.alloc_idx,
-        $sformatf("walker write-back command of way %0d", way));
-    expect_true(
-        wbb_if.valid && !wbb_if.merge && wbb_if.alloc.line == line && !wbb_if.alloc.data_valid &&
-                    wbb_if.alloc.writeback && wbb_if.alloc.retire_count == '0 &&
-                    wbb_if.alloc.bucket == bucket_of(line) && wbb_if.alloc.strobe == '1,
-        $sformatf("walker write-back of line %h", line));
+    mask = '0;
+    while (walk_writebacks.size() != 0) begin
+      int way;
+      way = walk_writebacks.pop_front();
+      mask[way] = 1'b1;
+      lines[way] = walk_wb_line.pop_front();
+    end
+    cmd = da_if.cmd;
+    expect_true(da_if.valid && cmd.op == DA_WALK && cmd.set == set_idx_t'(walk_cur.set) &&
+                cmd.walk_rsv == walk_cur.rsv_row && cmd.walk_mask == mask,
+                $sformatf("walk command of set %0d, dirty ways %h", walk_cur.set, mask));
+    expect_true(wbb_if.walk_valid && !wbb_if.valid && wbb_if.walk_mask == mask,
+                "walker write-backs taken in one cycle");
     expect_true(!mshr_if.valid && !ack_valid && !fill_if.done_valid, "extra commands in a walk");
-    wbb_take_alloc(wbb_if.alloc);
-    push_bank(da_if.cmd);
-    walk_evictions++;
+    rank = 0;
+    for (int w = 0; w < RSV_ROW_ENTRIES; w++) begin
+      if (mask[w]) begin
+        int idx;
+        idx = wbb_free_idx();
+        expect_true(cmd.walk_wbb[w] == wbb_idx_t'(idx) && wbb_if.walk_idx[w] == wbb_idx_t'(idx),
+                    $sformatf("walker write-back entry of way %0d", w));
+        expect_true(wbb_if.walk_lines[w] == lines[w], $sformatf("walker write-back of line %h", lines[w]));
+        wbb[idx].valid = 1'b1;
+        wbb[idx].line = lines[w];
+        wbb[idx].data_ready = 1'b0;
+        wbb[idx].overlay = 1'b0;
+        wbb[idx].retire = 0;
+        wbb[idx].strobe = '1;
+        wbb[idx].data = '0;
+        wbb[idx].order = wbb_order++;
+        wbb[idx].walk = 1'b1;
+        walk_evictions++;
+        rank++;
+      end
+    end
+    expect_true(wbb_walk_held() <= int'(WBB_WALK_CAP), "walker slots hold more than their cap");
+    for (int b = 0; b < DA_BANKS; b++) begin
+      logic [RSV_ROW_ENTRIES-1:0] bank_ways;
+      bank_ways = '0;
+      for (int w = b; w < RSV_ROW_ENTRIES; w += DA_BANKS) begin
+        bank_ways[w] = 1'b1;
+      end
+      if ((mask & bank_ways) != '0) begin
+        expect_true(bank_queue[b].size() < BANK_DEPTH, "bank queue overrun");
+        bank_queue[b].push_back(cmd);
+      end
+    end
     last_progress = cyc;
   endtask
 
@@ -656,8 +729,6 @@ module tb_tag_pipe;
       if (!walk_result_replay) begin
         observe_walk_writeback_first();
       end
-    end else if (walk_evicting && walking) begin
-      observe_walk_writeback();
     end else if (fill_retry) begin
       // a fill whose victim choice went stale is presented again
       int idx = int'(fill_if.done_idx);
@@ -705,6 +776,7 @@ module tb_tag_pipe;
     wbb[idx].strobe = alloc.strobe;
     wbb[idx].data = alloc.data;
     wbb[idx].order = wbb_order++;
+    wbb[idx].walk = 1'b0;
   endtask
 
   task automatic observe_fill(inout logic [NUM_EVENTS-1:0] expect_events);
@@ -1120,6 +1192,15 @@ module tb_tag_pipe;
         wbb[cmd.wbb].strobe = '1;
         wbb[cmd.wbb].data_ready = 1'b1;
       end
+      // the bank reads its own dirty ways of a walk, from the array as the commands ahead left it
+      DA_WALK: begin
+        for (int w = bank; w < int'(NUM_WAYS); w += DA_BANKS) begin
+          if (cmd.walk_mask[w]) begin
+            wbb[cmd.walk_wbb[w]].data = da_store[set][w];
+            wbb[cmd.walk_wbb[w]].data_ready = 1'b1;
+          end
+        end
+      end
       DA_EVICT_WRITE: begin
         wbb[cmd.wbb].data = da_store[set][way];
         wbb[cmd.wbb].data_ready = 1'b1;
@@ -1230,6 +1311,13 @@ module tb_tag_pipe;
 
     wbb_if.free_count <= (WBB_IDX_W + 1)'((wbb_cap > wbb_used()) ? wbb_cap - wbb_used() : 0);
     wbb_if.alloc_idx <= WBB_IDX_W'(wbb_free_idx());
+    wbb_if.walk_count <= (WBB_IDX_W + 1)'(wbb_walk_held());
+    walk_held_seen[2] = walk_held_seen[1];
+    walk_held_seen[1] = walk_held_seen[0];
+    walk_held_seen[0] = wbb_walk_held();
+    for (int i = 0; i < WBB_ENTRIES; i++) begin
+      wbb_free_vec[i] <= !wbb[i].valid;
+    end
     fill = '0;
     if (fill_idx >= 0) begin
       fill.idx = MSHR_IDX_W'(fill_idx);
@@ -1947,6 +2035,161 @@ module tb_tag_pipe;
     wbb_take_rate = 50;
     wait_quiet();
     walking = 1'b0;
+
+    // Walker slots over four sets of eight dirty lines each with the memory port stopped: three
+    // slots take 24 entries, the fourth waits at the cap although the buffer has room for it,
+    // and draining writes of other lines still find entries until the port moves again.
+    $display("phase walker slots at their cap of write-back entries");
+    for (int set = 0; set < 4; set++) begin
+      for (int w = 0; w < 8; w++) begin
+        automatic line_req_t req = '0;
+        req.op = LREQ_WRITE;
+        req.line = line_addr_t'({32'h00E0_0000 + 32'(w), SET_W'(set)});
+        req.bucket = bucket_of(req.line);
+        req.mask = '1;
+        req.data = {LINE_W / 32{$urandom}};
+        directed.push_back(req);
+      end
+    end
+    wait_quiet();
+    @(negedge clk);
+    wbb_take_rate = 0;
+    begin
+      automatic int unsigned passes_before = walk_passes;
+      automatic int unsigned room_replays_before = walk_room_replays;
+      automatic int unsigned throughs_before;
+      automatic int at_cap_cycles = 0;
+      automatic int held_at_cap;
+      automatic int throughs_at_cap = 0;
+      walk_redo = 1'b0;
+      for (int set = 0; set < 4; set++) begin
+        walk_directed.push_back('{op: WALK_CLEAN, set: set_idx_t'(set), rsv_row: 1'b0, filter: WFILT_ALL});
+      end
+      walk_directed_only = 1'b1;
+      walk_budget = 1000;
+      walking = 1'b1;
+      while ((walk_passes - passes_before < 3 || walk_room_replays == room_replays_before) &&
+             cyc - last_progress < WATCHDOG) begin
+        @(posedge clk);
+      end
+      repeat (40) @(posedge clk);
+      held_at_cap = wbb_walk_held();
+      expect_true(walk_passes - passes_before == 3 && held_at_cap == int'(WBB_WALK_CAP),
+                  $sformatf("%0d walker slots hold %0d entries with the port stopped",
+                            walk_passes - passes_before, held_at_cap));
+      expect_true(walk_room_replays > room_replays_before, "the fourth walker slot waits at the cap");
+      @(negedge clk);
+      cfg_draining = '1;
+      throughs_before = write_throughs;
+      for (int k = 0; k < 6; k++) begin
+        automatic line_req_t req = '0;
+        req.op = LREQ_WRITE;
+        req.line = line_addr_t'({32'h00E8_0000 + 32'(k), SET_W'(8 + k)});
+        req.bucket = bucket_of(req.line);
+        req.mask = line_mask_t'(64'hFF) << (8 * k);
+        req.data = {LINE_W / 32{$urandom}};
+        directed.push_back(req);
+      end
+      repeat (300) begin
+        @(posedge clk);
+        if (wbb_walk_held() == held_at_cap && walk_passes - passes_before == 3) begin
+          at_cap_cycles++;
+        end
+      end
+      throughs_at_cap = int'(write_throughs - throughs_before);
+      expect_true(at_cap_cycles == 300 && throughs_at_cap == 6, $sformatf(
+                  "draining writes beside walker slots at their cap: %0d of 6 written through", throughs_at_cap));
+      expect_true(wbb_used() == held_at_cap + 6, $sformatf("entries in use %0d", wbb_used()));
+      $display("walker slots at their cap for %0d cycles, draining writes written through meanwhile %0d",
+               at_cap_cycles, throughs_at_cap);
+      @(negedge clk);
+      wbb_take_rate = 30;
+      last_progress = cyc;
+      while ((walk_passes - passes_before < 4 || directed.size() != 0 || requests.size() != 0) &&
+             cyc - last_progress < WATCHDOG) begin
+        @(posedge clk);
+      end
+      expect_true(walk_passes - passes_before == 4, $sformatf(
+                  "every walker slot passed once the port moved: %0d passes", walk_passes - passes_before));
+      walk_budget = 0;
+      walk_directed_only = 1'b0;
+    end
+    @(negedge clk);
+    cfg_draining = '0;
+    wbb_take_rate = 50;
+    wait_quiet();
+    walking = 1'b0;
+
+    // DP-2 on a draining line X with the memory port stopped: W1 misses and its write-through waits
+    // in the buffer, a read of X then misses and must wait behind it, and W3 of X after the read
+    // must neither merge into W1's entry nor pass the read. Once the port moves, the read passes
+    // stage 4 ahead of W3.
+    $display("phase later writes behind a fetching miss of a waiting write-through");
+    begin
+      automatic line_addr_t x = line_addr_t'({32'h00F0_0000, SET_W'(5)});
+      automatic line_req_t req = '0;
+      automatic int x_passes_stalled = 0;
+      automatic int x_merges = 0;
+      automatic lreq_op_e x_order[$];
+      wait_quiet();
+      @(negedge clk);
+      cfg_draining = '1;
+      wbb_take_rate = 0;
+      req.op = LREQ_WRITE;
+      req.line = x;
+      req.bucket = bucket_of(x);
+      req.mask = line_mask_t'(64'hFFFF);
+      req.data = {LINE_W / 32{$urandom}};
+      directed.push_back(req);
+      last_progress = cyc;
+      while (!wbb_holds(x) && cyc - last_progress < WATCHDOG) begin
+        @(posedge clk);
+      end
+      expect_true(wbb_holds(x), "W1's write-through waits in the buffer");
+      @(negedge clk);
+      req = '0;
+      req.op = LREQ_READ;
+      req.line = x;
+      req.bucket = bucket_of(x);
+      directed.push_back(req);
+      repeat (20) @(posedge clk);
+      @(negedge clk);
+      req = '0;
+      req.op = LREQ_WRITE;
+      req.line = x;
+      req.bucket = bucket_of(x);
+      req.mask = line_mask_t'(64'hFF00);
+      req.data = {LINE_W / 32{$urandom}};
+      directed.push_back(req);
+      repeat (300) begin
+        @(posedge clk);
+        if (dut.s4_valid && dut.s4_op.req.line == x && dut.s4_dec.pass &&
+            (dut.s4_op.src == PSRC_NEW || dut.s4_op.src == PSRC_REPLAY)) begin
+          x_passes_stalled++;
+        end
+        if (wbb_if.valid && wbb_if.merge && wbb_if.alloc.line == x) begin
+          x_merges++;
+        end
+      end
+      expect_true(x_passes_stalled == 0 && x_merges == 0, $sformatf(
+                  "requests of X passed %0d times and merged %0d times behind the waiting read",
+                  x_passes_stalled, x_merges));
+      @(negedge clk);
+      wbb_take_rate = 50;
+      last_progress = cyc;
+      while (x_order.size() < 2 && cyc - last_progress < WATCHDOG) begin
+        @(posedge clk);
+        if (dut.s4_valid && dut.s4_op.req.line == x && dut.s4_dec.pass &&
+            (dut.s4_op.src == PSRC_NEW || dut.s4_op.src == PSRC_REPLAY)) begin
+          x_order.push_back(dut.s4_op.req.op);
+        end
+      end
+      expect_true(x_order.size() == 2 && x_order[0] == LREQ_READ && x_order[1] == LREQ_WRITE,
+                  "the read of X passes its ordering point ahead of W3");
+      @(negedge clk);
+      cfg_draining = '0;
+      wait_quiet();
+    end
 
     // A partial write locks a clean line of set 1 while the data array stands still. Slots
     // that do not cover that line, the reserve rows of its group and of another group and a

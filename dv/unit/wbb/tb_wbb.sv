@@ -67,6 +67,9 @@ module tb_wbb;
   int cov_claims_lost;
   int merge_percent;
   int overlay_percent;
+  int walk_percent;
+  int cov_walks;
+  int cov_walk_big;
 
   task automatic check(input bit ok, input string what);
     checks++;
@@ -97,6 +100,8 @@ module tb_wbb;
   bit m_data_ready[Entries];
   line_data_t m_evict_data[Entries];
   bit m_evict_poison[Entries];
+  bit m_writeback[Entries];
+  bit m_walk[Entries];
 
   typedef struct {
     int idx;
@@ -114,6 +119,9 @@ module tb_wbb;
   int bus_merge_idx;
   int claim_idx;
   bit expect_event;
+  bit bus_walk;
+  logic [RSV_ROW_ENTRIES-1:0] bus_walk_mask;
+  line_addr_t bus_walk_lines[RSV_ROW_ENTRIES];
 
   // the youngest entry of a line, which alone takes merges
   function automatic bit youngest_of_line(int idx);
@@ -179,6 +187,7 @@ module tb_wbb;
     data_q.delete();
     bus_valid = 1'b0;
     bus_merge = 1'b0;
+    bus_walk = 1'b0;
     claim_idx = -1;
     expect_event = 1'b0;
   endtask
@@ -195,7 +204,9 @@ module tb_wbb;
       end
       reset_applied = 1'b1;
       bus_valid = 1'b0;
+      bus_walk = 1'b0;
       alloc_if.valid <= 1'b0;
+      alloc_if.walk_valid <= 1'b0;
       data_if.valid <= 1'b0;
       req_ready <= '0;
     end else begin
@@ -255,17 +266,67 @@ module tb_wbb;
         m_line[idx] = e.line;
         m_data_ready[idx] = e.through;
         m_evict_poison[idx] = 1'b0;
-        expect_event = bus_alloc.writeback;
+        m_writeback[idx] = bus_alloc.writeback;
+        m_walk[idx] = 1'b0;
         if (!e.through) begin
           data_q.push_back('{idx: idx, due: cycle + urange(1, data_delay_max),
                            data: random_line(), poison: chance(10)});
         end
       end
 
-      // data from the array
+      // A walker slot's write-backs take the free entries in index order, its k-th line the
+      // k-th free entry, and queue in its way order.
+      if (bus_walk) begin
+        int free_idx[$];
+        int k;
+        free_idx.delete();
+        for (int i = 0; i < Entries; i++) begin
+          if (!m_live[i]) begin
+            free_idx.push_back(i);
+          end
+        end
+        k = 0;
+        for (int w = 0; w < RSV_ROW_ENTRIES; w++) begin
+          if (bus_walk_mask[w]) begin
+            entry_m e;
+            int idx;
+            int p;
+            check(k < free_idx.size(), "walker write-backs beyond the free entries");
+            idx = (k < free_idx.size()) ? free_idx[k] : 0;
+            check(int'(alloc_if.walk_idx[w]) == idx, "walker write-back entry");
+            k++;
+            e.idx = idx;
+            e.line = bus_walk_lines[w];
+            e.through = 1'b0;
+            e.overlay = 1'b0;
+            e.data = '0;
+            e.strobe = '1;
+            e.poison = 1'b0;
+            e.bucket = bucket_of(e.line);
+            e.retire_count = '0;
+            p = port_of_line(e.line);
+            port_q[p].push_back(e);
+            m_live[idx] = 1'b1;
+            m_line[idx] = e.line;
+            m_data_ready[idx] = 1'b0;
+            m_evict_poison[idx] = 1'b0;
+            m_writeback[idx] = 1'b1;
+            m_walk[idx] = 1'b1;
+            data_q.push_back('{idx: idx, due: cycle + urange(1, data_delay_max),
+                             data: random_line(), poison: chance(10)});
+          end
+        end
+        cov_walks++;
+        if (k > 8) begin
+          cov_walk_big++;
+        end
+      end
+
+      // data from the array, counted as a write-back in the next cycle
       if (data_if.valid) begin
         int idx;
         idx = int'(data_if.data.idx);
+        expect_event = m_writeback[idx];
         m_evict_data[idx] = data_if.data.data;
         m_evict_poison[idx] = data_if.data.poison;
         m_data_ready[idx] = 1'b1;
@@ -328,6 +389,7 @@ module tb_wbb;
       bus_valid = 1'b0;
       bus_merge = 1'b0;
       bus_overlay = 1'b0;
+      bus_walk = 1'b0;
       if (claim_idx >= 0) begin
         if (alloc_if.open[claim_idx] && generate_on) begin
           bus_valid = 1'b1;
@@ -352,7 +414,8 @@ module tb_wbb;
       end
       if (!bus_valid && claim_idx < 0 && generate_on && chance(
               alloc_percent
-          ) && int'(alloc_if.free_count) - int'(alloc_if.valid && !alloc_if.merge) > 0) begin
+          ) && int'(alloc_if.free_count) - int'(alloc_if.valid && !alloc_if.merge) -
+          int'(alloc_if.walk_valid ? $countones(alloc_if.walk_mask) : 0) > 0) begin
         bus_valid = 1'b1;
         bus_alloc.line = pool_line[$urandom%PoolSize];
         bus_alloc.data_valid = chance(through_percent);
@@ -365,6 +428,30 @@ module tb_wbb;
         bus_alloc.bucket = bucket_t'($urandom);
         bus_alloc.retire_count = (bus_alloc.data_valid || bus_overlay) ?
             RETIRE_COUNT_W'($urandom_range(1, 6)) : '0;
+      end
+      // a walker slot's write-backs, never in the cycle of another allocation
+      if (!bus_valid && claim_idx < 0 && generate_on && chance(walk_percent)) begin
+        int want;
+        int room;
+        room = int'(alloc_if.free_count) - int'(alloc_if.valid && !alloc_if.merge) -
+            int'(alloc_if.walk_valid ? $countones(alloc_if.walk_mask) : 0);
+        bus_walk_mask = '0;
+        want = urange(1, RSV_ROW_ENTRIES);
+        for (int w = 0; w < RSV_ROW_ENTRIES; w++) begin
+          if (w < want && $countones(bus_walk_mask) < room && chance(85)) begin
+            bus_walk_mask[w] = 1'b1;
+          end
+          // A line that the walk writes back is dirty, so no write-through of it waits; the
+          // lines come from a range of their own.
+          bus_walk_lines[w] = {1'b1, pool_line[$urandom%PoolSize][LINE_ADDR_W-2:0] ^
+                               (LINE_ADDR_W - 1)'(w << 20)};
+        end
+        bus_walk = (bus_walk_mask != '0);
+      end
+      alloc_if.walk_valid <= bus_walk;
+      alloc_if.walk_mask <= bus_walk ? bus_walk_mask : '0;
+      for (int w = 0; w < RSV_ROW_ENTRIES; w++) begin
+        alloc_if.walk_lines[w] <= bus_walk_lines[w];
       end
       alloc_if.valid <= bus_valid;
       alloc_if.overlay <= bus_overlay;
@@ -405,6 +492,14 @@ module tb_wbb;
         end
       end
       check(int'(alloc_if.free_count) == Entries - live, "free count");
+      begin
+        int walk_live;
+        walk_live = 0;
+        for (int i = 0; i < Entries; i++) begin
+          walk_live += int'(m_live[i] && m_walk[i]);
+        end
+        check(int'(alloc_if.walk_count) == walk_live, "entries held by walker slots");
+      end
       if (live == Entries) begin
         cov_full++;
       end
@@ -420,6 +515,7 @@ module tb_wbb;
     generate_on = 1'b0;
     merge_percent = 0;
     overlay_percent = 0;
+    walk_percent = 0;
   endtask
 
   task automatic wait_idle(input string phase);
@@ -427,7 +523,7 @@ module tb_wbb;
     busy = 1'b1;
     while (busy) begin
       @(posedge clk);
-      busy = bus_valid || (data_q.size() > 0) || (live_count() > 0);
+      busy = bus_valid || bus_walk || (data_q.size() > 0) || (live_count() > 0);
       if (cycle - last_progress > Watchdog) begin
         $error("watchdog: %s made no progress for %0d cycles", phase, Watchdog);
         errors++;
@@ -451,7 +547,7 @@ module tb_wbb;
     last_progress = 0;
     set_defaults();
     for (int i = 0; i < PoolSize; i++) begin
-      pool_line[i] = line_addr_t'({$urandom, $urandom});
+      pool_line[i] = line_addr_t'({$urandom, $urandom}) & ~(line_addr_t'(1) << (LINE_ADDR_W - 1));
     end
     model_reset();
     alloc_if.valid = 1'b0;
@@ -459,6 +555,8 @@ module tb_wbb;
     alloc_if.merge = 1'b0;
     alloc_if.merge_idx = '0;
     alloc_if.claim = '0;
+    alloc_if.walk_valid = 1'b0;
+    alloc_if.walk_mask = '0;
     data_if.valid = 1'b0;
     req_ready = '0;
     rst_n = 1'b0;
@@ -494,8 +592,19 @@ module tb_wbb;
     run_random(3000);
     wait_idle("merges and overlays");
 
+    // walker slots taking many entries at once among evictions and write-throughs
+    set_defaults();
+    walk_percent  = 15;
+    merge_percent = 20;
+    alloc_percent = 20;
+    data_delay_max = 8;
+    ready_percent = 70;
+    run_random(3000);
+    wait_idle("walker write-backs");
+
     // reset in mid-traffic, then an allocation in the first cycle after it
     set_defaults();
+    walk_percent = 10;
     generate_on = 1'b1;
     repeat (300) @(posedge clk);
     generate_on = 1'b0;
@@ -515,10 +624,12 @@ module tb_wbb;
     check(cov_full > 0, "cover: buffer full");
     check(cov_same_line > 0, "cover: two entries of one line");
     check(cov_merges > 100 && cov_overlays > 100, "cover: merges and overlays");
+    check(cov_walks > 100 && cov_walk_big > 10, "cover: walker slots with many write-backs");
     $display("cover: head waits %0d, stalled port bypassed %0d, full cycles %0d, same line %0d",
              cov_head_waits_other_moves, cov_stall_other_moves, cov_full, cov_same_line);
     $display("cover: merges %0d, overlays %0d, claims that found the entry closed %0d", cov_merges,
              cov_overlays, cov_claims_lost);
+    $display("cover: walker slots %0d, with over eight write-backs %0d", cov_walks, cov_walk_big);
     if (errors == 0) begin
       $display("%0d cycles", cycle);
       $display("PASS %0d checks", checks);

@@ -7,7 +7,7 @@ DR-1 to DR-12 come from the review of the first plan, rows SR-1 to SR-5 from the
 rows SR-6 to SR-9 from later changes to the slice, and rows DR-13 to DR-28 from the review of the register
 map, usage policy, sequencer, walks, hold queues and atomics. Rows DR-29, DR-31, DR-32 and DR-33 settle cases that tests needed,
 and rows DR-30 and DR-34 to DR-37 come from the analysis of failing tests. Rows DP-1 to DP-5 come from the
-review of the revised drain path, after target 3 was missed, and rows DR-38 and DR-39 from the review of the
+review of the revised drain path, after target 3 was missed, row DP-6 from the trace of a drain, and rows DR-38 and DR-39 from the review of the
 registers added at the unit borders for the clock, row DR-40 from a later review of the response path, and row DR-41 from the analysis of a failing test. ``make model`` runs the Murphi models, and each fix
 in them has a constant that reproduces its counterexample when turned off. Tests named as planned are directed
 top-level tests that are not yet in the suite. A fix that the RTL does not carry yet is listed among the known
@@ -575,6 +575,17 @@ issues of the README.
        ``drain_write_update_hits``, ``unit-reconfig`` (walk order of every sequence), ``unit-tag_pipe``
        (draining write hits), target 3 in ``perf_drain_under_traffic`` and ``reconfig_under_traffic``
        (still missed on the reduced build, a known failure, and not measured at full size since the change)
+   * - DP-6
+     - A fully dirty slice is drained with one walk command per walker slot. The slice choice fixes byte
+       address bits [17:14] of the lines of one set within a 4 MiB window, so with the port taken from
+       [7:6] XOR [17:16] every way of a set, and of its fellow group, leaves on one downstream port. The
+       memory port takes a slice's writes on one port at most once in three cycles, so the walker slots
+       stop at their cap of 24 entries and the write-backs leave at about 0.45 lines per cycle.
+     - high
+     - The downstream port is byte address [7:6] XOR [19:18], bits that the slice choice leaves free, so the
+       write-backs of a slot spread over the four ports.
+     - target 3 in ``perf_drain_under_traffic`` (drain time of the reduced build), ``unit-wbb``,
+       ``unit-mshr``, ``unit-slice`` and ``unit-mem_port`` (every request on its line's port)
    * - DR-40
      - One port holds ``rready`` low while it has many read hits in one slice. Its lines fill the slice's
        eight read response slots, which every port shares, and the tag pipeline stops passing read hits for

@@ -247,10 +247,15 @@ each bucket to a slice, and within the slice to a set.
    * - tag
      - byte address [47:16]
    * - downstream port
-     - byte address [7:6] XOR [17:16]
+     - byte address [7:6] XOR [19:18]
 
 Reduced builds use the same rules with fewer sets (the set index is the low bits of the line address) or fewer
 slices (bucket b maps to slice b mod the slice count after reset).
+
+The downstream port must not depend on byte address bits [17:14] alone. Those bits enter the low four bits of
+the bucket, which choose the slice after reset, so for the lines of one set in one slice they are fixed within
+any 4 MiB window, and every way of the set (and of its fellow group) would leave on one port. Bits [19:18] are
+free of that choice, so the write-backs of a walker slot spread over the four ports.
 
 Upstream AXI behaviour
 ----------------------

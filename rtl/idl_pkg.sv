@@ -400,7 +400,7 @@ package idl_pkg;
   endfunction
 
   function automatic mem_port_idx_t mem_port_of(line_addr_t line);
-    return line[1:0] ^ line[11:10];
+    return line[1:0] ^ line[13:12];
   endfunction
 
   // write ID of a line: the XOR of the five bytes of byte address bits [47:8]

@@ -74,6 +74,6 @@ inline uint8_t bucket_of(uint64_t line) {
   return folded;
 }
 
-inline int mem_port_of(uint64_t line) { return static_cast<int>((line ^ (line >> 10)) & 3); }
+inline int mem_port_of(uint64_t line) { return static_cast<int>((line ^ (line >> 12)) & 3); }
 
 }  // namespace idl

@@ -325,7 +325,7 @@ module tb_mem_port;
     line = '0;
     line[LINE_ADDR_W-1:12] = (LINE_ADDR_W - 12)'(pick * 32'h9e37);
     line[11:2] = 10'(pick);
-    line[1:0] = 2'(p) ^ line[11:10];
+    line[1:0] = 2'(p) ^ line[13:12];
     return line;
   endfunction
 

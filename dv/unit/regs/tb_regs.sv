@@ -343,7 +343,7 @@ module tb_regs;
   endfunction
 
   function automatic int port_of(line_addr_t line);
-    return int'(line[1:0] ^ line[11:10]);
+    return int'(line[1:0] ^ line[13:12]);
   endfunction
 
   // expected read value and whether the offset is mapped

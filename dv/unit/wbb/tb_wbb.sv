@@ -149,7 +149,7 @@ module tb_wbb;
   endfunction
 
   function automatic int port_of_line(line_addr_t line);
-    return int'(line[1:0] ^ line[11:10]);
+    return int'(line[1:0] ^ line[13:12]);
   endfunction
 
   function automatic int urange(int lo, int hi);

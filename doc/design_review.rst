@@ -7,7 +7,7 @@ DR-1 to DR-12 come from the review of the first plan, rows SR-1 to SR-5 from the
 rows SR-6 to SR-9 from later changes to the slice, and rows DR-13 to DR-28 from the review of the register
 map, usage policy, sequencer, walks, hold queues and atomics. Rows DR-29, DR-31, DR-32 and DR-33 settle cases that tests needed,
 and rows DR-30 and DR-34 to DR-37 come from the analysis of failing tests. Rows DP-1 to DP-5 come from the
-review of the revised drain path, after target 3 was missed, and rows DR-38 and DR-39 from the review of the
+review of the revised drain path, after target 3 was missed, row DP-6 from the trace of a drain, and rows DR-38 and DR-39 from the review of the
 registers added at the unit borders for the clock, row DR-40 from a later review of the response path, and row DR-41 from the analysis of a failing test. ``make model`` runs the Murphi models, and each fix
 in them has a constant that reproduces its counterexample when turned off. A test named as planned is not yet in
 the suite. A fix that the RTL does not carry yet is listed among the known
@@ -56,7 +56,8 @@ issues of the README.
      - Separate walker slots for the normal ways and the reserve row, 32 write-back entries reserved at stage
        4, and a slot that cannot reserve all it needs replays.
      - ``make model`` (``slice_pipe``, ``FIX_DR4``), ``unit-slice`` (walker admission phase),
-       ``unit-tag_pipe`` (walker slots under traffic), top-level test ``dr4_walker_wbb_reserve``
+       ``unit-tag_pipe`` (walker slots under traffic, walker slots at their cap of 24 entries), top-level
+       test ``dr4_walker_wbb_reserve``
    * - DR-5
      - A dirty line of a moving bucket sits in the old slice's write-back buffer when the walk ends. The bucket
        flips and a read at the new slice fetches old data before the write-back.
@@ -544,8 +545,10 @@ issues of the README.
        This was found by reading the RTL.
      - top-level tests ``dp2_write_atomic_write`` and ``dp2_write_read_write`` (the sequence with the memory
        write channel stalled, and with a read in the atomic's place; read data and memory image checked),
-       and ``dp2_ordered_atomic_overlap`` and ``dp2_ordered_read_overlap``, in which W3 overwrites part of
-       the atomic's bytes on its port and ID, so that a W3 applied ahead of the atomic shows in memory
+       ``dp2_ordered_atomic_overlap`` and ``dp2_ordered_read_overlap`` (W3 overwrites part of the atomic's
+       bytes on its port and ID, so that a W3 applied ahead of the atomic shows in memory), ``unit-tag_pipe``
+       (the read and the later write of the line held at stage 4 while the write-through waits, the read
+       passing first) and ``unit-wbb`` (a merged entry not read out before its bytes are written)
    * - DP-3
      - A bucket-mask walk passes a group's reserve row, then a fill in a member set not yet walked moves a
        dirty line of the walked bucket into the row as a victim. The set's slot does not find it and the
@@ -585,6 +588,17 @@ issues of the README.
        sequence), ``unit-tag_pipe`` (draining write hits), ``unit-data_array`` (merges and atomics that write
        through), target 3 in ``perf_drain_under_traffic`` and ``reconfig_under_traffic``
        (still missed on the reduced build, a known failure, and not measured at full size since the change)
+   * - DP-6
+     - A fully dirty slice is drained with one walk command per walker slot. The slice choice fixes byte
+       address bits [17:14] of the lines of one set within a 4 MiB window, so with the port taken from
+       [7:6] XOR [17:16] every way of a set, and of its fellow group, leaves on one downstream port. The
+       memory port takes a slice's writes on one port at most once in three cycles, so the walker slots
+       stop at their cap of 24 entries and the write-backs leave at about 0.45 lines per cycle.
+     - high
+     - The downstream port is byte address [7:6] XOR [19:18], bits that the slice choice leaves free, so the
+       write-backs of a slot spread over the four ports.
+     - target 3 in ``perf_drain_under_traffic`` (drain time of the reduced build), ``unit-wbb``,
+       ``unit-mshr``, ``unit-slice`` and ``unit-mem_port`` (every request on its line's port)
    * - DR-40
      - One port holds ``rready`` low while it has many read hits in one slice. Its lines fill the slice's
        eight read response slots, which every port shares, and the tag pipeline stops passing read hits for

@@ -247,10 +247,15 @@ each bucket to a slice, and within the slice to a set.
    * - tag
      - byte address [47:16]
    * - downstream port
-     - byte address [7:6] XOR [17:16]
+     - byte address [7:6] XOR [19:18]
 
 Reduced builds use the same rules with fewer sets (the set index is the low bits of the line address) or fewer
 slices (bucket b maps to slice b mod the slice count after reset).
+
+The downstream port must not depend on byte address bits [17:14] alone. Those bits enter the low four bits of
+the bucket, which choose the slice after reset, so for the lines of one set in one slice they are fixed within
+any 4 MiB window, and every way of the set (and of its fellow group) would leave on one port. Bits [19:18] are
+free of that choice, so the write-backs of a walker slot spread over the four ports.
 
 Upstream AXI behaviour
 ----------------------
@@ -583,6 +588,11 @@ strobe set, and runs again as a miss as described below. An atomic miss computes
 the line through. Later writes to a line whose write-through still waits in the write-back buffer merge into
 that entry, a full-line write hit included, unless that write-through is of a partial write to a dirty line
 or of an atomic, whose data comes from the array.
+Such merges are taken only while no fetching miss of the line (a read, a partial write or an atomic) waits
+behind the entry. A fetching miss of such a line waits at the ordering point, and later requests of the line
+wait behind it in arrival order and join its miss entry, so no write reaches memory ahead of an older
+operation of its line. An entry that has taken a merge is not offered to the memory port until the merged
+bytes are in it.
 
 Lines of a draining bucket therefore stay valid and readable until the invalidating walk of the drain (see
 `Walk unit and write-back fence`_) visits their set. A partial write to a dirty line, or an atomic, changes the
@@ -620,12 +630,16 @@ ends within 1.25 x SETS x max(STEAL, 8) + 16 cycles of its start, whatever the s
 filter. Slots rank below fills, merges that run again, replayed requests and, in one slot of eight, new
 requests at the tag pipeline, so a steady stream of those can still delay a walk.
 
-A clean or invalidate slot leaves the three pipeline slots behind it empty, and one more for each of its
-write-backs beyond the fourth. The slot issues its write-backs from stage 5 one per cycle, so nothing may follow
-it into stage 5 while it does, and their number is known only at stage 4. A slot with E write-backs therefore
-occupies the pipeline for max(4, E) cycles, and a walk of a fully dirty slice for about one cycle per dirty
-line. A revision that hands the data array one walk command per slot, which its banks expand into the line
-reads, takes the write-backs off the pipeline and removes these empty slots.
+A clean or invalidate slot takes one pipeline slot, whatever the number of its dirty lines. It reserves its
+write-back entries at stage 4, writes the tag row (or the reserve row) once at stage 5, and in the same cycle
+takes all its write-back entries and sends the data array one walk command with the mask of its dirty ways.
+Each bank expands the command into one line read per dirty way of its own, in way order, and the two banks do
+so in parallel. The command keeps its place in each bank's in-order command queue, so a later fill, write or
+move to a way that the slot freed is applied only after the old line has been read. The line reads share the
+write-back buffer's one line per cycle from the array, and the pipeline never waits for them. Operations may
+follow a slot in the next cycle. A fill or an ECC re-run, which cannot replay, is admitted behind a slot in
+stages 2 to 4 only when the write-back buffer could still take the slot's largest possible share, and waits
+otherwise.
 
 Downstream AXI behaviour
 ------------------------
@@ -1088,7 +1102,8 @@ install's miss entry. After a unit of the invalidating walk, no line of a covere
 the mask bit stops every install.
 
 A walker slot, of a normal set or of a reserve row, passes stage 4 only when the write-back buffer can take every
-dirty line that it writes back, and a slot that cannot reserve them replays. A waiting slot collects the entries
+dirty line that it writes back and walker slots then hold at most 24 of its 32 entries, so that evictions and
+write-throughs always find one. A slot that cannot reserve them replays. A waiting slot collects the entries
 that free up. While requests also replay for want of an entry, freed entries go to the slot and to the oldest
 such request in turn, so that neither a stream of write-throughs to one busy line nor the walk can starve the
 other. A later write to a line whose write-through still waits in the write-back buffer merges into that entry

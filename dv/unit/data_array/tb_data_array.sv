@@ -465,6 +465,7 @@ module tb_data_array;
               wbb_entry.data = model_data[walk_set][walk_way];
               wbb_entry.unknown = model_uncorrectable(walk_set, walk_way);
               wbb_entry.poison = |wbb_entry.unknown;
+              wbb_entry.strobe = '1;
               exp_wbb[walk_bank].push_back(wbb_entry);
               expect_event(walk_bank, model_corrected(walk_set, walk_way), wbb_entry.unknown,
                            walk_line);

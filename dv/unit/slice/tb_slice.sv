@@ -1021,12 +1021,15 @@ module tb_slice;
     hot = walk_line(3000, Set);
     indirect_before = indirect_events;
     for (int round = 0; round < int'(Rounds); round++) begin
-      // the hot line and twelve more lines of its set, whose installs push it into reserve storage
+      // The hot line and twelve more lines of its set, whose installs push it into reserve storage.
+      // Each fill completes before the next read, so the order of installs, and with it the LRU
+      // state that places the hot line, does not depend on memory timing.
       directed_q.push_back(directed_read(hot));
+      wait_done("hot line");
       for (int t = 1; t <= int'(NUM_WAYS); t++) begin
         directed_q.push_back(directed_read(walk_line(3000 + 16 * round + t, Set)));
+        wait_done("a line of the hot line's set");
       end
-      wait_done("hot line and its set");
       start = cyc;
       for (int i = 0; i < int'(Burst); i++) begin
         if (i % 3 == 2) begin

@@ -684,7 +684,6 @@ module tb_tag_pipe;
         wbb[idx].valid = 1'b1;
         wbb[idx].line = lines[w];
         wbb[idx].data_ready = 1'b0;
-        wbb[idx].overlay = 1'b0;
         wbb[idx].retire = 0;
         wbb[idx].strobe = '1;
         wbb[idx].data = '0;

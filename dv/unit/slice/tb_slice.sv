@@ -976,12 +976,14 @@ module tb_slice;
     $display("phase swap queue");
     run_walk(WALK_CLEAN_INV, WFILT_ALL, 1, "empty the slice for the swap queue");
     rsv_on = 1'b1;
-    for (int set = 0; set < int'(SETS); set++) begin
-      for (int t = 0; t <= int'(NUM_WAYS); t++) begin
+    // one line of every set at a time, so that each set installs its lines in the same order
+    // whatever the memory timing, and the first one is the one pushed into reserve storage
+    for (int t = 0; t <= int'(NUM_WAYS); t++) begin
+      for (int set = 0; set < int'(SETS); set++) begin
         directed_q.push_back(directed_read(walk_line(1000 + t, set)));
       end
+      quiesce("thirteen lines per set");
     end
-    quiesce("thirteen lines per set");
     indirect_before = indirect_events;
     swaps_before = swap_events;
     for (int set = 0; set < int'(SETS); set++) begin

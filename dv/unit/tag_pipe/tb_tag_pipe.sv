@@ -1279,6 +1279,7 @@ module tb_tag_pipe;
     mshr_status_t [MSHR_ENTRIES-1:0] status;
     line_status_t [WBB_ENTRIES-1:0] wstatus;
     logic [WBB_ENTRIES-1:0] wopen;
+    logic [WBB_ENTRIES-1:0] free_now;
     fill_t fill;
     for (int i = 0; i < MSHR_ENTRIES; i++) begin
       status[i].valid = mshr[i].valid;
@@ -1305,9 +1306,11 @@ module tb_tag_pipe;
     walk_held_seen[2] = walk_held_seen[1];
     walk_held_seen[1] = walk_held_seen[0];
     walk_held_seen[0] = wbb_walk_held();
+    // the vector is written whole, because Verilator left bits stale when each bit was written in the loop
     for (int i = 0; i < WBB_ENTRIES; i++) begin
-      wbb_free_vec[i] <= !wbb[i].valid;
+      free_now[i] = !wbb[i].valid;
     end
+    wbb_free_vec <= free_now;
     fill = '0;
     if (fill_idx >= 0) begin
       fill.idx = MSHR_IDX_W'(fill_idx);

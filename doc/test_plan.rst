@@ -821,20 +821,17 @@ A row is never deleted. A row that does not build or whose line is gone is comme
 New rows are only added, either drawn by ``dv/mutants/draw.py`` or written again for the fault of a retired
 row whose logic is still in the design.
 
-The table holds 47 rows, 24 of control and 23 of data, and 20 commented rows. The last full run gave the
-figures below, on the shared eight-core machine under a load of 12 to 23. The times include the rows' own
-tests on the tree, which run first.
+The table holds 48 rows, 25 of control and 23 of data, and 24 commented rows. The last full run, within a
+whole ``.ci/run`` of commit ``8852595`` on the shared eight-core machine, gave the figures below. The times
+include the rows' own tests on the tree, which run first.
 
 ============================== ============================== ==================================
 Measure                        Result                         Measured by
 ============================== ============================== ==================================
-killed                         43                             ``make mutants MUTANT_JOBS=2``
-proved equivalent              4                              ``make mutants MUTANT_JOBS=2``
-waived, known or survived      0                              ``make mutants MUTANT_JOBS=2``
-wall-clock time                1,277 s                        ``make mutants MUTANT_JOBS=2``
-CPU time                       2,002 s (1,895 s user)         ``make mutants MUTANT_JOBS=2``
-disk left in ``build/mutants`` 39 MB                          ``make mutants MUTANT_JOBS=2``
-longest row                    ``bucket_map-2``, 241 s        ``make mutants MUTANT_JOBS=2``
+killed                         @@MK@@                             ``make mutants``
+proved equivalent              @@MP@@                              ``make mutants``
+waived                         @@MW@@                              ``make mutants``
+known or survived              @@MS@@                              ``make mutants``
 ============================== ============================== ==================================
 
 Proofs of equivalence
@@ -878,7 +875,7 @@ failed at cycle 1. For ``mshr-6`` a done report past entry 47 also counted as a 
 failed on ``final_index_in_range``. For ``mshr-2`` and ``mshr-3`` the job ran at 8 entries (parameter
 ``ENTRIES``) without its assumption on the done reports and without its lemmas, as a bounded run, and found
 at cycle 3 the answer of an entry never allocated reading its fill-error flag. ``tag_pipe-5`` was proved before by eqy on ``idl_tag_pipe_replay``,
-which took some 25 minutes, and ``mshr-2`` and ``mshr-3`` were the two waived rows. No row is waived now.
+which took some 25 minutes, and ``mshr-2`` and ``mshr-3`` were the two waived rows.
 
 Retired rows
 ~~~~~~~~~~~~
@@ -889,18 +886,28 @@ Rows ``ingress-2``, ``ingress-5``, ``ingress-6``, ``bucket_map-3``, ``bucket_map
 were rewritten. By the table's history and the known issues of the commits that retired them, only
 ``tag_pipe-6`` had survived, unproved and unwaived, when it was retired, and its logic is still in the
 design: a fill sets ``line_effect`` for every outcome in one line of ``idl_tag_pipe_decide``. ``tag_pipe-7``
-puts the same fault on that line, and ``unit-slice`` kills it. ``wbb-2`` had been waived in the first run
+puts the same fault on that line. ``unit-slice`` killed it through the count of indirect hits of its hot
+reserve line, but that count depended on memory timing and failed on the unmutated design too, and once the
+phase filled its set one line at a time the count no longer moved with the fault, so ``tag_pipe-7`` is
+waived. ``tag_pipe-8`` puts the fault as
+``tag_pipe-6`` had it, for a fill that does not install only, on the same line. Rows ``mem_port-9``,
+``mem_port-10`` and ``mem_port-11``, all killed, lost their lines when the memory port was pipelined, and
+``wbb-3``, killed, when the write-back buffer's free count began to take off a walker slot's entries. Their
+faults stand again on the lines that now do those jobs, as ``mem_port-12`` (a write ID that stays busy after
+its last B), ``mem_port-13`` (a picked read not marked sent), ``mem_port-14`` (the read pick's round-robin
+that always starts from the lowest tracker) and ``wbb-4``. ``wbb-2`` had been waived in the first run
 and was killed by the write-back buffer checker's check of unused request fields before its line went.
 ``reconfig-4`` had been proved equivalent by eqy, and the reset it changed no longer exists. The first two
 rows named ``mem_port-6`` and ``mem_port-7`` were deleted when their lines were taken out of the memory port,
 and are kept in the table as commented rows. The fault of ``data_array-1`` applied to the line that now
 selects the move line was killed by ``unit-data_array`` in a separate run, so no row was added for it.
 
-The fault of ``tag_pipe-7`` also clears ``line_effect`` of fills that install or go back, which is how
-``unit-slice`` sees it. With ``line_effect`` cleared only for a fill that does not install, both
-``unit-tag_pipe`` and ``unit-slice`` pass. A request of the same line behind such a fill finds the fill's
-miss entry valid and out of its gather state, so it replays on the miss entry whatever ``line_effect`` says.
-No proof of this has been run, because it needs the tag pipeline and the MSHR file in one harness.
+The fault of ``tag_pipe-7`` also clears ``line_effect`` of fills that install or go back. With
+``line_effect`` cleared only for a fill that does not install, both
+``unit-tag_pipe`` and ``unit-slice`` pass (``tag_pipe-8``). By a reading of the two units, a request of the
+same line behind such a fill finds the fill's miss entry valid and out of its gather state, so it replays on
+the miss entry whatever ``line_effect`` says. No proof of this has been run, because it needs the tag pipeline
+and the MSHR file in one harness, so ``tag_pipe-8`` is waived as well (``dv/mutants/waived.tsv``).
 
 Cover points
 ------------

@@ -89,7 +89,7 @@ define cov_report
 	@python3 dv/coverage/summary.py --design $(TOP_RTL_F) --exclude $(COV_EXCLUDE) --min-line $(COV_MIN_LINE) \
 	  --min-branch $(COV_MIN_BRANCH) --build "$(COV_TOP_PARAMS)" --all-units "$(COV_ALL_UNITS)" \
   --all-tests "$(TOP_TESTS_four)" \
-	  --run-data $(COV_BUILD)/data \
+	  --run-data $(COV_BUILD)/data --known $(TOP_KNOWN) \
 	  $(foreach unit,$(COV_UNITS),--unit $(unit)=$(COV_BUILD)/unit/$(unit).rc) \
 	  $(foreach name,$(COV_TOP_TESTS),--run $(name)=$(COV_BUILD)/logs/$(name).rc) \
 	  $(COV_BUILD)/merged.dat $(COV_BUILD)/merged.info >$(COV_BUILD)/summary.txt; \

@@ -146,6 +146,7 @@ def main():
     parser.add_argument("--all-units", default="", help="every unit testbench of the tree, run or left out")
     parser.add_argument("--all-tests", default="", help="every top-level test of the measured build, run or left out")
     parser.add_argument("--run-data", default="", help="folder of the top-level runs' counts, one NAME.dat each")
+    parser.add_argument("--known", default="", help="the known failures of the top-level tests, a name a line")
     parser.add_argument("data")
     parser.add_argument("info")
     options = parser.parse_args()
@@ -217,10 +218,22 @@ def main():
     for source in unmeasured:
         print(f"not measured: {source}, which no run built")
 
-    failed_runs = [name for name, status in runs if status != "0"]
-    print(f"\ntop-level tests: {len(runs) - len(failed_runs)} of {len(runs)} passed")
+    # A listed known failure that failed its checks still counts, as long as it left its counts.
+    known = set()
+    if options.known:
+        with open(options.known, encoding="utf-8") as listing:
+            known = {text.split()[0] for text in listing if text.strip()}
+    counted = {name for name in known if options.run_data and
+               os.path.exists(os.path.join(options.run_data, name + ".dat")) and
+               os.path.getsize(os.path.join(options.run_data, name + ".dat")) > 0}
+    failed_runs = [name for name, status in runs if status != "0" and name not in counted]
+    known_runs = [name for name, status in runs if status != "0" and name in counted]
+    print(f"\ntop-level tests: {len(runs) - len(failed_runs) - len(known_runs)} of {len(runs)} passed, "
+          f"{len(known_runs)} known failures")
     for name, status in runs:
-        if status != "0":
+        if status != "0" and name in counted:
+            print(f"  test {name}: known failure, exit status {status}, its counts end where it stopped")
+        elif status != "0":
             print(f"  test {name}: exit status {status}, its counts end where it stopped")
     run_tests = {name for name, _ in runs}
     for name, reason in sorted(tests_left_out.items()):

@@ -27,13 +27,13 @@ module tb_data_array;
     forever #5 clk = !clk;
   end
 
-  task automatic check(input bit ok, input string what);
+  function automatic void check(input bit ok, input string what);
     checks++;
     if (!ok) begin
       failures++;
       $error("cycle %0d: %s", cycle, what);
     end
-  endtask
+  endfunction
 
   // design under test
   idl_da_cmd_if cmd_if ();

@@ -66,8 +66,37 @@ Paths between units
 
 ``make synth-joined`` synthesizes the full-size top with every unit but the slices kept, each slice as a
 black box whose pins are timed by a default guess (outputs valid at 40% of the period, inputs due at 60%).
-``make synth-two-slices`` synthesizes the whole design with two full-size slices and every unit kept. The
-runs of this round timed commit ``5a18ba1``: the previous memory port with one queue per slice and port, the
+``make synth-two-slices`` synthesizes the whole design with two full-size slices and every unit kept.
+
+The latest ``make synth-joined`` timed commit ``e0ff5db``, with the pipelined memory port and the border
+changes of the hold queue, the write gather and the round-robin arbiter, before the walk command (which
+changes only the boxed slices and the downstream port function). It missed by 643 ps with the clock out of
+reach, in 3,064,433 cells and 618,896 flip-flops. Its latest path is the write gather of ingress port 1, from
+the queue head's address (``u_wr_gather.aw_head[44]``) through the increment of its upper bits to the beat
+address (``cur_addr[46]``), a path that the ingress port meets alone (+14.6 ps). The write gather's path was
+-385 ps in a run before its incremented upper bits got a register of their own and -644 ps after, the second
+of two attempts. Within the run the memory port's own estimate is -20.5 ps (1,436,590 cells, 216,570
+flip-flops, 104 ``fakeregfile_128x64`` macros, against -3,637 ps before its pipelining), each ingress port
+-15.6 to -19.4 ps, the response crossbar -18.9 ps, the registers -6.3 ps, the request crossbar +0.2 ps and
+the bucket map +6.0 ps. The 20 worst estimate paths lie between -20.5 and -18.2 ps: the
+memory port's registered error outputs (``mem_error_valid``, ``mem_write_error``, ``mem_read_error``), ingress
+``out_req_q`` to ``line_req.req``, the memory port's write take into a tracker's ``go`` flag, and the
+response crossbar's ``out_valid`` to ``port_rsp.valid``. A second run with the write gather's ``cur_addr`` endpoints cut, to list the paths behind it, had not
+finished when this was written. ``make synth-two-slices`` timed commit ``8852595``, the RTL of this round with the walk command and the
+draining merges. It missed by 699 ps with the clock out of reach, in 3,016,610 cells and 567,707
+flip-flops. Its latest path runs in a slice's write-back buffer, from ``u_wbb.entry_valid[0]`` through the
+ranks of the free entries that a walker slot takes to ``free_count``. The 20 worst estimate paths are all in
+the slices: the same ranks into ``entry_bucket`` (-401 to -412 ps), the MSHR file's entry state into its
+free count (-413 and -424 ps), the tag pipeline's stage 3 operation into the reserve walk's ``covered``
+flags (-388 and -395 ps), ``powered`` into the response RAMs and ``line_req.ready`` (-220 to -284 ps), and
+the MSHR file's registered fetch line to ``mem_rd`` (-118 to -139 ps). Within that run the memory port's
+estimate is -89.9 ps, the ingress ports -13.9 to -20.0 ps, the response crossbar -12.8 ps, the registers
+-11.1 ps, the bucket map -7.6 ps and the request crossbar +3.9 ps. The slice alone on the same commit misses
+by 410 ps (``make synth-idl_slice``: 340,314 cells, 65,872 flip-flops, 288 macros), led by the write-back
+buffer's walker allocation into ``entry_bucket`` (-399 to -410 ps) and ``powered`` into the response RAMs
+(-163 to -198 ps), against +10.6 ps before the walk command.
+
+The runs of an earlier round timed commit ``5a18ba1``: the previous memory port with one queue per slice and port, the
 slice's response RAMs, and the usage block's counters in 8-bit segments with registered carry flags and the
 policy's threshold products over two cycles. They ran before the memory port's separate read and write
 queues, the write gather's head register, the write-back buffer's second output slot and the swap queue
@@ -103,6 +132,18 @@ Its latest path runs inside the memory port from the write tracker allocation in
      - 439,465
      - 698
      - missed by 271 ps
+     - ``make synth-two-slices``
+   * - full size, slices as boxes, ``e0ff5db`` (pipelined memory port)
+     - 3,064,433
+     - 618,896
+     - 228
+     - missed by 643 ps, clock out of reach
+     - ``make synth-joined``
+   * - two slices, all kept, ``8852595`` (walk command, draining merges)
+     - 3,016,610
+     - 567,707
+     - 804
+     - missed by 699 ps, clock out of reach
      - ``make synth-two-slices``
 
 With the usage counters in segments, synthesis no longer reports the clock out of reach, so no run with a
@@ -246,8 +287,15 @@ port), against 169,949 before. The data array bank queues are still flip-flops.
 Units alone
 ~~~~~~~~~~~
 
-``make synth`` synthesizes each unit alone and the top with the units as boxes. The figures below were
-measured on the previous round's RTL and were not run again on this round's.
+``make synth`` synthesizes each unit alone and the top with the units as boxes. The table below was
+measured on an earlier round's RTL. In the latest round each unit was synthesized alone on its own branch
+before the merge (``make synth-UNIT``): ingress +14.6 ps (79,354 cells, 18,171 flip-flops, 8 macros), slice
++10.6 ps (325,676 cells, 64,237 flip-flops, 287 macros), request crossbar +5.6 ps (330,051 cells, 82,020
+flip-flops), bucket map +55.0 ps (80,103 cells, 7,912 flip-flops), response crossbar +38.0 ps (486,931 cells,
+149,176 flip-flops), registers +5.9 ps (29,567 cells, 6,017 flip-flops), the top with the units as boxes
++10.0 ps (53,186 cells, 11,833 flip-flops, 60 macros), and the pipelined memory port -275 ps (1,414,407 cells,
+216,573 flip-flops, 104 macros, 202,277 flip-flops before its pipelining). On the merged tree, with the walk
+command and the draining merges, the slice alone misses by 410 ps (see above).
 
 .. list-table::
    :header-rows: 1
@@ -336,7 +384,7 @@ measured on the previous round's RTL and were not run again on this round's.
 The whole design row adds up each unit times its places. The slice's one latch is that of its clock gate.
 The macros of a slice take 431,629 um2, those of all 16 slices 6.91 mm2, and the design's 6.93 mm2.
 
-Every block meets the clock alone. The top's closest path, +3 ps, is the policy scan of the
+In that earlier run every block met the clock alone. The top's closest path, +3 ps, is the policy scan of the
 reconfiguration controller: from the registered usage read (``u_reconfig.u_usage.read_count``) through the
 scaling by 100, written as three shifted copies added up, into ``stage_a_scaled``. Synthesis builds the sum
 as a ripple chain of 27 full adders and two majority cells, 33 cells in all. The same path missed by 17 ps
@@ -494,6 +542,17 @@ Cells are standard cells after layout, with buffers and taps and without fill.
      - 279,836 of 279,836
      - 0
      - equal
+   * - ``idl_mem_port``
+     - 2 slices, 32 trackers per port
+     - 487,087
+     - 59,548
+     - 56 (5,720)
+     - 49.2%
+     - +206.8 / +63.5
+     - +903.4 / +9.6
+     - 480,654 of 480,654
+     - 0
+     - equal
    * - ``idl_slice``
      - 4 sets
      - 457,038
@@ -517,7 +576,11 @@ buffers. The first attempt missed setup at the slow corner by 28.4 ps on the inp
 of them into the walker's bucket filter. The second attempt reran from global routing with 50 ps of setup
 and 10 ps of hold margin in the timing repair. At placement, the path from a data array RAM's read data
 through the ECC decoders and the answer FIFO's room check into the bank's issue grant was 164 ps late, and
-repair after the clock tree closed it. The memory port (``make pnr-mem_port``, two slices) was not run.
+repair after the clock tree closed it. The memory port (``make pnr-mem_port``) ran on commit ``e0ff5db``, with
+its take pipelined, at two slices and 32 trackers per port (``IDL_MEM_TRACKERS``, which the product leaves
+at 256), with its RAMs on ``fakeregfile_32x46`` macros, and passed at its first run in 4,701 s. Before its
+pipelining the port passed at the same size at its second attempt, after the first missed fast-corner hold
+by 0.23 ps (400,205 cells at the first attempt).
 ``make pnr`` runs every block in turn, goes on past a failed block and prints the summary of all. It has not
 been run as one command.
 
@@ -562,6 +625,20 @@ the write-throughs and the fetches still share one memory port queue per downstr
 separate read and write queues per slice and a programmable drain reservation of 96 trackers, built and
 tested on its own but not merged in this round, took the reduced drain to 3,772 cycles at 30.1% before the two
 walks were added.
+
+The latest round takes the walker's write-backs off the pipeline: each walker slot sends one walk command
+with its dirty-way mask to the data array, whose banks read the lines out in parallel, and draining writes
+and atomics that hit keep their lines valid and clean. With the walk command alone the reduced drain took
+4,850 cycles at 51.8% of steady, longer than the 4,030 cycles before it though with more traffic served.
+Probes on slice 9 showed why. The slice choice fixes byte address bits [17:14] of a set's lines, which with
+the former downstream port function ([7:6] XOR [17:16]) sent every way of a set, and of its fellow group, to
+one memory port. The port takes a slice's writes on one downstream port at most once every three cycles, so
+walker slots sat at their cap of 24 write-back entries and write-backs left at about 0.45 lines per cycle.
+The downstream port is now byte address [7:6] XOR [19:18] (review row DP-6), and the reduced drain takes
+3,050 cycles at 47.7% of steady (longest wait 709 cycles), the full-size drain 30,420
+cycles at 66.2% (longest wait 653 cycles), from ``make top-tests-small`` and ``make
+top-tests-full`` on commit ``8852595``. The full-size throughput meets the target, and the drain misses
+its 30,000 cycles by 420 cycles. The rest of the full-size drain time has not been traced.
 
 The reduced pool of 64 lines per slice is written through or fetched a memory round trip apart per line, at
 most about 0.28 operations per cycle for the whole slice against the 0.48 requests per cycle offered, so the

@@ -822,16 +822,15 @@ New rows are only added, either drawn by ``dv/mutants/draw.py`` or written again
 row whose logic is still in the design.
 
 The table holds 48 rows, 25 of control and 23 of data, and 24 commented rows. The last full run, within a
-whole ``.ci/run`` of commit ``8852595`` on the shared eight-core machine, gave the figures below. The times
-include the rows' own tests on the tree, which run first.
+whole ``.ci/run`` of commit ``8852595`` on the shared eight-core machine, gave the figures below.
 
 ============================== ============================== ==================================
 Measure                        Result                         Measured by
 ============================== ============================== ==================================
-killed                         @@MK@@                             ``make mutants``
-proved equivalent              @@MP@@                              ``make mutants``
-waived                         @@MW@@                              ``make mutants``
-known or survived              @@MS@@                              ``make mutants``
+killed                         42                             ``make mutants``
+proved equivalent              4                              ``make mutants``
+waived                         1 in that run, 2 after it      ``make mutants``
+known or survived              1 in that run (``tag_pipe-7``) ``make mutants``
 ============================== ============================== ==================================
 
 Proofs of equivalence

@@ -1,5 +1,6 @@
 #pragma once
 
+#include <algorithm>
 #include <functional>
 #include <string>
 #include <vector>
@@ -41,6 +42,11 @@ struct TestRegistrar {
 
 // an eight-byte little-endian AtomicLoad or AtomicStore ADD, registered in the model at its acceptance
 TxnP atomic_add8(Sim& sim, Rng& r, int port, int id, uint64_t addr, bool load);
+
+// whether every transaction of a list has completed
+inline bool all_done(const std::vector<TxnP>& txns) {
+  return std::all_of(txns.begin(), txns.end(), [](const TxnP& x) { return x->done; });
+}
 
 #define IDL_TEST(name, seed, build) \
   static void test_##name(Sim& sim); \

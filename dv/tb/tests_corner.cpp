@@ -34,10 +34,6 @@ bool all_accepted(const std::vector<TxnP>& txns) {
   return std::all_of(txns.begin(), txns.end(), [](const TxnP& x) { return x->accepted; });
 }
 
-bool all_done(const std::vector<TxnP>& txns) {
-  return std::all_of(txns.begin(), txns.end(), [](const TxnP& x) { return x->done; });
-}
-
 // count lines of one bucket at or after from, each in a set of its own
 std::vector<uint64_t> bucket_lines_apart(const Sim& sim, int bucket, int count, uint64_t from) {
   std::vector<uint64_t> lines;
@@ -57,27 +53,6 @@ std::vector<uint64_t> bucket_set_lines(const Sim& sim, int bucket, int set, int 
     if (bucket_of(line) == bucket && set_of(sim, line) == set) lines.push_back(line);
   }
   return lines;
-}
-
-// ADD of 8 bytes at addr, AtomicLoad when returns is set, with the original and the sum from the model
-TxnP atomic_add(Sim& sim, int port, int id, uint64_t addr, bool returns) {
-  TxnP x = sim.write(port, id, addr, 0, 3, kIncr, 0, sim.rng, 0);
-  x->atop = returns ? 0x20 : 0x10;
-  x->atomic_returns = returns;
-  const int lane = static_cast<int>(addr % kBusBytes);
-  uint64_t original = 0, operand = 0;
-  for (int i = 0; i < 8; i++) {
-    x->wstrb[0] |= 1u << (lane + i);
-    uint8_t value;
-    if (!sim.model.settled_value(addr + i, &value)) fail("atomic: model value of byte %#llx is ambiguous", (unsigned long long)(addr + i));
-    x->atomic_expect.push_back(value);
-    original |= static_cast<uint64_t>(value) << (8 * i);
-    operand |= static_cast<uint64_t>(x->wdata[0][lane + i]) << (8 * i);
-  }
-  const uint64_t sum = original + operand;
-  for (int i = 0; i < 8; i++) x->atomic_written.push_back({addr + i, static_cast<uint8_t>(sum >> (8 * i))});
-  x->atomic_model = true;
-  return x;
 }
 
 // memory's copy of a line against the model's settled value
@@ -142,7 +117,7 @@ IDL_TEST(dr2_atomic_behind_writeback, 611, any) {
     while (!all_done(pushers) && sim.now < give_up) sim.step();
     if (memory_writes_of(sim, x) != 0) fail("%s: line written to memory during the stall", what);
 
-    TxnP atomic = atomic_add(sim, 0, 2, x * kLineBytes + 8 * (round + 1), returns);
+    TxnP atomic = atomic_add8(sim, sim.rng, 0, 2, x * kLineBytes + 8 * (round + 1), returns);
     sim.submit(atomic);
     sim.wait_until([&] { return atomic->accepted; }, 2000, "atomic address");
     TxnP behind = sim.read(0, 3, x * kLineBytes, 1, 5);
@@ -201,7 +176,7 @@ IDL_TEST(dr7_drain_write_clean_uncorrectable, 612, any) {
   std::vector<TxnP> requests;
   for (int c = 0; c < kCases; c++) {
     const uint64_t addr = lines[c] * kLineBytes + 8 * cases[c].word;
-    requests.push_back(cases[c].atomic ? atomic_add(sim, 2 + c, 4, addr, true) : sim.write(2 + c, 4, addr, 0, 3, kIncr, 0, sim.rng, 100));
+    requests.push_back(cases[c].atomic ? atomic_add8(sim, sim.rng, 2 + c, 4, addr, true) : sim.write(2 + c, 4, addr, 0, 3, kIncr, 0, sim.rng, 100));
     sim.submit(requests.back());
   }
   sim.wait_until([&] { return all_done(requests); }, 20000, "the requests to the bad lines");

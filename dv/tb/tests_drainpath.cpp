@@ -30,12 +30,6 @@ void begin(Sim& sim) {
 // the walk's end, the fence and the Q-channel handshake, as perf_drain_under_traffic scales it.
 uint64_t drain_budget(const Sim& sim) { return 30000ull * static_cast<uint64_t>(sim.opt.sets) / 1024 + 2000; }
 
-// The completion bound of the specification does not hold while a memory write channel is stalled, and
-// counts again from the end of the stall.
-bool all_done(const std::vector<TxnP>& txns) {
-  return std::all_of(txns.begin(), txns.end(), [](const TxnP& x) { return x->done; });
-}
-
 
 // Reads, and a share of whole-line writes, of lines never touched before, in four-line bursts whose lines all
 // live outside one slice, so that every access misses. Each port keeps its 64 transactions outstanding.

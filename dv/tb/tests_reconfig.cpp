@@ -1416,31 +1416,6 @@ IDL_TEST(dr4_walker_wbb_reserve, 423, false) {
 }
 
 
-namespace {
-
-// AtomicStore or AtomicLoad ADD of 8 little-endian bytes, with the original and the sum from the model
-TxnP atomic_add(Sim& sim, int port, int id, uint64_t addr, bool returns, std::vector<std::pair<uint64_t, uint8_t>>* bytes) {
-  constexpr int kBytes = 8;
-  TxnP x = sim.write(port, id, addr, 0, 3, kIncr, 0, sim.rng, 0);
-  x->atop = returns ? 0x20 : 0x10;
-  x->atomic_returns = returns;
-  const int lane = static_cast<int>(addr % kBusBytes);
-  uint64_t original = 0, operand = 0;
-  for (int i = 0; i < kBytes; i++) {
-    x->wstrb[0] |= 1u << (lane + i);
-    uint8_t value;
-    if (!sim.model.settled_value(addr + i, &value)) fail("atomic: model value of byte %#llx is ambiguous", (unsigned long long)(addr + i));
-    x->atomic_expect.push_back(value);
-    original |= static_cast<uint64_t>(value) << (8 * i);
-    operand |= static_cast<uint64_t>(x->wdata[0][lane + i]) << (8 * i);
-  }
-  const uint64_t sum = original + operand;
-  bytes->clear();
-  for (int i = 0; i < kBytes; i++) bytes->push_back({addr + i, static_cast<uint8_t>(sum >> (8 * i))});
-  return x;
-}
-
-}  // namespace
 
 // A power-down begins while an atomic to one of the slice's buckets waits in a miss entry for its fill: the
 // atomic completes once, the power-down finishes, and memory holds the atomic's result.
@@ -1456,11 +1431,9 @@ IDL_TEST(power_down_atomic_in_mshr, 424, any) {
     const bool returns = round >= 2;
     const uint64_t line = slice_pool(sim, 1u << kSlice, 1, kMoveLines + 0x500000 + 0x1000 * round).front();
     const uint64_t addr = line * kLineBytes + 8 * (round % 8);
-    std::vector<std::pair<uint64_t, uint8_t>> bytes;
-    TxnP x = atomic_add(sim, round, 6, addr, returns, &bytes);
+    TxnP x = atomic_add8(sim, sim.rng, round, 6, addr, returns);
     sim.submit(x);
     sim.wait_until([&] { return x->accepted; }, 1000, "atomic address");
-    x->model_write = sim.model.write_accepted(x->port, x->id, sim.now, bytes);
     sim.run(delays[round]);
     char what[64];
     snprintf(what, sizeof what, "round %d power-down with an atomic in flight", round);
@@ -1495,19 +1468,16 @@ IDL_TEST(dr3_atomic_drain, 425, any) {
     const int away = (bucket + 3) % sim.opt.num_slices;
     const uint64_t x = bucket_lines(bucket, 1, kMoveLines + 0x600000 + 0x1000 * round).front();
     const uint64_t base = x * kLineBytes + 8 * round;
-    std::vector<std::pair<uint64_t, uint8_t>> bytes;
     std::vector<TxnP> targets;
-    TxnP first = atomic_add(sim, 0, 9, base, true, &bytes);
+    TxnP first = atomic_add8(sim, sim.rng, 0, 9, base, true);
     sim.submit(first);
     sim.wait_until([&] { return first->accepted; }, 1000, "atomic address");
-    first->model_write = sim.model.write_accepted(first->port, first->id, sim.now, bytes);
     targets.push_back(first);
     sim.run(8);
     if (second) {
-      TxnP other = atomic_add(sim, 1, 9, (base + 32) % kLineBytes + x * kLineBytes, round == 3, &bytes);
+      TxnP other = atomic_add8(sim, sim.rng, 1, 9, (base + 32) % kLineBytes + x * kLineBytes, round == 3);
       sim.submit(other);
       sim.wait_until([&] { return other->accepted; }, 1000, "second atomic address");
-      other->model_write = sim.model.write_accepted(other->port, other->id, sim.now, bytes);
       targets.push_back(other);
     }
     for (int i = 0; i < 3; i++) targets.push_back(sim.read(2 + i, 4, x * kLineBytes + 16 * i, 0, 4));
@@ -1564,10 +1534,7 @@ void hot_line_drain(Sim& sim, int slice, uint64_t from, bool atomics_on, int ima
         reads++;
       }
       if (atomics_on && !port.atomic && (sim.now + 11 * p) % kAtomicPeriod == 0) {
-        std::vector<std::pair<uint64_t, uint8_t>> bytes;
-        port.atomic = atomic_add(sim, p, 8 + p, x * kLineBytes + 8 * p, true, &bytes);
-        port.atomic->atomic_model = true;
-        port.atomic->atomic_written = bytes;
+        port.atomic = atomic_add8(sim, sim.rng, p, 8 + p, x * kLineBytes + 8 * p, true);
         sim.submit(port.atomic);
         atomics++;
       }

@@ -16,6 +16,9 @@ module idl_wbb_chk
     input logic [ENTRIES-1:0] read_blocked,
     input logic [WBB_IDX_W:0] free_count,
     input logic [ENTRIES-1:0] entry_valid,
+    input logic [ENTRIES-1:0] usable,
+    input logic [ENTRIES-1:0][$clog2(ENTRIES+1)-1:0] free_rank,
+    input logic [ENTRIES-1:0][RSV_ROW_ENTRIES-1:0] rank_hot,
     input logic [ENTRIES-1:0] data_ready,
     input logic [ENTRIES-1:0] from_alloc,
     input logic [ENTRIES-1:0] entry_walk,
@@ -62,10 +65,27 @@ module idl_wbb_chk
   read_not_blocked :
   assert property (@(posedge clk) disable iff (!rst_n) read_fire |-> !read_blocked[read_idx]);
 
+  // an entry freed by the memory port counts from the cycle after its valid flag drops
   free_count_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(free_count) == ENTRIES - $countones(
-      entry_valid
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(free_count) == $countones(usable));
+
+  usable_not_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (usable & entry_valid) == '0);
+
+  // the registered ranks match the usable entries below each entry
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_rank
+    logic [ENTRIES-1:0] below;
+
+    assign below = usable & ENTRIES'((64'd1 << i) - 64'd1);
+
+    free_rank_exact :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(free_rank[i]) == $countones(below));
+
+    rank_hot_exact :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rank_hot[i] == ((32'(free_rank[i]) < RSV_ROW_ENTRIES) ?
+        RSV_ROW_ENTRIES'(1) << free_rank[i] : '0));
+  end
 
   data_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -108,6 +128,9 @@ bind idl_wbb idl_wbb_chk #(
     .read_blocked(read_blocked),
     .free_count (free_count),
     .entry_valid(entry_valid),
+    .usable     (usable),
+    .free_rank  (free_rank),
+    .rank_hot   (rank_hot),
     .data_ready (data_ready),
     .from_alloc (from_alloc),
     .entry_walk (entry_walk),

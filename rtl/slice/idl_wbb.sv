@@ -66,24 +66,46 @@ module idl_wbb
   assign merge_fire = alloc_if.valid && alloc_if.merge;
   assign alloc_port = mem_port_of(alloc_if.alloc.line);
 
+  // Allocation sees registered state alone: an entry freed by the memory port is usable from the
+  // cycle after its valid flag drops, and each usable entry's rank among the usable entries is
+  // kept in a register, one-hot below RSV_ROW_ENTRIES.
+  localparam int unsigned SlotRankW = $clog2(RSV_ROW_ENTRIES + 1);
+  localparam int unsigned FreeRankW = $clog2(ENTRIES + 1);
+
+  logic [ENTRIES-1:0] taken_q;
+  logic [ENTRIES-1:0] usable;
+  logic [ENTRIES-1:0][FreeRankW-1:0] free_rank;
+  logic [ENTRIES-1:0][FreeRankW-1:0] free_rank_next;
+  logic [ENTRIES-1:0][RSV_ROW_ENTRIES-1:0] rank_hot;
+  logic [ENTRIES-1:0][RSV_ROW_ENTRIES-1:0] rank_hot_next;
+  logic [FreeRankW-1:0] consumed;
+
+  assign usable = ~entry_valid & ~taken_q;
+
   always_comb begin
     alloc_idx = '0;
     for (int i = ENTRIES - 1; i >= 0; i--) begin
-      if (!entry_valid[i]) begin
+      if (usable[i]) begin
         alloc_idx = WBB_IDX_W'(i);
       end
     end
   end
 
   // walker write-backs
-  // The k-th write-back of a slot takes the k-th free entry, so the slot's entries keep its way
-  // order and each one's rank among the free entries names its line.
-  localparam int unsigned SlotRankW = $clog2(RSV_ROW_ENTRIES + 1);
-  localparam int unsigned FreeRankW = $clog2(ENTRIES + 1);
-
+  // The k-th write-back of a slot takes the k-th usable entry, so the slot's entries keep its way
+  // order and each one's rank among the usable entries names its line.
   logic [SlotRankW-1:0] walk_total;
   logic [RSV_ROW_ENTRIES-1:0][SlotRankW-1:0] slot_rank;
-  logic [ENTRIES-1:0][FreeRankW-1:0] free_rank;
+  logic [RSV_ROW_ENTRIES-1:0][RSV_ROW_ENTRIES-1:0] slot_hot;
+  logic [RSV_ROW_ENTRIES-1:0] rank_taken;
+  line_addr_t [RSV_ROW_ENTRIES-1:0] rank_line;
+  bucket_t [RSV_ROW_ENTRIES-1:0] rank_bucket;
+  mem_port_idx_t [RSV_ROW_ENTRIES-1:0] rank_port;
+  wbb_idx_t [RSV_ROW_ENTRIES-1:0] rank_idx;
+  bucket_t [RSV_ROW_ENTRIES-1:0] walk_bucket_in;
+  mem_port_idx_t [RSV_ROW_ENTRIES-1:0] walk_port_in;
+  bucket_t [ENTRIES-1:0] walk_bucket;
+  mem_port_idx_t [ENTRIES-1:0] walk_port;
 
   always_comb begin
     walk_total = '0;
@@ -93,30 +115,98 @@ module idl_wbb
     end
   end
 
+  // slot_hot[k][e]: slot e holds the k-th write-back
   always_comb begin
-    logic [FreeRankW-1:0] rank;
-    rank = '0;
-    for (int i = 0; i < ENTRIES; i++) begin
-      free_rank[i] = rank;
-      rank += FreeRankW'(!entry_valid[i]);
+    for (int k = 0; k < RSV_ROW_ENTRIES; k++) begin
+      for (int e = 0; e < RSV_ROW_ENTRIES; e++) begin
+        slot_hot[k][e] = alloc_if.walk_mask[e] && (slot_rank[e] == SlotRankW'(k));
+      end
+      rank_taken[k] = alloc_if.walk_valid && (walk_total > SlotRankW'(k));
+    end
+  end
+
+  // bucket and port of each line ahead of the selects
+  always_comb begin
+    for (int e = 0; e < RSV_ROW_ENTRIES; e++) begin
+      walk_bucket_in[e] = bucket_of(alloc_if.walk_lines[e]);
+      walk_port_in[e]   = mem_port_of(alloc_if.walk_lines[e]);
     end
   end
 
   always_comb begin
-    walk_sel = '0;
-    walk_line = '0;
+    for (int k = 0; k < RSV_ROW_ENTRIES; k++) begin
+      rank_line[k]   = '0;
+      rank_bucket[k] = '0;
+      rank_port[k]   = '0;
+      for (int e = 0; e < RSV_ROW_ENTRIES; e++) begin
+        rank_line[k]   |= slot_hot[k][e] ? alloc_if.walk_lines[e] : '0;
+        rank_bucket[k] |= slot_hot[k][e] ? walk_bucket_in[e] : '0;
+        rank_port[k]   |= slot_hot[k][e] ? walk_port_in[e] : '0;
+      end
+    end
+  end
+
+  // the entry of each rank, from registers alone
+  always_comb begin
+    for (int k = 0; k < RSV_ROW_ENTRIES; k++) begin
+      rank_idx[k] = '0;
+      for (int i = 0; i < ENTRIES; i++) begin
+        rank_idx[k] |= (usable[i] && rank_hot[i][k]) ? WBB_IDX_W'(i) : '0;
+      end
+    end
     for (int e = 0; e < RSV_ROW_ENTRIES; e++) begin
       alloc_if.walk_idx[e] = '0;
-    end
-    for (int i = 0; i < ENTRIES; i++) begin
-      walk_sel[i] = alloc_if.walk_valid && !entry_valid[i] &&
-          (free_rank[i] < FreeRankW'(walk_total));
-      for (int e = 0; e < RSV_ROW_ENTRIES; e++) begin
-        if (!entry_valid[i] && alloc_if.walk_mask[e] && (free_rank[i] == FreeRankW'(slot_rank[e]))) begin
-          walk_line[i] = alloc_if.walk_lines[e];
-          alloc_if.walk_idx[e] = WBB_IDX_W'(i);
-        end
+      for (int k = 0; k < RSV_ROW_ENTRIES; k++) begin
+        alloc_if.walk_idx[e] |= slot_hot[k][e] ? rank_idx[k] : '0;
       end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      walk_sel[i] = usable[i] && ((rank_hot[i] & rank_taken) != '0);
+      walk_line[i] = '0;
+      walk_bucket[i] = '0;
+      walk_port[i] = '0;
+      for (int k = 0; k < RSV_ROW_ENTRIES; k++) begin
+        walk_line[i]   |= rank_hot[i][k] ? rank_line[k] : '0;
+        walk_bucket[i] |= rank_hot[i][k] ? rank_bucket[k] : '0;
+        walk_port[i]   |= rank_hot[i][k] ? rank_port[k] : '0;
+      end
+    end
+  end
+
+  // ranks of the next cycle
+  // The entries taken this cycle are the lowest usable ones, so an entry loses one rank for each
+  // of them below it, which is the smaller of its own rank and their number.
+  assign consumed = alloc_fire ? FreeRankW'(1) :
+      (alloc_if.walk_valid ? FreeRankW'(walk_total) : '0);
+
+  always_comb begin
+    logic [FreeRankW-1:0] below;
+    logic [FreeRankW-1:0] lost;
+    below = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      lost = (consumed < free_rank[i]) ? consumed : free_rank[i];
+      free_rank_next[i] = below - lost;
+      for (int k = 0; k < RSV_ROW_ENTRIES; k++) begin
+        rank_hot_next[i][k] = (free_rank_next[i] == FreeRankW'(k));
+      end
+      below += FreeRankW'(!entry_valid[i]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      taken_q <= '0;
+      for (int i = 0; i < ENTRIES; i++) begin
+        free_rank[i] <= FreeRankW'(i);
+        rank_hot[i]  <= (i < RSV_ROW_ENTRIES) ? RSV_ROW_ENTRIES'(1) << i : '0;
+      end
+    end else begin
+      taken_q <= taken_sel;
+      free_rank <= free_rank_next;
+      rank_hot <= rank_hot_next;
     end
   end
 
@@ -133,8 +223,7 @@ module idl_wbb
     if (!rst_n) begin
       free_count <= FreeW'(ENTRIES);
     end else begin
-      free_count <= free_count - FreeW'(alloc_fire) - FreeW'($countones(walk_sel)) +
-          FreeW'($countones(taken_sel));
+      free_count <= free_count - FreeW'(consumed) + FreeW'($countones(taken_q));
     end
   end
 
@@ -200,14 +289,14 @@ module idl_wbb
     always_ff @(posedge clk) begin
       if (walk_sel[i]) begin
         entry_line[i]   <= walk_line[i];
-        entry_bucket[i] <= bucket_of(walk_line[i]);
+        entry_bucket[i] <= walk_bucket[i];
         entry_retire[i] <= '0;
         from_alloc[i]   <= 1'b0;
         entry_through[i] <= 1'b0;
         entry_poison[i] <= 1'b0;
         entry_walk[i] <= 1'b1;
         entry_writeback[i] <= 1'b1;
-        entry_port[i] <= mem_port_of(walk_line[i]);
+        entry_port[i] <= walk_port[i];
       end else if (alloc_sel[i]) begin
         entry_line[i]   <= alloc_if.alloc.line;
         entry_walk[i] <= 1'b0;

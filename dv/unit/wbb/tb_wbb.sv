@@ -95,6 +95,9 @@ module tb_wbb;
 
   entry_m port_q[NUM_MEM_PORTS][$];
   bit m_live[Entries];
+  // taken by the memory port at the last edge, and not usable until the next
+  bit m_taken[Entries];
+  bit m_fresh[Entries];
   line_addr_t m_line[Entries];
   bit m_data_ready[Entries];
   line_data_t m_evict_data[Entries];
@@ -182,6 +185,8 @@ module tb_wbb;
   task automatic model_reset();
     for (int i = 0; i < Entries; i++) begin
       m_live[i] = 1'b0;
+      m_taken[i] = 1'b0;
+      m_fresh[i] = 1'b0;
     end
     for (int p = 0; p < NUM_MEM_PORTS; p++) begin
       port_q[p].delete();
@@ -215,6 +220,10 @@ module tb_wbb;
       bit head_blocked;
       bit any_sent;
       reset_applied = 1'b0;
+      for (int i = 0; i < Entries; i++) begin
+        m_fresh[i] = m_taken[i];
+        m_taken[i] = 1'b0;
+      end
 
       check(writeback_event == expect_event, "write-back event");
       expect_event = 1'b0;
@@ -248,6 +257,7 @@ module tb_wbb;
         int p;
         idx = int'(alloc_if.alloc_idx);
         check(!m_live[idx], "allocation index points at a live entry");
+        check(!m_fresh[idx], "allocation index points at an entry freed at the last edge");
         e.idx = idx;
         e.line = bus_alloc.line;
         e.through = bus_alloc.data_valid;
@@ -277,14 +287,14 @@ module tb_wbb;
         end
       end
 
-      // A walker slot's write-backs take the free entries in index order, its k-th line the
-      // k-th free entry, and queue in its way order.
+      // A walker slot's write-backs take the usable entries in index order, its k-th line the
+      // k-th of them, and queue in its way order. An entry freed at the last edge is not usable.
       if (bus_walk) begin
         int free_idx[$];
         int k;
         free_idx.delete();
         for (int i = 0; i < Entries; i++) begin
-          if (!m_live[i]) begin
+          if (!m_live[i] && !m_fresh[i]) begin
             free_idx.push_back(i);
           end
         end
@@ -373,6 +383,7 @@ module tb_wbb;
                                         retire_count[p] == e.retire_count)),
                 "retirement when the memory port takes the entry");
             m_live[e.idx] = 1'b0;
+            m_taken[e.idx] = 1'b1;
             last_progress = cycle;
           end
         end
@@ -489,7 +500,14 @@ module tb_wbb;
           check(alloc_if.status[i].line == m_line[i], "status line");
         end
       end
-      check(int'(alloc_if.free_count) == Entries - live, "free count");
+      begin
+        int taken;
+        taken = 0;
+        for (int i = 0; i < Entries; i++) begin
+          taken += int'(m_taken[i]);
+        end
+        check(int'(alloc_if.free_count) == Entries - live - taken, "free count");
+      end
       begin
         int walk_live;
         walk_live = 0;

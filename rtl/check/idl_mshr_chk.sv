@@ -14,6 +14,7 @@ module idl_mshr_chk
     /* verilator lint_on UNUSEDSIGNAL */
     input mshr_idx_t                alloc_idx,
     input logic      [MSHR_IDX_W:0] free_count,
+    input logic      [MSHR_IDX_W:0] released,
 
     input logic [ENTRIES-1:0][2:0] state,
     input logic [ENTRIES-1:0][CountW-1:0] target_count,
@@ -85,8 +86,13 @@ module idl_mshr_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_valid && cmd.alloc |-> state[alloc_idx] == EntFree);
 
+  // an entry freed at the last edge is counted from the next
   free_count_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(free_count) == $countones(free_vec));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(free_count) + 32'(released) == $countones(free_vec));
+
+  released_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(released) == $countones($past(release_sel)));
 
   // an atomic opens its own entry, or joins a reopened one before any read
   atomic_allocates :
@@ -195,6 +201,7 @@ bind idl_mshr idl_mshr_chk #(
     .cmd          (cmd_if.cmd),
     .alloc_idx    (alloc_idx),
     .free_count   (free_count),
+    .released     (released),
     .state        (state),
     .target_count (target_count),
     .entry_line   (entry_line),

@@ -163,20 +163,26 @@ module idl_mshr
   end
 
   // an answer and empty rounds can free entries in one cycle
+  // The count of freed entries is registered before it reaches the free count, so an entry
+  // counts as free from the cycle after its state returns to free. The answer frees one
+  // entry at most and never one that an empty round frees.
   logic [MSHR_IDX_W:0] release_count;
+  logic [MSHR_IDX_W:0] released;
 
   always_comb begin
-    release_count = '0;
+    release_count = (MSHR_IDX_W + 1)'(answer_release != '0);
     for (int i = 0; i < ENTRIES; i++) begin
-      release_count += (MSHR_IDX_W + 1)'(release_sel[i]);
+      release_count += (MSHR_IDX_W + 1)'(empty_release[i]);
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      released <= '0;
       free_count <= (MSHR_IDX_W + 1)'(ENTRIES);
     end else begin
-      free_count <= free_count - (MSHR_IDX_W + 1)'(|alloc_sel) + release_count;
+      released <= release_count;
+      free_count <= free_count - (MSHR_IDX_W + 1)'(|alloc_sel) + released;
     end
   end
 

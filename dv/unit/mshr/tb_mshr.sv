@@ -144,6 +144,7 @@ module tb_mshr;
   } target_m;
 
   bit m_live[Entries];
+  bit status_was_valid[Entries];
   int m_pool[Entries];
   part_t m_part[Entries];
   bit m_install[Entries];
@@ -1029,6 +1030,11 @@ module tb_mshr;
 
   // status seen after each edge
   always @(negedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < Entries; i++) begin
+        status_was_valid[i] = 1'b0;
+      end
+    end
     if (rst_n) begin
       int live;
       live = 0;
@@ -1075,7 +1081,16 @@ module tb_mshr;
                 "merge allowed on a free entry");
         end
       end
-      check(int'(cmd_if.free_count) == Entries - live, "free count");
+      // an entry freed at the last edge counts as free from the next
+      begin
+        int freed;
+        freed = 0;
+        for (int i = 0; i < Entries; i++) begin
+          freed += int'(status_was_valid[i] && !cmd_if.status[i].valid);
+          status_was_valid[i] = cmd_if.status[i].valid;
+        end
+        check(int'(cmd_if.free_count) == Entries - live - freed, "free count");
+      end
       if (live < Entries) begin
         check(!m_live[cmd_if.alloc_idx], "allocation index points at a live entry");
       end else begin

@@ -36,9 +36,14 @@ module idl_slice
   // with the global reset, because the chain itself starts from an unknown state. The
   // RAMs see the slice as unpowered until then, which is when their models drop their
   // contents.
+  // Inside the slice, powered is left out of the reset and of the unit inputs: the clock gate
+  // stops the slice clock in every cycle that powered is low, so no slice flop or RAM samples
+  // them then, and the reset chain drops a cycle later. Only the ports take powered itself, which
+  // keeps the wide reset and RAM enable fan-out off the powered path.
   logic [ResetStages-1:0] reset_chain;
   logic slice_rst_n;
   logic gated_clk;
+  logic running;
   logic alive;
 
   always_ff @(posedge clk) begin
@@ -49,8 +54,9 @@ module idl_slice
     end
   end
 
-  assign slice_rst_n = rst_n && powered && reset_chain[ResetStages-1];
-  assign alive = slice_rst_n;
+  assign slice_rst_n = rst_n && reset_chain[ResetStages-1];
+  assign running = slice_rst_n;
+  assign alive = running && powered;
 
   idl_clock_gate u_clock_gate (
       .clk        (clk),
@@ -146,7 +152,7 @@ module idl_slice
   ) u_tag_pipe (
       .clk                (gated_clk),
       .rst_n              (slice_rst_n),
-      .powered            (alive),
+      .powered            (running),
       .rsv_enable         (cfg.rsv_enable[SLICE]),
       .req_in             (pipe_req.dst),
       .fill               (fill_link.pipe),
@@ -193,13 +199,13 @@ module idl_slice
   logic fill_install;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign fill_rsp.valid = alive && mem_rsp.valid;
+  assign fill_rsp.valid = running && mem_rsp.valid;
   assign fill_rsp.rsp   = mem_rsp.rsp;
 
   idl_mshr u_mshr (
       .clk          (gated_clk),
       .rst_n        (slice_rst_n),
-      .powered      (alive),
+      .powered      (running),
       .cmd_if       (mshr_cmd.mshr),
       .fill_if      (fill_link.mshr),
       .fill_install (fill_install),
@@ -216,7 +222,7 @@ module idl_slice
       .rsp_if       (mshr_rsp.src),
       .retire_valid (mshr_retire_valid),
       .retire_bucket(mshr_retire_bucket),
-      .mark         (alive && ctl.mshr_mark),
+      .mark         (running && ctl.mshr_mark),
       .marked_clear (ctl.mshr_marked_clear),
       .empty        (mshr_empty)
   );
@@ -230,7 +236,7 @@ module idl_slice
   idl_wbb u_wbb (
       .clk            (gated_clk),
       .rst_n          (slice_rst_n),
-      .powered        (alive),
+      .powered        (running),
       .alloc_if       (wbb_alloc.wbb),
       .data_if        (wbb_data.dst),
       .mem_req_if     (wbb_mem),
@@ -250,7 +256,7 @@ module idl_slice
   ) u_data_array (
       .clk              (gated_clk),
       .rst_n            (slice_rst_n),
-      .powered          (alive),
+      .powered          (running),
       .cmd_if           (da_cmd.array),
       .rsp_if           (da_rsp.src),
       .wbb_if           (wbb_data.src),
@@ -273,7 +279,7 @@ module idl_slice
     end
   end
 
-  assign walk_ctl.start = alive && ctl.walk_start;
+  assign walk_ctl.start = running && ctl.walk_start;
   assign walk_ctl.op = ctl.walk_op;
   assign walk_ctl.filter = ctl.walk_filter;
   assign walk_ctl.range_base = ctl.walk_base;
@@ -332,8 +338,8 @@ module idl_slice
 
   assign line_rsp.valid = alive && rsp_out.valid;
   assign line_rsp.rsp   = rsp_out.rsp;
-  assign rsp_out.ready  = alive && line_rsp.ready;
-  assign rsp_out.room   = alive ? line_rsp.room : '0;
+  assign rsp_out.ready  = running && line_rsp.ready;
+  assign rsp_out.room   = running ? line_rsp.room : '0;
 
   // retirements
   logic [RetireSources-1:0] retire_valid;
@@ -383,10 +389,10 @@ module idl_slice
   for (genvar p = 0; p < NUM_MEM_PORTS; p++) begin : g_mem_port
     assign mem_rd[p].valid = alive && mshr_mem[p].valid;
     assign mem_rd[p].req = mshr_mem[p].req;
-    assign mshr_mem[p].ready = alive && mem_rd[p].ready;
+    assign mshr_mem[p].ready = running && mem_rd[p].ready;
     assign mem_wr[p].valid = alive && wbb_mem[p].valid;
     assign mem_wr[p].req = wbb_mem[p].req;
-    assign wbb_mem[p].ready = alive && mem_wr[p].ready;
+    assign wbb_mem[p].ready = running && mem_wr[p].ready;
     assign mem_req_valid[p] = mem_rd[p].valid || mem_wr[p].valid;
   end
 

@@ -182,7 +182,7 @@ module idl_mshr
       free_count <= (MSHR_IDX_W + 1)'(ENTRIES);
     end else begin
       released <= release_count;
-      free_count <= free_count - (MSHR_IDX_W + 1)'(|alloc_sel) + released;
+      free_count <= free_count - (MSHR_IDX_W + 1)'(cmd_if.valid && cmd_if.cmd.alloc) + released;
     end
   end
 

@@ -118,7 +118,7 @@ clean:
 # place.sby, the two-slice build with the slices and the memory port, is left out: its model alone takes
 # longer than the limit to build.
 FORMAL_JOBS ?= hold_queue.prove bucket_map.prove_0 bucket_map.prove_1 bucket_map.prove_255 handoff.bmc_1 \
-  handoff.cover_1 mem_chan.bmc mem_chan.cover mshr_index.prove mshr_reset.prove replay_free.prove
+  handoff.cover_1 mem_chan.bmc mem_chan.cover mshr.index mshr.reset replay_free.prove
 FORMAL_LIMIT ?= 660
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_JOBS))
 

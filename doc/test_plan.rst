@@ -635,7 +635,9 @@ The bucket map job states ``counter_exact``, ``flip_with_nothing_in_flight`` and
 the bound checker ``idl_bucket_map_chk`` in the formal form, and that checker runs in every simulation. The
 hold queue job's lemmas read the queue's internals and have no simulation form beyond the checker's
 ``queue_count``. The properties of the MSHR and replay table jobs exist only in the proofs, which make
-mutants ``mshr-2``, ``mshr-3``, ``mshr-6`` and ``tag_pipe-5`` equivalent (see Mutants). The MSHR reset job
+mutants ``mshr-2``, ``mshr-3``, ``mshr-6`` and ``tag_pipe-5`` equivalent (see Mutants). Both MSHR tasks run one harness
+(``idl_mshr_formal``), whose ``LEGAL_PIPE`` parameter selects the index properties with every input free
+or the reset properties under the done report assumption. The reset task
 holds two lemmas on the done queue of the file: its pointers agree with its count, and every queued entry
 and the entry being answered were allocated, which is what a reopen needs. Past a full queue every slot
 counts as queued, so the lemmas need no bound on the count.
@@ -706,16 +708,16 @@ Run times were measured one or two jobs at a time on the shared eight-core machi
        ``read_passes_waiting_write``: a read is sent while a write of another line waits for its line
      - cover, smtbmc with yices, up to 16 cycles
      - ``read_passes_waiting_write`` reached at cycle 9, ``write_joins_write`` at cycle 12, 27 s
-   * - ``mshr_index.sby``, task ``prove``
-     - ``idl_mshr`` at 48 entries, with ``idl_atomic``
+   * - ``mshr.sby``, task ``index``
+     - ``idl_mshr`` at 48 entries, with ``idl_atomic``, every input free
      - the three index properties
      - k-induction, smtbmc with yices, depth 2
-     - unbounded proof, 40 to 83 s
-   * - ``mshr_reset.sby``, task ``prove``
-     - ``idl_mshr`` at 48 entries, with ``idl_atomic``
+     - unbounded proof, 17 s
+   * - ``mshr.sby``, task ``reset``
+     - as ``index``, with the pipe's done reports legal
      - the reset properties, with the done queue lemmas
      - k-induction, smtbmc with bitwuzla, depth 2
-     - unbounded proof, 94 s (with yices, undecided at the 600 s time-out)
+     - unbounded proof, 22 s (with yices, undecided at the 600 s time-out)
    * - ``replay_free.sby``, task ``prove``
      - ``idl_tag_pipe_replay`` at 8 entries
      - the two free entry properties
@@ -855,16 +857,16 @@ changed expression can reach its use, and it failed there (see below).
        not valid, while the default stands only when every entry is valid
    * - ``mshr-6``
      - out-of-range default of the fill buffer's ``high_q`` set to one
-     - ``formal-mshr_index.prove``
+     - ``formal-mshr.index``
      - a storage read, which alone loads ``high_q``, never names an index past entry 47
    * - ``mshr-2``
      - reset value of an entry's fetch-pending flag set to one
-     - ``formal-mshr_reset.prove``
+     - ``formal-mshr.reset``
      - with legal done reports, an entry that no allocation has written since reset stays free, so the
        fetch pick, which reads the flag only of a gathering entry, never reads the reset value
    * - ``mshr-3``
      - reset value of an entry's fill-error flag set to one
-     - ``formal-mshr_reset.prove``
+     - ``formal-mshr.reset``
      - with legal done reports, the flag is read at the settle of an entry, at the capture of its fill and
        at the take of its answer, and each of these names an entry that an allocation has written since
        reset

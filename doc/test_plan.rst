@@ -503,6 +503,16 @@ shrink the model further, but the package functions that fold address bits (``me
 hold-before-flip on the slice build are therefore checked by simulation only, and the handoff, the hold
 queues and the memory channel's line order are proven on their own harnesses below.
 
+With the hold queues at 4 entries under ``IDL_FORMAL_SIZES``, the data array and ECC decoder cuts returning
+zero words, request data dropped in the ingress cut, and cut points on the read data of the RAMs that hold
+only data (the MSHR's memory, overlay, operand and result RAMs, the write-back buffer's two RAMs, the
+response RAMs and the memory channels' write store) and on both atomic units' outputs, the model holds
+241,000 register bits after preparation. The word-level model was then built in 111 s and ``smtbmc`` with
+yices checked one step in about 8 s (``sby -f place.sby bmc``, one run). That run failed
+``counter_exact`` at step 6 because the watched line changes from cycle to cycle: read_slang does not take
+the ``anyconst`` attribute on ``watch_bits``, which therefore becomes a free input. The watched line must
+be held in a register before the job can be judged, and the cover task was not rerun after that finding.
+
 In simulation the same properties are checked over every line, not a watched one, by
 ``rtl/check/idl_place_chk.sv``, which ``rtl/idl_top_chk.f`` binds into ``idl_top``. The checker takes each
 tag row and reserve row write at the RAM ports of every slice, keeps a copy of the rows and the number of
@@ -693,7 +703,9 @@ Run times were measured one or two jobs at a time on the shared eight-core machi
      - as ``bmc_1``
      - as ``bmc_1``
      - k-induction, smtbmc with yices, depth 2, with the lemmas of ``HANDOFF_LEMMAS``
-     - base case passes, the induction step undecided at the 600 s time-out (TIMEOUT), 602 s
+     - base case passes, the induction step undecided at the 600 s time-out (TIMEOUT), 602 s. The same
+       task with abc pdr as its engine was tried once: undecided at the 600 s time-out in frame 14, with
+       88 of its 249 properties (lemmas included) proven
    * - ``mem_chan.sby``, task ``bmc``
      - ``idl_mem_port_chan`` with two slices and two trackers of each kind
      - every property of ``idl_mem_order_prop`` and ``idl_mem_port_track_chk``, and the harness's

@@ -8,16 +8,15 @@ module idl_ecc_dec
     output logic                   uncorrectable
 );
 
-  // The data array is cut to free values, so the decoder is too: any word comes out with either
-  // outcome or none, and the proofs cover every error the drain can meet. The two flags never rise
-  // together, as in the decoder itself.
-  logic [ECC_WORD_W-1:0] free_data;
+  // The data array reads back zero and the decoder is cut to free flags: a zero word comes out with
+  // either outcome or none, and the proofs cover every error the drain can meet. The two flags never
+  // rise together, as in the decoder itself.
   logic free_corrected;
   logic free_uncorrectable;
   logic unused;
 
   assign unused = ^{data_in, check_in};
-  assign data_out = free_data;
+  assign data_out = '0;
   assign corrected = free_corrected && !free_uncorrectable;
   assign uncorrectable = free_uncorrectable;
 

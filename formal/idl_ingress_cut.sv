@@ -108,7 +108,11 @@ module idl_ingress
     assign line_req.valid = 1'b0;
   end
 
-  assign line_req.req = held_valid ? held_req : offer;
+  // the held copy's data are dropped as well, so that no register downstream holds a free word
+  always_comb begin
+    line_req.req = held_valid ? held_req : offer;
+    line_req.req.data = '0;
+  end
   assign line_rsp.ready = free_rsp_ready;
 
   // the AXI side is not modelled

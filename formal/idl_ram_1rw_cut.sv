@@ -12,10 +12,12 @@ module idl_ram_1rw #(
     output logic [WIDTH-1:0] rdata
 );
 
-  // Left undriven, so that the proof script makes the read data a free value in every cycle. The
-  // data array then returns any word, with any ECC outcome, and a proof holds whatever it stores.
-  logic [WIDTH-1:0] free_data;
+  // The data array reads back zero. The ECC decoder's cut gives every outcome whatever the word,
+  // so the control paths still see any error the drain can meet, and no register downstream has to
+  // carry a free word that no property reads.
+  logic unused;
 
-  assign rdata = free_data;
+  assign unused = ^{clk, powered, en, we, addr, wdata};
+  assign rdata = '0;
 
 endmodule

@@ -13,7 +13,7 @@ prove: depth 4
 timeout 600
 
 [engines]
-bmc: abc bmc3
+bmc: smtbmc yices
 cover: smtbmc yices
 prove: abc pdr
 
@@ -22,6 +22,11 @@ read_slang -DFORMAL -DSYNTHESIS -DIDL_FORMAL_SIZES --no-implicit-memories --top 
 hierarchy -top idl_place_formal
 proc
 cutpoint w:*.g_store.noise
+cutpoint w:*.u_mshr.new_rdata w:*.u_mshr.memory_rdata w:*.u_mshr.overlay_rdata w:*.u_mshr.operand_rdata w:*.u_mshr.result_rdata
+cutpoint w:*.u_mshr.atomic_line w:*.u_mshr.atomic_mask w:*.u_mshr.atomic_old_line
+cutpoint w:*.u_data_array.atomic_new_line w:*.u_data_array.atomic_new_mask w:*.u_data_array.atomic_old_line
+cutpoint w:*.u_wbb.alloc_rdata w:*.u_wbb.evict_row w:*.u_rsp.read_ram_data w:*.u_rsp.mshr_ram_data w:*.u_chan.wr_store_out
+opt_clean
 setundef -undriven -anyseq
 
 [files]

@@ -1,9 +1,9 @@
 package idl_pkg;
 
   // The proof of the whole top level defines IDL_FORMAL_SIZES, which shrinks the MSHR file, the
-  // write-back buffer and the memory port's trackers to a size its solver can build. The write-back
-  // buffer keeps room for the 16 evictions of a reserve row walk. Every other build takes the
-  // sizes below.
+  // write-back buffer, the memory port's trackers and the hold queues to a size its solver can
+  // build. The write-back buffer keeps room for the 16 evictions of a reserve row walk. Every
+  // other build takes the sizes below.
 `ifdef IDL_FORMAL_SIZES
   localparam bit FORMAL_SIZES = 1'b1;
 `else
@@ -25,7 +25,7 @@ package idl_pkg;
   localparam int unsigned WBB_ENTRIES = FORMAL_SIZES ? 24 : 32;
   localparam int unsigned WBB_WALK_CAP = FORMAL_SIZES ? 16 : 24;
   localparam int unsigned MAX_HOLD_QUEUES = 4;
-  localparam int unsigned HOLD_QUEUE_DEPTH = 16;
+  localparam int unsigned HOLD_QUEUE_DEPTH = FORMAL_SIZES ? 4 : 16;
 
   // address and data widths
   localparam int unsigned ADDR_W = 48;

@@ -503,6 +503,16 @@ shrink the model further, but the package functions that fold address bits (``me
 hold-before-flip on the slice build are therefore checked by simulation only, and the handoff, the hold
 queues and the memory channel's line order are proven on their own harnesses below.
 
+With the hold queues at 4 entries under ``IDL_FORMAL_SIZES``, the data array and ECC decoder cuts returning
+zero words, request data dropped in the ingress cut, and cut points on the read data of the RAMs that hold
+only data (the MSHR's memory, overlay, operand and result RAMs, the write-back buffer's two RAMs, the
+response RAMs and the memory channels' write store) and on both atomic units' outputs, the model holds
+241,000 register bits after preparation. The word-level model was then built in 111 s and ``smtbmc`` with
+yices checked one step in about 8 s (``sby -f place.sby bmc``, one run). That run failed
+``counter_exact`` at step 6 because the watched line changes from cycle to cycle: read_slang does not take
+the ``anyconst`` attribute on ``watch_bits``, which therefore becomes a free input. The watched line must
+be held in a register before the job can be judged, and the cover task was not rerun after that finding.
+
 In simulation the same properties are checked over every line, not a watched one, by
 ``rtl/check/idl_place_chk.sv``, which ``rtl/idl_top_chk.f`` binds into ``idl_top``. The checker takes each
 tag row and reserve row write at the RAM ports of every slice, keeps a copy of the rows and the number of
@@ -635,7 +645,9 @@ The bucket map job states ``counter_exact``, ``flip_with_nothing_in_flight`` and
 the bound checker ``idl_bucket_map_chk`` in the formal form, and that checker runs in every simulation. The
 hold queue job's lemmas read the queue's internals and have no simulation form beyond the checker's
 ``queue_count``. The properties of the MSHR and replay table jobs exist only in the proofs, which make
-mutants ``mshr-2``, ``mshr-3``, ``mshr-6`` and ``tag_pipe-5`` equivalent (see Mutants). The MSHR reset job
+mutants ``mshr-2``, ``mshr-3``, ``mshr-6`` and ``tag_pipe-5`` equivalent (see Mutants). Both MSHR tasks run one harness
+(``idl_mshr_formal``), whose ``LEGAL_PIPE`` parameter selects the index properties with every input free
+or the reset properties under the done report assumption. The reset task
 holds two lemmas on the done queue of the file: its pointers agree with its count, and every queued entry
 and the entry being answered were allocated, which is what a reopen needs. Past a full queue every slot
 counts as queued, so the lemmas need no bound on the count.
@@ -691,7 +703,9 @@ Run times were measured one or two jobs at a time on the shared eight-core machi
      - as ``bmc_1``
      - as ``bmc_1``
      - k-induction, smtbmc with yices, depth 2, with the lemmas of ``HANDOFF_LEMMAS``
-     - base case passes, the induction step undecided at the 600 s time-out (TIMEOUT), 602 s
+     - base case passes, the induction step undecided at the 600 s time-out (TIMEOUT), 602 s. The same
+       task with abc pdr as its engine was tried once: undecided at the 600 s time-out in frame 14, with
+       88 of its 249 properties (lemmas included) proven
    * - ``mem_chan.sby``, task ``bmc``
      - ``idl_mem_port_chan`` with two slices and two trackers of each kind
      - every property of ``idl_mem_order_prop`` and ``idl_mem_port_track_chk``, and the harness's
@@ -706,16 +720,16 @@ Run times were measured one or two jobs at a time on the shared eight-core machi
        ``read_passes_waiting_write``: a read is sent while a write of another line waits for its line
      - cover, smtbmc with yices, up to 16 cycles
      - ``read_passes_waiting_write`` reached at cycle 9, ``write_joins_write`` at cycle 12, 27 s
-   * - ``mshr_index.sby``, task ``prove``
-     - ``idl_mshr`` at 48 entries, with ``idl_atomic``
+   * - ``mshr.sby``, task ``index``
+     - ``idl_mshr`` at 48 entries, with ``idl_atomic``, every input free
      - the three index properties
      - k-induction, smtbmc with yices, depth 2
-     - unbounded proof, 40 to 83 s
-   * - ``mshr_reset.sby``, task ``prove``
-     - ``idl_mshr`` at 48 entries, with ``idl_atomic``
+     - unbounded proof, 17 s
+   * - ``mshr.sby``, task ``reset``
+     - as ``index``, with the pipe's done reports legal
      - the reset properties, with the done queue lemmas
      - k-induction, smtbmc with bitwuzla, depth 2
-     - unbounded proof, 94 s (with yices, undecided at the 600 s time-out)
+     - unbounded proof, 22 s (with yices, undecided at the 600 s time-out)
    * - ``replay_free.sby``, task ``prove``
      - ``idl_tag_pipe_replay`` at 8 entries
      - the two free entry properties
@@ -855,16 +869,16 @@ changed expression can reach its use, and it failed there (see below).
        not valid, while the default stands only when every entry is valid
    * - ``mshr-6``
      - out-of-range default of the fill buffer's ``high_q`` set to one
-     - ``formal-mshr_index.prove``
+     - ``formal-mshr.index``
      - a storage read, which alone loads ``high_q``, never names an index past entry 47
    * - ``mshr-2``
      - reset value of an entry's fetch-pending flag set to one
-     - ``formal-mshr_reset.prove``
+     - ``formal-mshr.reset``
      - with legal done reports, an entry that no allocation has written since reset stays free, so the
        fetch pick, which reads the flag only of a gathering entry, never reads the reset value
    * - ``mshr-3``
      - reset value of an entry's fill-error flag set to one
-     - ``formal-mshr_reset.prove``
+     - ``formal-mshr.reset``
      - with legal done reports, the flag is read at the settle of an entry, at the capture of its fill and
        at the take of its answer, and each of these names an entry that an allocation has written since
        reset

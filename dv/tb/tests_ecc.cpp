@@ -123,6 +123,35 @@ void wait_written(Sim& sim, uint64_t line, size_t count, const char* what) {
   }
 }
 
+// Wait until memory has stayed idle for a whole window after the masters are done. The B response of a
+// partial write that meets an uncorrectable word in a clean line comes before its run as a miss, so the
+// fetch of memory's good copy can reach memory after every master is done and memory was idle.
+void settle_refetch(Sim& sim) {
+  constexpr int kQuietCycles = 400;
+  sim.drain();
+  int quiet = 0;
+  sim.wait_until([&] {
+    quiet = memory_idle(sim) ? quiet + 1 : 0;
+    return quiet >= kQuietCycles;
+  }, 20000, "memory idle after the re-fetch");
+}
+
+// a read of one whole line returns exactly the model's settled bytes
+void check_line_read(Sim& sim, const TxnP& x, uint64_t line, const char* what) {
+  if (x->rdata.size() * kBusBytes < static_cast<size_t>(kLineBytes)) {
+    fail("%s: read of line %#llx returned %zu beats", what, (unsigned long long)line, x->rdata.size());
+  }
+  for (int b = 0; b < kLineBytes; b++) {
+    const uint64_t addr = line * kLineBytes + b;
+    uint8_t want;
+    if (!sim.model.settled_value(addr, &want)) fail("%s: model value of byte %#llx is ambiguous", what, (unsigned long long)addr);
+    const uint8_t got = x->rdata[static_cast<size_t>(b / kBusBytes)][static_cast<size_t>(b % kBusBytes)];
+    if (got != want) {
+      fail("%s: read byte %d of line %#llx is %02x, expected %02x", what, b, (unsigned long long)line, got, want);
+    }
+  }
+}
+
 // one 8-byte write with every strobe set
 TxnP word_write(Sim& sim, int port, int id, uint64_t addr, int size = 3) {
   return sim.write(port, id, addr, 0, size, kIncr, 0, sim.rng, 100);
@@ -284,14 +313,16 @@ IDL_TEST(ecc_clean_partial_write, 203, any) {
       fail("%s: harness did not offer both write addresses in one cycle", v.what);
     }
     sim.wait_until([&] { return w1->done && w2->done; }, 40000, "both partial writes");
+    settle_refetch(sim);
+    const uint64_t reads = memory_reads(sim) - reads0;
+    // memory's data with both writes, no error, read back before the count is judged
+    const TxnP back = run_txn(sim, line_read(sim, 3, 7, line, false));
     settle(sim);
-    if (memory_reads(sim) - reads0 != 1) {
+    check_line_read(sim, back, line, v.what);
+    if (reads != 1) {
       fail("%s: %llu memory reads for the two writes, expected one fetch of memory's good copy", v.what,
-           (unsigned long long)(memory_reads(sim) - reads0));
+           (unsigned long long)reads);
     }
-    // memory's data with both writes, no error
-    run_txn(sim, line_read(sim, 3, 7, line, false));
-    settle(sim);
     if (writes_of(sim, line) != 0) fail("%s: line %#llx written to memory before its eviction", v.what, (unsigned long long)line);
     // after eviction memory holds the good data with both writes, without poison
     push_out(sim, line);
@@ -323,8 +354,9 @@ IDL_TEST(ecc_clean_partial_write, 203, any) {
     fail("%s: %llu memory reads, expected one fetch of memory's good copy", what,
          (unsigned long long)(memory_reads(sim) - reads0));
   }
-  run_txn(sim, line_read(sim, 7, 1, line, false));
+  const TxnP back = run_txn(sim, line_read(sim, 7, 1, line, false));
   settle(sim);
+  check_line_read(sim, back, line, what);
   push_out(sim, line);
   wait_written(sim, line, 1, what);
   if (sim.mems[mem_port_of(line)].poisoned(line)) fail("%s: write-back carries AWUSER poison", what);

@@ -131,6 +131,7 @@ module idl_tag_pipe_arb
   logic fill_set_busy;
   logic swap_set_busy;
   logic ecc_group_busy;
+  logic table_group_busy;
   logic new_ok;
   logic lower_open;
   logic new_first;
@@ -172,6 +173,12 @@ module idl_tag_pipe_arb
     end
   end
 
+  // A fill that reaches stage 5 may write its group's reserve row, and a request right behind it
+  // at stage 4 then replays on the stale row. Fills of a busy set come back after each pass, so a
+  // replayed request of the group that always took the slot behind one could starve.
+  assign table_group_busy = s2_valid && (s2_op.src == PSRC_FILL) &&
+      (group_of(s2_set) == group_of(set_idx_t'(table_req.line)));
+
   assign new_ok = req_valid &&
       ((TableCountW + 1)'(table_count) + (TableCountW + 1)'(new_s2_s4) <
        (TableCountW + 1)'(REPLAY_ENTRIES));
@@ -184,7 +191,7 @@ module idl_tag_pipe_arb
     lower_open = !grant_ecc && !grant_fill && !fill_valid && !ecc_valid;
     grant_new = lower_open && swap_request_ok && new_ok &&
         (new_first || (!table_valid && !walk_valid));
-    grant_table = lower_open && swap_request_ok && !grant_new && table_valid;
+    grant_table = lower_open && swap_request_ok && !grant_new && table_valid && !table_group_busy;
     grant_walk = lower_open && !grant_new && !grant_table && walk_valid;
     // Swap ops fill idle slots, and go ahead of requests only while the queue holds back the
     // requests. The walker stays ahead of them, so a swap that waits for the walk unit lock

@@ -46,13 +46,15 @@ SYNTH_REPORT = python3 tools/synth_report.py $(if $(4),--size="$(4)") $(1)/synth
 
 # layout: the OpenROAD flow scripts with laypnr as their OpenROAD executable. The flow's own variables,
 # from the layout config, drive gatesyn --orfs, whose netlist and SDC stand in for the flow's synthesis.
+# The flow runs its stages one at a time: under an outer -j it starts floorplan beside the synthesis
+# stage and stops on a missing floorplan SDC.
 # Words: block, work folder. The flow's results, reports and logs go below the work folder.
 PNR_EXE ?= $(shell command -v laypnr)
 PNR_SYNTH_TOOL ?= gatesyn
 PNR_EQUIV_TOOL ?= eqcheck
 PNR_CORES ?= 2
 PNR_EQUIV_WALL ?= 3600
-PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
+PNR_FLOW = $(MAKE) --no-print-directory -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
   BLOCK=$(1) WORK_HOME=$(abspath $(2)) NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$(PNR_EXE)
 pnr_vars = . $(abspath $(2))/objects/asap7/$(1)/base/vars.sh
 pnr_results = $(abspath $(2))/results/asap7/$(1)/base

@@ -448,7 +448,8 @@ wrappers on the platform's macros. Every port but the clock has a maximum delay 
 period outside the block. The reset is a false path until the clock tree step, and timed from then on. Each
 block is then proved equal to its RTL by the equivalence checker, and ``pnr/summary.py`` reads the reports and
 fails on a missing report or section, an unparsed line, a net left unrouted, a router DRC violation or a
-negative slack. Each ``make pnr-BLOCK`` was run alone, and the summary over all seven blocks was run after them.
+negative slack. The figures below come from one ``make pnr`` on commit ``56d1100``, and ``pnr/summary.py``
+was run over the eight blocks that it had finished while it went on with the slice.
 Cells are standard cells after layout, with buffers and taps and without fill.
 
 .. list-table::
@@ -467,79 +468,79 @@ Cells are standard cells after layout, with buffers and taps and without fill.
      - equivalence
    * - ``idl_hold_queue``
      - one queue
-     - 4,880
-     - 316
+     - 9,173
+     - 799
      - 15 (1,532)
-     - 48.2%
-     - +1,014.8 / +17.4
-     - +1,071.7 / +28.3
-     - 4,957 of 4,957
+     - 48.7%
+     - +877.7 / +29.6
+     - +1,009.4 / +18.9
+     - 8,758 of 8,758
      - 0
      - equal
    * - ``idl_reconfig``
      - 4 slices
-     - 25,696
-     - 3,041
+     - 25,981
+     - 3,093
      - 0
-     - 48.4%
-     - +178.2 / +21.2
-     - +881.6 / +27.5
-     - 26,971 of 26,971
+     - 48.0%
+     - +157.6 / +28.9
+     - +869.7 / +29.2
+     - 27,277 of 27,277
      - 0
      - equal
    * - ``idl_regs``
      - 16 slices
-     - 37,763
-     - 4,585
+     - 37,828
+     - 4,614
      - 0
      - 45.9%
-     - +507.1 / +43.2
-     - +950.8 / +36.1
-     - 39,955 of 39,955
+     - +336.2 / +44.2
+     - +936.6 / +38.2
+     - 40,016 of 40,016
      - 0
      - equal
    * - ``idl_bucket_map``
      - 4 slices
-     - 60,629
-     - 7,541
+     - 56,393
+     - 7,290
      - 0
-     - 45.0%
-     - +385.8 / +75.4
-     - +769.7 / +34.7
-     - 65,906 of 65,906
+     - 43.5%
+     - +779.0 / +53.3
+     - +972.3 / +36.6
+     - 61,674 of 61,674
      - 0
      - equal
    * - ``idl_ingress``
      - one port
-     - 110,564
-     - 13,615
+     - 118,796
+     - 14,486
      - 8 (1,873)
-     - 47.7%
-     - +178.7 / +48.3
-     - +689.6 / +33.7
-     - 108,710 of 108,710
+     - 49.0%
+     - +282.4 / +35.1
+     - +736.3 / +31.7
+     - 116,488 of 116,488
      - 0
      - equal
    * - ``idl_xbar_rsp``
      - 2 slices
-     - 88,397
-     - 11,997
+     - 94,696
+     - 13,396
      - 0
-     - 45.7%
-     - +781.3 / +45.2
-     - +952.0 / +29.4
-     - 86,479 of 86,479
+     - 45.9%
+     - +786.3 / +71.9
+     - +959.5 / +31.9
+     - 92,602 of 92,602
      - 0
      - equal
    * - ``idl_xbar_req``
      - 2 slices
-     - 278,471
-     - 35,095
+     - 298,348
+     - 37,971
      - 0
-     - 52.7%
-     - +36.6 / +37.7
-     - +670.9 / +31.5
-     - 279,836 of 279,836
+     - 51.6%
+     - +179.5 / +32.2
+     - +725.3 / +30.1
+     - 302,022 of 302,022
      - 0
      - equal
    * - ``idl_mem_port``
@@ -565,36 +566,36 @@ Cells are standard cells after layout, with buffers and taps and without fill.
      - 0
      - equal
 
-The seven fabric blocks ran on the RTL before the last two rounds' merges and were not run again. The slice
-ran on this tree's RTL before the write-back buffer's second output slot and the swap queue change, with its
-RAMs on 6 ``fakeram7_256x256``, 27 ``fakeregfile_64x64`` and 64 ``fakeregfile_32x46`` macros (``make
-pnr-slice``). It misses hold at the fast corner by 1.1 ps after two attempts, on a register-to-register path
-in the tag pipeline (``u_tag_pipe.u_lookup.s2_op`` to ``s3_op``) with 41 ps of clock skew and no logic
-between, so ``pnr/summary.py`` fails the block. The slice gates its clock, and its clock tree has 407 to 711 ps
-of latency while its ports are timed against an ideal clock, so the clock tree step inserted 67,102 hold
-buffers. The first attempt missed setup at the slow corner by 28.4 ps on the input ``ctl.walk_op`` through 46
-of them into the walker's bucket filter. The second attempt reran from global routing with 50 ps of setup
-and 10 ps of hold margin in the timing repair. At placement, the path from a data array RAM's read data
-through the ECC decoders and the answer FIFO's room check into the bank's issue grant was 164 ps late, and
-repair after the clock tree closed it. The memory port (``make pnr-mem_port``) ran on commit ``e0ff5db``, with
-its take pipelined, at two slices and 32 trackers per port (``IDL_MEM_TRACKERS``, which the product leaves
-at 256), with its RAMs on ``fakeregfile_32x46`` macros, and passed at its first run in 4,701 s. Before its
-pipelining the port passed at the same size at its second attempt, after the first missed fast-corner hold
-by 0.23 ps (400,205 cells at the first attempt).
-``make pnr`` runs every block in turn, goes on past a failed block and prints the summary of all. It has not
-been run as one command.
+Every fabric block and the memory port passed: every net routed, no router DRC violation, no negative
+slack at either corner, and equal to its RTL. The memory port ran in 1,040 s, and its figures equal those of
+its run on commit ``e0ff5db``, whose RTL it shares. The slice was still in its equivalence check when this was
+written, so its row gives the run on an earlier tree (``make pnr-slice``), before the write-back buffer's
+second output slot and the swap queue change, with its RAMs on 6 ``fakeram7_256x256``, 27
+``fakeregfile_64x64`` and 64 ``fakeregfile_32x46`` macros. That run misses hold at the fast corner by 1.1 ps
+after two attempts, on a register-to-register path in the tag pipeline (``u_tag_pipe.u_lookup.s2_op`` to
+``s3_op``) with 41 ps of clock skew and no logic between, so ``pnr/summary.py`` fails the block. The slice
+gates its clock, and its clock tree has 407 to 711 ps of latency while its ports are timed against an ideal
+clock, so the clock tree step inserted 67,102 hold buffers. The first attempt missed setup at the slow corner
+by 28.4 ps on the input ``ctl.walk_op`` through 46 of them into the walker's bucket filter. The second attempt
+reran from global routing with 50 ps of setup and 10 ps of hold margin in the timing repair.
+
+``make pnr`` runs every block in turn, goes on past a failed block and prints the summary of all. The flow's
+own make runs with one job, because under an outer ``-j`` it started floorplan beside synthesis and every
+block stopped on a missing floorplan SDC.
 
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
 
-``make x-reset`` and ``make gl-test`` were run on the RTL before the last two rounds' merges, and not again. They use the
-synthesized netlist of ``idl_top`` with two slices of four sets and every RAM on macros (2,030,528 cells, 459,621 registers, 60 ps to spare by the synthesis estimate). In
-``make x-reset`` every register starts unknown and reset is held for 16 cycles with idle inputs. Every ready
-and valid, ``qreqn``, ``qactive``, ``irq`` and every APB output is known from the first edge in reset to 256
-cycles after it, and no port offers a transfer during reset. In ``make gl-test`` the top-level test ``smoke``
-passes on the netlist against the reference model in 2,620 cycles (``GL_TEST=random`` also passed, in 28,605
-cycles). The error-injection tests cannot run on the netlist, which has no data array to reach. One run of
-both targets takes about 22 minutes, most of it synthesis.
+``make x-reset`` and ``make gl-test`` ran on commit ``56d1100``. They use the synthesized netlist of
+``idl_top`` with two slices of four sets, 32 trackers per memory port and every RAM on macros (2,085,400
+cells, 452,971 registers). The synthesis estimate of the layout misses the clock by 75 ps, on a path in the
+write-back buffer from ``entry_valid`` to ``entry_bucket``. In ``make x-reset`` every register starts unknown
+and reset is held for 16 cycles with idle inputs. Every ready and valid, ``qreqn``, ``qactive``, ``irq`` and
+every APB output is known from the first edge in reset to 256 cycles after it, and no port offers a transfer
+during reset. In ``make gl-test`` the top-level test ``smoke`` passes on the netlist against the reference
+model in 2,748 cycles, and ``GL_TEST=random`` passes in 28,340 cycles. The error-injection tests cannot run on
+the netlist, which has no data array to reach. Synthesis of the netlist took about 7 minutes, the harness
+build and ``smoke`` 49 s, ``x-reset`` 6 s and ``random`` 98 s.
 
 Target 3
 --------

@@ -590,6 +590,7 @@ void MemModel::sample_pins(const MemPins& pins) {
     aw_wait_.pop_front();
     if (!pins.wlast) fail("memory port %d: W beat without WLAST", index_);
     if (check_strobes) sim_->check_partial_write(index_, aw.line, pins.wstrb);
+    strobe_log.push_back({aw.line, static_cast<int>(std::count(pins.wstrb, pins.wstrb + kLineBytes, true))});
     if (check_wdata && !aw.poison) sim_->check_write_data(index_, aw.line, pins.wdata, pins.wstrb);
     Pending p{};
     p.id = aw.id;

@@ -195,6 +195,7 @@ class MemModel {
   std::vector<uint64_t> write_time;  // cycle of each write_log entry
   std::vector<std::pair<uint64_t, uint64_t>> read_log;  // (line, cycle) of every read address taken
   std::vector<std::pair<int, uint64_t>> b_log;  // (ID, line) of every B handshake, in order
+  std::vector<std::pair<uint64_t, int>> strobe_log;  // (line, strobes set) of every W beat, in order
   // every write applied: its ID, line, place in the order of W beats, the cycles of its W beat and of its
   // application, and the cycle its latency made it due
   struct Applied {

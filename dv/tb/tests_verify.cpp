@@ -1,0 +1,489 @@
+#include <algorithm>
+#include <array>
+#include <cstdio>
+#include <vector>
+
+#include "ecc_hook.h"
+#include "idl_regs.h"
+#include "regs.h"
+#include "tag_model.h"
+#include "tests.h"
+
+namespace idl {
+
+namespace {
+
+constexpr uint64_t kFillLines = 0x500000000ull / kLineBytes;
+constexpr uint64_t kDrainBase = 0x740000000ull / kLineBytes;
+constexpr int kDrainBucket = 16;  // home slice 0
+constexpr int kMemLatency = 200;
+constexpr int kNoAllocPart = 5;
+constexpr uint64_t kSequenceLimit = 200000;
+
+void start(Sim& sim) {
+  sim.reset(8);
+  sim.wait_tags_ready();
+  sim.apb_write(IDL_REG_REMAP_PERIOD, 0xFFFFFFFFu);
+  sim.apb_write(IDL_REG_IRQ_STATUS, 0xffffffff);
+}
+
+void fixed_memory(Sim& sim, int latency) {
+  for (auto& m : sim.mems) {
+    m.min_latency = m.max_latency = latency;
+    m.ready_percent = 100;
+  }
+}
+
+std::array<uint32_t, kEvents> events(Sim& sim, int slice) {
+  std::array<uint32_t, kEvents> counts{};
+  for (int e = 0; e < kEvents; e++) counts[e] = sim.apb_read(reg_event(slice, e));
+  return counts;
+}
+
+std::array<uint32_t, kEvents> events_since(Sim& sim, int slice, const std::array<uint32_t, kEvents>& base) {
+  std::array<uint32_t, kEvents> counts = events(sim, slice);
+  for (int e = 0; e < kEvents; e++) counts[e] -= base[e];
+  return counts;
+}
+
+int fetches_since(const Sim& sim, uint64_t line, size_t from) {
+  const auto& log = sim.mems[mem_port_of(line)].read_log;
+  int count = 0;
+  for (size_t i = from; i < log.size(); i++) count += log[i].first == line ? 1 : 0;
+  return count;
+}
+
+// strobe counts of the memory writes of a line from a place in its port's log on
+std::vector<int> strobes_since(const Sim& sim, uint64_t line, size_t from) {
+  const auto& log = sim.mems[mem_port_of(line)].strobe_log;
+  std::vector<int> counts;
+  for (size_t i = from; i < log.size(); i++) {
+    if (log[i].first == line) counts.push_back(log[i].second);
+  }
+  return counts;
+}
+
+void serial(Sim& sim, const TxnP& txn) {
+  finish_txn(sim, txn);
+  settle_memory(sim, 20000);
+  sim.run(60);
+}
+
+uint64_t line_in(const Sim& sim, int slice, int set, int k, uint64_t from) {
+  return slice_set_line(sim, slice, set, k, from);
+}
+
+// One request to a line's miss, followed by a second request to the same line, and optionally a read of
+// another line of its set, issued a given number of cycles after the first request's address handshake.
+struct Probe {
+  int64_t offset = 0;
+  bool second_missed = false;
+  int fetches = 0;
+  std::vector<int> writes;
+  std::array<uint32_t, kEvents> counts{};
+};
+
+Probe probe(Sim& sim, uint64_t x, uint64_t y, bool second_write, int64_t offset, int part) {
+  const int slice = bucket_of(x) % sim.opt.num_slices;
+  const auto base = events(sim, slice);
+  const size_t reads0 = sim.mems[mem_port_of(x)].read_log.size();
+  const size_t writes0 = sim.mems[mem_port_of(x)].strobe_log.size();
+  const size_t reads_y0 = sim.mems[mem_port_of(y)].read_log.size();
+  TxnP first = sim.read(0, 1, x * kLineBytes, 1, 5, kIncr, part);
+  sim.submit(first);
+  sim.wait_until([&] { return first->accepted; }, 2000, "first address");
+  const uint64_t t0 = first->t_accept;
+  while (static_cast<int64_t>(sim.now + 1) < static_cast<int64_t>(t0) + offset) sim.step();
+  TxnP second = second_write ? sim.write(1, 2, x * kLineBytes + 8, 0, 3, kIncr, part, sim.rng, 100)
+                             : sim.read(1, 2, x * kLineBytes, 1, 5, kIncr, part);
+  sim.submit(second);
+  TxnP other;
+  if (y) {
+    other = sim.read(2, 3, y * kLineBytes, 1, 5, kIncr, part);
+    sim.submit(other);
+  }
+  sim.wait_until([&] { return first->done && second->done && (!other || other->done); }, 40000, "probe requests");
+  settle_memory(sim, 20000);
+  sim.run(60);
+  Probe result;
+  result.offset = static_cast<int64_t>(second->t_accept) - static_cast<int64_t>(t0);
+  result.counts = events_since(sim, slice, base);
+  result.fetches = fetches_since(sim, x, reads0);
+  result.writes = strobes_since(sim, x, writes0);
+  const uint32_t requests = y ? 3 : 2;
+  const auto& c = result.counts;
+  if (c[kEvAccess] != requests || c[kEvDirectHit] + c[kEvMiss] != requests || c[kEvIndirectHit] != 0) {
+    fail("offset %lld line %#llx: ACCESS %u DIRECT_HIT %u INDIRECT_HIT %u MISS %u for %u requests",
+         (long long)result.offset, (unsigned long long)x, c[kEvAccess], c[kEvDirectHit], c[kEvIndirectHit],
+         c[kEvMiss], requests);
+  }
+  // the first request and the other line always miss
+  if (c[kEvMiss] < requests - 1) {
+    fail("offset %lld line %#llx: MISS %u, the first request%s must miss", (long long)result.offset,
+         (unsigned long long)x, c[kEvMiss], y ? " and the line of the same set" : "");
+  }
+  result.second_missed = c[kEvMiss] == requests;
+  if (y && fetches_since(sim, y, reads_y0) != 1) {
+    fail("offset %lld: line %#llx of the same set fetched %d times, expected once", (long long)result.offset,
+         (unsigned long long)y, fetches_since(sim, y, reads_y0));
+  }
+  return result;
+}
+
+// offsets that bracket the fill of a line, from one probe far behind it
+std::pair<int64_t, int64_t> fill_window(Sim& sim, uint64_t x) {
+  const size_t reads0 = sim.mems[mem_port_of(x)].read_log.size();
+  TxnP first = sim.read(0, 1, x * kLineBytes, 1, 5);
+  finish_txn(sim, first);
+  settle_memory(sim, 20000);
+  sim.run(60);
+  const auto& log = sim.mems[mem_port_of(x)].read_log;
+  if (log.size() != reads0 + 1 || log.back().first != x) fail("harness: calibration line not fetched once");
+  const int64_t fetch = static_cast<int64_t>(log.back().second) - static_cast<int64_t>(first->t_accept);
+  const int64_t done = static_cast<int64_t>(first->t_done) - static_cast<int64_t>(first->t_accept);
+  printf("calibration: fetch issued %lld cycles and last R beat %lld cycles after the address handshake\n",
+         (long long)fetch, (long long)done);
+  return {fetch + kMemLatency - 40, done + 30};
+}
+
+// Installing fills. The second request joins the miss entry while it gathers and is counted as a miss,
+// and from some offset on it finds the installed line and is a direct hit. It never causes a second fetch,
+// and a miss never follows a hit at a larger offset. The line of the same set misses and is fetched once.
+// Afterwards both lines hit, and no line of the sweep was written to memory.
+void sweep_installing(Sim& sim, bool second_write, int slice, uint64_t from) {
+  const auto [low, high] = fill_window(sim, line_in(sim, slice, 63, 0, from));
+  std::vector<Probe> probes;
+  int set = 0;
+  for (int64_t offset = low; offset <= high; offset++, set++) {
+    const uint64_t x = line_in(sim, slice, set % 62, set / 62, from);
+    const uint64_t y = line_in(sim, slice, set % 62, set / 62 + 8, from);
+    Probe p = probe(sim, x, y, second_write, offset, 0);
+    if (p.fetches != 1) {
+      fail("installing fill, second %s at offset %lld: line %#llx fetched %d times, expected once",
+           second_write ? "write" : "read", (long long)p.offset, (unsigned long long)x, p.fetches);
+    }
+    if (!p.writes.empty()) {
+      fail("installing fill, offset %lld: line %#llx written to memory %zu times before any eviction",
+           (long long)p.offset, (unsigned long long)x, p.writes.size());
+    }
+    if (p.counts[kEvEvict] || p.counts[kEvMove] || p.counts[kEvWriteback] || p.counts[kEvSwap]) {
+      fail("installing fill, offset %lld: EVICT %u MOVE %u WRITEBACK %u SWAP %u in a set with free ways",
+           (long long)p.offset, p.counts[kEvEvict], p.counts[kEvMove], p.counts[kEvWriteback], p.counts[kEvSwap]);
+    }
+    const auto base = events(sim, slice);
+    serial(sim, sim.read(3, 4, x * kLineBytes, 1, 5));
+    serial(sim, sim.read(3, 4, y * kLineBytes, 1, 5));
+    const auto after = events_since(sim, slice, base);
+    if (after[kEvDirectHit] != 2 || after[kEvAccess] != 2) {
+      fail("installing fill, offset %lld: reads of the two lines afterwards gave %u direct hits of %u accesses "
+           "(MISS %u), expected 2 of 2",
+           (long long)p.offset, after[kEvDirectHit], after[kEvAccess], after[kEvMiss]);
+    }
+    probes.push_back(p);
+  }
+  std::sort(probes.begin(), probes.end(), [](const Probe& a, const Probe& b) { return a.offset < b.offset; });
+  int64_t first_hit = -1, last_miss = -1;
+  for (const Probe& p : probes) {
+    if (p.second_missed) last_miss = p.offset;
+    if (!p.second_missed && first_hit < 0) first_hit = p.offset;
+  }
+  printf("installing fill, second %s: miss up to offset %lld, direct hit from offset %lld\n",
+         second_write ? "write" : "read", (long long)last_miss, (long long)first_hit);
+  if (first_hit < 0 || last_miss < 0) fail("harness: the sweep did not cover both classes of the second request");
+  if (last_miss > first_hit) {
+    fail("installing fill: the second request missed at offset %lld after a direct hit at offset %lld",
+         (long long)last_miss, (long long)first_hit);
+  }
+}
+
+// Fills that do not install. Every request misses. The second request is served from the fill buffer
+// while the entry still answers and fetches again once the entry has freed, so its fetch count goes from
+// one to two with the offset and never back. A second write joined to the entry goes out in the entry's
+// whole-line write-through, and one behind it as its own bytes.
+struct NonFill {
+  std::vector<Probe> probes;
+};
+
+void check_nonfill(const std::vector<Probe>& unsorted, bool second_write, const char* what) {
+  std::vector<Probe> probes = unsorted;
+  std::sort(probes.begin(), probes.end(), [](const Probe& a, const Probe& b) { return a.offset < b.offset; });
+  int64_t last_one = -1, first_two = -1;
+  for (const Probe& p : probes) {
+    if (!p.second_missed) fail("%s, offset %lld: the second request was counted as a hit of a line not cached", what, (long long)p.offset);
+    if (p.counts[kEvEvict] || p.counts[kEvMove]) fail("%s, offset %lld: EVICT %u MOVE %u from a fill that does not install", what, (long long)p.offset, p.counts[kEvEvict], p.counts[kEvMove]);
+    const int want_fetches_max = second_write ? 1 : 2;
+    if (p.fetches < 1 || p.fetches > want_fetches_max) fail("%s, offset %lld: %d fetches", what, (long long)p.offset, p.fetches);
+    bool joined;
+    if (second_write) {
+      // joined: one whole-line write-through; behind the entry: its own eight bytes
+      if (p.writes.size() != 1 || (p.writes[0] != kLineBytes && p.writes[0] != 8)) {
+        fail("%s, offset %lld: %zu memory writes of the line (first with %d strobes), expected one of 64 or 8",
+             what, (long long)p.offset, p.writes.size(), p.writes.empty() ? 0 : p.writes[0]);
+      }
+      joined = p.writes[0] == kLineBytes;
+    } else {
+      if (!p.writes.empty()) fail("%s, offset %lld: reads alone wrote the line to memory", what, (long long)p.offset);
+      joined = p.fetches == 1;
+    }
+    if (joined) last_one = p.offset;
+    if (!joined && first_two < 0) first_two = p.offset;
+  }
+  printf("%s, second %s: served by the first fetch up to offset %lld, on its own from offset %lld\n", what,
+         second_write ? "write" : "read", (long long)last_one, (long long)first_two);
+  if (last_one < 0) fail("%s: no second request was served by the first fetch", what);
+  if (first_two >= 0 && last_one > first_two) {
+    fail("%s: a second request at offset %lld was served by the first fetch after one at offset %lld was not",
+         what, (long long)last_one, (long long)first_two);
+  }
+}
+
+void sweep_no_alloc(Sim& sim, bool second_write, int slice, uint64_t from) {
+  const auto [low, high] = fill_window(sim, line_in(sim, slice, 63, 1, from));
+  sim.apb_write(reg_part_mask(kNoAllocPart), 0);
+  std::vector<Probe> probes;
+  int set = 0;
+  for (int64_t offset = low; offset <= high + 20; offset++, set++) {
+    const uint64_t x = line_in(sim, slice, set % 62, set / 62, from);
+    probes.push_back(probe(sim, x, 0, second_write, offset, kNoAllocPart));
+  }
+  sim.apb_write(reg_part_mask(kNoAllocPart), 0xfff);
+  check_nonfill(probes, second_write, "fill with an empty partition mask");
+}
+
+}  // namespace
+
+// A read miss whose fill installs, with a second read of the line and a read of another line of the set
+// issued from before the fetch returns until after the first read completes.
+IDL_TEST(fill_class_behind_read, 701, any) {
+  start(sim);
+  fixed_memory(sim, kMemLatency);
+  sweep_installing(sim, false, scaled_slice(sim, 4), kFillLines);
+  sim.check_final_image(4);
+}
+
+// the same with a partial write as the second request
+IDL_TEST(fill_class_behind_write, 702, any) {
+  start(sim);
+  fixed_memory(sim, kMemLatency);
+  sweep_installing(sim, true, scaled_slice(sim, 8), kFillLines + 0x10000);
+  sim.check_final_image(4);
+}
+
+// fills of a partition whose mask is empty, with a second read or a second partial write behind them
+IDL_TEST(fill_class_behind_no_alloc, 703, any) {
+  start(sim);
+  fixed_memory(sim, kMemLatency);
+  sweep_no_alloc(sim, false, scaled_slice(sim, 4), kFillLines + 0x20000);
+  sweep_no_alloc(sim, true, scaled_slice(sim, 8), kFillLines + 0x30000);
+  sim.check_final_image(4);
+}
+
+// Fills of a draining bucket, with a second read or partial write behind them, for as long as a slow
+// firmware walk and the move's own walks keep the bucket DRAINING.
+IDL_TEST(fill_class_behind_draining, 704, any) {
+  start(sim);
+  fixed_memory(sim, kMemLatency);
+  const std::vector<uint64_t> lines = bucket_lines(kDrainBucket, 64, kDrainBase);
+  const auto [low, high] = fill_window(sim, lines[0]);
+  sim.apb_write(IDL_REG_SEQ_CTRL, 15);
+  WalkSpec slow;
+  slow.op = IDL_WALK_OP_CLEAN;
+  slow.filter = IDL_WALK_FILTER_ALL;
+  slow.slice = kDrainBucket % sim.opt.num_slices;
+  slow.steal = 15;
+  sim.start_walk(slow);
+  sim.move_bucket(kDrainBucket, 1);
+  sim.wait_until([&] { return sim.read_bucket(kDrainBucket).state == IDL_BUCKET_STATE_DRAINING; }, 2000, "bucket DRAINING");
+  std::vector<Probe> reads, writes;
+  const int64_t span = high - low + 20;
+  for (int i = 1; i < static_cast<int>(lines.size()); i++) {
+    const bool second_write = i % 2 == 0;
+    // spread the offsets over the window, the reads and the writes in turn
+    const int64_t offset = low + ((i / 2) * 7) % span;
+    Probe p = probe(sim, lines[i], 0, second_write, offset, 0);
+    if (sim.read_bucket(kDrainBucket).state != IDL_BUCKET_STATE_DRAINING) break;
+    (second_write ? writes : reads).push_back(p);
+  }
+  printf("%zu read and %zu write probes while the bucket drained\n", reads.size(), writes.size());
+  if (reads.size() < 3 || writes.size() < 3) fail("harness: the bucket stopped draining after too few probes");
+  check_nonfill(reads, false, "fill of a draining bucket");
+  check_nonfill(writes, true, "fill of a draining bucket");
+  if (!(sim.wait_irq(IDL_IRQ_RECONFIG_DONE, kSequenceLimit, "move of the bucket") & IDL_IRQ_RECONFIG_DONE)) {
+    fail("move did not finish");
+  }
+  sim.apb_write(IDL_REG_SEQ_CTRL, 1);
+  sim.check_final_image(5);
+}
+
+namespace {
+
+// DP-4: a request that reaches a reopened miss entry while it answers joins its next round. A read miss
+// of an uncached line that may not allocate is joined by three more reads, and 24 reads from every port
+// wait for the entry in the replay table when the fill arrives, so the entry answers them in rounds of
+// four for some hundreds of cycles. Once the first read has its data, and the fill has therefore passed
+// the ordering point, probes arrive while the rounds still run: a read, a partial write issued after it,
+// eight reads issued with the write, and a read issued after the write's B. Each joins a round and is served from the fill buffer, so memory
+// sees one fetch of the line, and one write, the whole line with the probe write's bytes, after the
+// rounds. Without the rule each probe would wait for the entry to free and fetch or write on its own.
+void dp4_rounds(Sim& sim, uint64_t x, int part, const char* what) {
+  const size_t reads0 = sim.mems[mem_port_of(x)].read_log.size();
+  const size_t writes0 = sim.mems[mem_port_of(x)].strobe_log.size();
+  std::vector<TxnP> early;
+  TxnP first = sim.read(0, 0, x * kLineBytes, 1, 5, kIncr, part);
+  sim.submit(first);
+  sim.wait_until([&] { return first->accepted; }, 2000, "first read");
+  for (int p = 0; p < kPorts; p++) {
+    for (int k = 0; k < (p == 0 ? 3 : 4); k++) {
+      TxnP r = sim.read(p, 1 + k, x * kLineBytes + 32 * (k % 2), 0, 5, kIncr, part);
+      sim.submit(r);
+      early.push_back(r);
+    }
+  }
+  sim.wait_until([&] { return first->done; }, 4000, "the first read's data");
+  const uint64_t first_done = sim.now;
+  int answered = 0;
+  for (const TxnP& r : early) answered += r->done ? 1 : 0;
+  TxnP probe_read = sim.read(1, 9, x * kLineBytes, 1, 5, kIncr, part);
+  sim.submit(probe_read);
+  TxnP probe_write = sim.write(2, 9, x * kLineBytes + 16, 0, 3, kIncr, part, sim.rng, 100);
+  sim.submit(probe_write);
+  // reads behind the write keep the rounds going past its B
+  for (int p = 4; p < kPorts; p++) {
+    for (int k = 0; k < 2; k++) {
+      TxnP r = sim.read(p, 10 + k, x * kLineBytes + 32 * k, 0, 5, kIncr, part);
+      sim.submit(r);
+      early.push_back(r);
+    }
+  }
+  sim.wait_until([&] { return probe_write->done; }, 4000, "the probe write's B");
+  TxnP probe_after = sim.read(3, 9, x * kLineBytes, 1, 5, kIncr, part);
+  sim.submit(probe_after);
+  const uint64_t after_issued = sim.now;
+  sim.wait_until([&] { return all_done(early) && probe_read->done && probe_after->done; }, 20000, "the rounds");
+  int still_open = 0;
+  for (const TxnP& r : early) still_open += r->t_done > after_issued ? 1 : 0;
+  settle_memory(sim, 20000);
+  sim.run(60);
+  const int fetches = fetches_since(sim, x, reads0);
+  const std::vector<int> writes = strobes_since(sim, x, writes0);
+  printf("%s: %zu reads besides the probes, %d answered with the first, %d answered after the last probe was issued; "
+         "probes accepted %llu, %llu and %llu cycles after the first read's data; %d fetches, %zu memory writes "
+         "(first with %d strobes)\n",
+         what, early.size() + 1, answered, still_open,
+         (unsigned long long)(probe_read->t_accept - first_done), (unsigned long long)(probe_write->t_accept - first_done),
+         (unsigned long long)(probe_after->t_accept - first_done), fetches, writes.size(),
+         writes.empty() ? 0 : writes[0]);
+  const auto& log = sim.mems[mem_port_of(x)].read_log;
+  for (size_t i = reads0; i < log.size(); i++) {
+    if (log[i].first == x) printf("  fetch of the line at %lld\n", (long long)(log[i].second - first_done));
+  }
+  std::vector<long long> ends;
+  for (const TxnP& r : early) ends.push_back(static_cast<long long>(r->t_done) - static_cast<long long>(first_done));
+  std::sort(ends.begin(), ends.end());
+  printf("  early reads done at");
+  for (long long e : ends) printf(" %lld", e);
+  printf("\n  probes done at %lld, %lld and %lld\n", (long long)(probe_read->t_done - first_done),
+         (long long)(probe_write->t_done - first_done), (long long)(probe_after->t_done - first_done));
+  if (still_open == 0) fail("%s: harness: the rounds had ended before the last probe was issued", what);
+  if (fetches != 1) fail("%s: the line was fetched %d times, expected once (probes served by the reopened entry)", what, fetches);
+  if (writes.size() != 1 || writes[0] != kLineBytes) {
+    fail("%s: %zu memory writes of the line (first with %d strobes), expected one whole-line write-through",
+         what, writes.size(), writes.empty() ? 0 : writes[0]);
+  }
+}
+
+}  // namespace
+
+IDL_TEST(dp4_probe_joins_round, 705, any) {
+  start(sim);
+  fixed_memory(sim, 300);
+  const int slice = scaled_slice(sim, 4);
+  sim.apb_write(reg_part_mask(kNoAllocPart), 0);
+  dp4_rounds(sim, line_in(sim, slice, 20, 0, kFillLines + 0x40000), kNoAllocPart, "empty partition mask");
+  sim.apb_write(reg_part_mask(kNoAllocPart), 0xfff);
+
+  const std::vector<uint64_t> lines = bucket_lines(kDrainBucket, 2, kDrainBase + 0x8000);
+  sim.apb_write(IDL_REG_SEQ_CTRL, 15);
+  sim.move_bucket(kDrainBucket, 1);
+  sim.wait_until([&] { return sim.read_bucket(kDrainBucket).state == IDL_BUCKET_STATE_DRAINING; }, 2000, "bucket DRAINING");
+  dp4_rounds(sim, lines[0], 0, "draining bucket");
+  if (sim.read_bucket(kDrainBucket).state != IDL_BUCKET_STATE_DRAINING) fail("harness: the drain ended during the rounds");
+  if (!(sim.wait_irq(IDL_IRQ_RECONFIG_DONE, kSequenceLimit, "move of the bucket") & IDL_IRQ_RECONFIG_DONE)) {
+    fail("move did not finish");
+  }
+  sim.apb_write(IDL_REG_SEQ_CTRL, 1);
+  fixed_memory(sim, 150);
+  for (auto& m : sim.mems) m.max_latency = 300;
+  sim.check_final_image(6);
+}
+
+// The third case of ecc_clean_partial_write with its data checked: word 0 of a clean line is uncorrectable
+// and wholly covered by the first of two partial writes on one port. Reads of the line right after the
+// writes, after they settle and after the line is pushed out, each check every byte against the model, and
+// so does memory's copy after the eviction and in the final image. The count of memory reads is printed
+// here and checked by ecc_clean_partial_write.
+IDL_TEST(ecc_clean_partial_write_data, 706, any) {
+  start(sim);
+  for (auto& m : sim.mems) m.allow_poison = true;
+  const int slice = scaled_slice(sim, 11);
+  const int set = 14;
+  const uint64_t line = line_in(sim, slice, set, 0, 0x300000000ull / kLineBytes);
+  serial(sim, sim.read(0, 0, line * kLineBytes, 1, 5));
+  inject_error(slice, set, 0, 0, 9, 50);
+  const size_t reads0 = sim.mems[mem_port_of(line)].read_log.size();
+  TxnP w1 = sim.write(0, 1, line * kLineBytes, 0, 3, kIncr, 0, sim.rng, 100);
+  TxnP w2 = sim.write(0, 2, line * kLineBytes + 8, 0, 3, kIncr, 0, sim.rng, 100);
+  sim.submit(w1);
+  sim.submit(w2);
+  sim.wait_until([&] { return w1->done && w2->done; }, 40000, "both partial writes");
+  // straight behind both B responses, on two ports, both halves of the line
+  TxnP r1 = sim.read(3, 7, line * kLineBytes, 1, 5);
+  TxnP r2 = sim.read(4, 7, line * kLineBytes + 32, 0, 5);
+  sim.submit(r1);
+  sim.submit(r2);
+  sim.wait_until([&] { return r1->done && r2->done; }, 40000, "reads behind the writes");
+  settle_memory(sim, 20000);
+  sim.run(200);
+  printf("memory reads of the line for the two writes and the reads: %d\n", fetches_since(sim, line, reads0));
+  serial(sim, sim.read(5, 7, line * kLineBytes, 1, 5));
+
+  // every byte of the line as the model has it
+  auto check_bytes = [&](const TxnP& read, const char* what) {
+    for (int b = 0; b < kLineBytes; b++) {
+      const uint64_t addr = line * kLineBytes + b;
+      uint8_t want;
+      if (!sim.model.settled_value(addr, &want)) fail("%s: model value of byte %d is ambiguous", what, b);
+      const uint8_t got = read->rdata[b / kBusBytes][b % kBusBytes];
+      if (got != want) fail("%s: byte %d of line %#llx is %02x, expected %02x", what, b, (unsigned long long)line, got, want);
+      if (read->rresp[b / kBusBytes] != kOkay) fail("%s: beat %d answered %s", what, b / kBusBytes, resp_name(read->rresp[b / kBusBytes]));
+    }
+  };
+  check_bytes(r1, "read right behind the writes");
+  TxnP settled = sim.read(6, 7, line * kLineBytes, 1, 5);
+  serial(sim, settled);
+  check_bytes(settled, "read once the writes settled");
+
+  // push the line out of normal and reserve storage
+  for (int i = 0; i < 48; i++) {
+    const uint64_t other = line_in(sim, slice, set, i, 0x380000000ull / kLineBytes);
+    sim.submit(sim.read(1 + i % 7, 8 + i % 8, other * kLineBytes, 1, 5));
+  }
+  quiesce(sim);
+  settle_memory(sim, 20000);
+  if (sim.mems[mem_port_of(line)].poisoned(line)) fail("line %#llx written to memory with AWUSER poison", (unsigned long long)line);
+  for (int b = 0; b < kLineBytes; b++) {
+    const uint64_t addr = line * kLineBytes + b;
+    uint8_t want;
+    sim.model.settled_value(addr, &want);
+    if (sim.mem_byte(addr) != want) {
+      fail("memory byte %d of line %#llx after the eviction is %02x, expected %02x", b, (unsigned long long)line,
+           sim.mem_byte(addr), want);
+    }
+  }
+  TxnP refetched = sim.read(7, 7, line * kLineBytes, 1, 5);
+  serial(sim, refetched);
+  check_bytes(refetched, "read after the eviction");
+  sim.check_final_image(2);
+}
+
+}  // namespace idl

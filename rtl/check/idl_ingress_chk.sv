@@ -38,8 +38,18 @@ module idl_ingress_chk
   no_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !arready && !awready && !wready && !rsp_ready);
 
+  // Set at the first edge. Unlike design state it takes an initial value, because before that edge $past
+  // has no sample and Verilator takes one from the random start state.
+  /* verilator lint_off PROCASSINIT */
+  logic past_exists = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    past_exists <= 1'b1;
+  end
+
   no_valid_in_reset :
-  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !rvalid && !bvalid && !req_valid);
+  assert property (@(posedge clk) past_exists && !rst_n && $past(!rst_n) |-> !rvalid && !bvalid && !req_valid);
 
   // responses always have a place
   rsp_always_ready :

@@ -59,10 +59,17 @@ coverage-tools:
 	  command -v $$tool >/dev/null || { echo "coverage: $$tool not found"; exit 1; }; \
 	done
 
+# Verilator flattens the crossbar benches of the bucket map into one class of some 60 MB of C++, which did not
+# compile in 18 minutes. With the modules kept as classes and no optimization, the full-size crossbar bench
+# compiled in under three CPU minutes and ran in two and a half.
+COV_SIM_FLAGS_bucket_map := -fno-inline
+COV_OPT_bucket_map := -O0
+
 $(COV_UNIT_RESULTS): $(COV_BUILD)/unit/%.rc: | coverage-tools
 	@mkdir -p $(COV_BUILD)/unit/$*
 	@rm -f $@ $(COV_BUILD)/unit/$*/*/coverage.dat
-	@TIMEFORMAT='%U %S'; { time $(MAKE) --no-print-directory unit-$* BUILD=$(BUILD) \
+	@TIMEFORMAT='%U %S'; { time COV_SIM_FLAGS='$(COV_SIM_FLAGS_$*)' COV_OPT='$(or $(COV_OPT_$*),-O1)' \
+	  $(MAKE) --no-print-directory unit-$* BUILD=$(BUILD) \
 	  SV_SIM="dv/coverage/unit_sim.sh $(COV_BUILD)/unit/$*" SV_SIM_TOP=--top SV_SIM_SEED=--seed \
 	  'SV_SIM_RANDOM_INIT=--random-init' >$(COV_BUILD)/unit/$*.log 2>&1; } 2>$(COV_BUILD)/unit/$*.time; \
 	  status=$$?; echo $$status >$@; \

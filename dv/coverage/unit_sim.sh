@@ -7,6 +7,8 @@ out=$1
 shift
 : "${COV_VERILATOR:=verilator}"
 : "${COV_JOBS:=2}"
+: "${COV_SIM_FLAGS:=}"
+: "${COV_OPT:=-O1}"
 
 args=()
 top=
@@ -19,6 +21,7 @@ while [ $# -gt 0 ]; do
     --top) top=$2; shift 2 ;;
     --seed) seed=$2; shift 2 ;;
     --random-init) random_init=1; shift ;;
+    *.sv | *.svh) args+=("$1" "-I$(dirname "$1")"); shift ;;
     *) args+=("$1"); shift ;;
   esac
 done
@@ -34,7 +37,7 @@ rm -f "$dir/coverage.dat" "$dir/run.log"
 # run when there is one, and COV_JOBS slots otherwise. The code run once at start is left unoptimized,
 # because it holds one call per coverage point and instance.
 "$COV_VERILATOR" --cc --exe --main --timing --assert --coverage-line --coverage-user --unroll-count 4 \
-  --unroll-stmts 64 -Wno-fatal -Wno-lint -Wno-style --top-module "$top" -Mdir "$dir/obj" -o sim "${args[@]}" \
+  --unroll-stmts 64 $COV_SIM_FLAGS -Wno-fatal -Wno-lint -Wno-style --top-module "$top" -Mdir "$dir/obj" -o sim "${args[@]}" \
   >"$dir/build.log" 2>&1 || { tail -n 20 "$dir/build.log"; echo "unit_sim.sh: $top does not verilate" >&2; exit 3; }
 jobs=(-j "$COV_JOBS")
 case " ${MAKEFLAGS:-} " in
@@ -43,7 +46,7 @@ esac
 # A precompiled header was once refused as invalid right after it was written, so a failed compile is
 # resumed once before it counts.
 compile() {
-  make "${jobs[@]}" --no-print-directory -C "$dir/obj" -f "V$top.mk" OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
+  make "${jobs[@]}" --no-print-directory -C "$dir/obj" -f "V$top.mk" OPT_FAST="$COV_OPT" OPT_SLOW=-O0 OPT_GLOBAL="$COV_OPT" \
     >>"$dir/build.log" 2>&1
 }
 compile || compile || { tail -n 20 "$dir/build.log"; echo "unit_sim.sh: $top does not compile" >&2; exit 3; }

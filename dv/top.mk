@@ -69,12 +69,12 @@ $(foreach c,$(TOP_CONFIGS),$(eval TOP_TESTS_$(c) := $(patsubst %:$(TOP_TAG_$(c))
 # throughput test and the full build before it are the longest chain of a run.
 TOP_FIRST_full ?= throughput reconfig_under_traffic
 # The policy test no longer waits out a first remap period of the reset length, so the power rounds lead.
-TOP_FIRST_small ?= power_cycle_many policy_skew power_down_full_reserve
-# in the order of their CPU time on the four-slice build, about 730 s down to 150 s
+TOP_FIRST_small ?= power_cycle_many policy_skew
+# in the order of their CPU time on the four-slice build, about 730 s down to 130 s
 TOP_FIRST_four ?= power_down_atomic_in_mshr dr13_wbb_turns move_rejected rsv_disable_under_traffic reset_mid_power_up \
-  hitclass_reserve_lru reset_mid_power_down dr8_move_races_power_down rsv_enable_under_traffic hitclass_normal \
-  atomic_ecc_lock_walk walk_whole_slice drain_double_error rsv_enable_classes ecc_evict_log atomic_reserve \
-  hitclass
+  deny_then_return hitclass_reserve_lru reset_mid_power_down dr8_move_races_power_down rsv_enable_under_traffic \
+  hitclass_normal atomic_ecc_lock_walk fw_walk_races_power_down walk_whole_slice drain_double_error rsv_enable_classes \
+  ecc_evict_log atomic_reserve power_down_up hitclass access_after_flip dr4_walker_wbb_reserve hold_busy_bucket_return
 TOP_KNOWN_NAMES := $(shell awk '{ print $$1 }' $(TOP_KNOWN))
 top_named = $(foreach t,$(TOP_FIRST_$(1)),$(filter $(t),$(TOP_TESTS_$(1))))
 top_known = $(filter-out $(TOP_FIRST_$(1)),$(filter $(TOP_KNOWN_NAMES),$(TOP_TESTS_$(1))))

@@ -185,8 +185,8 @@ TxnP atomic_store_add(Sim& sim, int port, int id, uint64_t addr, std::vector<std
 // because their bytes do not overlap.
 void dp2_case(Sim& sim, bool atomic) {
   begin(sim);
-  constexpr int kBucket = 37;  // home slice 5
-  constexpr int kTarget = 12;
+  constexpr int kBucket = 37;  // home slice 5 of 16
+  const int target = scaled_slice(sim, 12);
   const int home = kBucket % sim.opt.num_slices;
   const uint64_t line = bucket_lines(kBucket, 1, kLineBase).front();
   const uint64_t base = line * kLineBytes;
@@ -194,7 +194,7 @@ void dp2_case(Sim& sim, bool atomic) {
 
   // The bucket stays DRAINING through the case: the move's walk waits for a slow firmware walk of the slice
   // and then runs at one slot in 15 cycles.
-  hold_draining(sim, kBucket, kTarget);
+  hold_draining(sim, kBucket, target);
 
   TxnP w1 = sim.write(0, 1, base, 0, 4, kIncr, 0, sim.rng, 100);
   sim.submit(w1);
@@ -263,15 +263,15 @@ void dp2_case(Sim& sim, bool atomic) {
 
 }  // namespace
 
-IDL_TEST(dp2_write_atomic_write, 432, false) { dp2_case(sim, true); }
+IDL_TEST(dp2_write_atomic_write, 432, any) { dp2_case(sim, true); }
 
-IDL_TEST(dp2_write_read_write, 433, false) { dp2_case(sim, false); }
+IDL_TEST(dp2_write_read_write, 433, any) { dp2_case(sim, false); }
 
 // Port 0 holds rready low with 64 reads of one slice's lines outstanding, half of them misses, while the
 // other ports keep reading lines of the same slice, some of them the lines port 0 waits for. Responses of
 // different ports do not wait for each other, so every read of the other ports completes within the
 // completion bound, which the harness checks at each completion; port 0's reads complete once it reads again.
-IDL_TEST(rsp_port_stall_reads, 434, false) {
+IDL_TEST(rsp_port_stall_reads, 434, any) {
   const int kSlice = scaled_slice(sim, 7);
   constexpr uint64_t kLoadCycles = 6000;
   begin(sim);

@@ -389,7 +389,7 @@ IDL_TEST(ecc_evict_log, 302, any) {
 // read that line, thrash its set and run traffic elsewhere. Every transaction meets the completion bound (the
 // harness checks it), every read returns what the model allows, and the final contents of every line read back
 // through the cache match the latest writes.
-IDL_TEST(busy_line_writes, 303, false) {
+IDL_TEST(busy_line_writes, 303, any) {
   begin(sim);
   Rng r(sim.opt.seed);
   for (auto& m : sim.masters) {

@@ -209,7 +209,7 @@ void quiet_traffic(Sim& sim, Traffic& traffic) {
 
 // Power-down of one slice under random traffic from eight ports, then its power-up and the return of its
 // buckets, with the sequence status, bucket table, service and power state checked at each end.
-IDL_TEST(power_down_up, 401, false) {
+IDL_TEST(power_down_up, 401, any) {
   begin(sim);
   const int kSlice = scaled_slice(sim, 5);
   Traffic traffic(sim.opt.seed);
@@ -233,7 +233,7 @@ IDL_TEST(power_down_up, 401, false) {
 // DR-14: a power-up while eight ports keep writing one line of the first bucket to return. Requests that
 // reach the lookup after the flip wait there until the bucket is NORMAL, so the hold queue empties and every
 // return finishes while the traffic runs.
-IDL_TEST(hold_busy_bucket_return, 426, false) {
+IDL_TEST(hold_busy_bucket_return, 426, any) {
   begin(sim);
   constexpr int kSlice = 3;
   power_down_and_check(sim, kSlice, "power-down");
@@ -601,7 +601,7 @@ IDL_TEST(dr8_move_races_power_down, 406, any) {
 // Writes from every port to a moving bucket in every cycle, so some arrive in the cycle of the flip; the
 // flips are located by polling the table, and the writes accepted around them are counted once every write has
 // completed, because a write accepted at a flip waits behind its ID's writes held for the flip.
-IDL_TEST(write_in_flip_cycle, 407, false) {
+IDL_TEST(write_in_flip_cycle, 407, any) {
   begin(sim);
   constexpr int kBucket = 37;
   Traffic traffic(sim.opt.seed);
@@ -613,7 +613,7 @@ IDL_TEST(write_in_flip_cycle, 407, false) {
   sim.keep_finished = true;
   sim.finished.clear();
   std::vector<uint64_t> flips;
-  const int targets[] = {9, 5, 12, 5};
+  const int targets[] = {scaled_slice(sim, 9), scaled_slice(sim, 5), scaled_slice(sim, 12), scaled_slice(sim, 5)};
   int from = kBucket % sim.opt.num_slices;
   for (int target : targets) {
     if (target == from) continue;
@@ -708,7 +708,7 @@ IDL_TEST(read_after_write_through, 408, any) {
 
 // A QDENY after a complete drain: the slice stays powered, the block continues, the home buckets come back
 // in increasing order, and a later power-down of the same slice succeeds.
-IDL_TEST(deny_then_return, 409, false) {
+IDL_TEST(deny_then_return, 409, any) {
   begin(sim);
   const int kSlice = scaled_slice(sim, 6);
   sim.qch[kSlice].deny_percent = 100;
@@ -906,17 +906,19 @@ void move_under_flood(Sim& sim, int bucket, int away, bool flood_old, int rounds
 
 // SR-2: writes routed to the old slice while the bucket drained reach it after the hold, delayed behind a
 // backed-up input; they must write through, so the old slice holds no line of the bucket at the flip
-IDL_TEST(sr2_mask_until_flip, 412, false) {
+IDL_TEST(sr2_mask_until_flip, 412, any) {
   begin(sim);
-  move_under_flood(sim, 68, 8, true, 3);  // home slice 4
+  // away a quarter of the slices from home (slice 4 to 8 of 16)
+  move_under_flood(sim, 68, (68 + sim.opt.num_slices / 4) % sim.opt.num_slices, true, 3);
   sim.check_final_image(3);
 }
 
 // SR-3: reads looked up while the bucket is HELD and delayed in the crossbar toward a backed-up new slice;
 // the bucket stays HELD until they are accepted, so a move straight after cannot lose them
-IDL_TEST(sr3_hold_bound_in_crossbar, 413, false) {
+IDL_TEST(sr3_hold_bound_in_crossbar, 413, any) {
   begin(sim);
-  move_under_flood(sim, 70, 10, false, 4);  // home slice 6
+  // away a quarter of the slices from home (slice 6 to 10 of 16)
+  move_under_flood(sim, 70, (70 + sim.opt.num_slices / 4) % sim.opt.num_slices, false, 4);
   sim.check_final_image(4);
 }
 
@@ -1157,7 +1159,7 @@ IDL_TEST(reset_mid_power_up, 417, any) {
 // An access to a returned bucket in the first cycle after its flip: a line of each home bucket is written
 // dirty in its host before the power-up, and port 7, kept idle, reads it as soon as a table poll shows the
 // bucket back; the other ports keep every home bucket busy.
-IDL_TEST(access_after_flip, 418, false) {
+IDL_TEST(access_after_flip, 418, any) {
   begin(sim);
   const int kSlice = scaled_slice(sim, 13);
   Traffic traffic(sim.opt.seed);
@@ -1369,7 +1371,7 @@ IDL_TEST(drain_double_error, 422, any) {
 // DR-4: walker slots that need more write-back entries than are free replay, and reads of lines already
 // walked return the dirty data. Normal ways first: eight fully dirty sets drain into a stalled write channel.
 // Then a fellow group whose reserve row is full and dirty, which needs reserve storage.
-IDL_TEST(dr4_walker_wbb_reserve, 423, false) {
+IDL_TEST(dr4_walker_wbb_reserve, 423, any) {
   begin(sim);
   const int kSlice = scaled_slice(sim, 10);
   auto drain_with_reads = [&](const std::vector<uint64_t>& lines, const char* what) {

@@ -197,7 +197,7 @@ void expect_table(Sim& sim, const std::vector<int>& buckets, int slice, const ch
 // or re-enters the replay table from its ECC result. Younger reads follow W1's B by 0 to 15 cycles and younger
 // same-ID writes follow W1's address by 0 to 27 cycles, one case per line, so that one of them leaves the
 // table in the cycle W1's result puts W1 back. Each must come after W1 in the line's order.
-IDL_TEST(dr1_replay_reentry_ecc, 601, false) {
+IDL_TEST(dr1_replay_reentry_ecc, 601, any) {
   sim.reset(8);
   sim.wait_tags_ready();
   std::vector<ReplayCase> cases;
@@ -220,7 +220,7 @@ IDL_TEST(dr1_replay_reentry_ecc, 601, false) {
 // powered-up slice out of the host they walk, and a firmware move out of the slice they walk. Every
 // firmware walk finishes with WALK_DONE and memory holding its lines, and the sequence's walk, and with it
 // every hold and flip, waits for it.
-IDL_TEST(fw_walk_races_power_down, 602, false) {
+IDL_TEST(fw_walk_races_power_down, 602, any) {
   begin_sequences(sim);
   const int kDown = scaled_slice(sim, 5), kMoveFrom = scaled_slice(sim, 9), kMoveTo = scaled_slice(sim, 3);
   const int kMoved = kMoveFrom + 16;

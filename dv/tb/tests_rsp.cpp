@@ -57,7 +57,7 @@ uint64_t probe_reads(Sim& sim, const std::vector<std::vector<uint64_t>>& lines, 
 // meanwhile read hits in the same slices, one at a time. Their reads must complete within the specification's
 // port isolation bound, which holds only if no slice holds their lines behind port 0's. The same probes run
 // first with port 0 idle, for comparison.
-IDL_TEST(rsp_port_isolation, 401, false) {
+IDL_TEST(rsp_port_isolation, 401, any) {
   sim.reset(8);
   sim.wait_tags_ready();
   constexpr int kLatency = 150;

@@ -284,7 +284,7 @@ using namespace reserve_top;
 // passes the group, first a firmware walk and then the walk of a power-down. Lines that were not written
 // during a walk must be in memory when it ends, lines not accessed must miss, and a clean walk that follows
 // finds no dirty line beyond those written during the first walk.
-IDL_TEST(sr1_walk_unit_reserve_move, 401, false) {
+IDL_TEST(sr1_walk_unit_reserve_move, 401, any) {
   start_clean(sim);
   Rng r(sim.opt.seed);
   const int slice = scaled_slice(sim, 5);
@@ -464,7 +464,7 @@ IDL_TEST(rsv_disable_under_traffic, 403, any) {
 // Target 3 on one slice whose normal and reserve storage hold only dirty lines: 16 lines of every set, which
 // fill its 12 normal ways and its four reserve ways. The slice powers down under traffic of 50% writes on all
 // eight ports, then memory must hold every one of those lines.
-IDL_TEST(power_down_full_reserve, 404, false) {
+IDL_TEST(power_down_full_reserve, 404, any) {
   start_clean(sim);
   Rng r(sim.opt.seed);
   const int slice = scaled_slice(sim, 9);
@@ -524,7 +524,7 @@ IDL_TEST(power_down_full_reserve, 404, false) {
 
 // Random traffic with reserve storage as reset leaves it: bursts of every shape over lines packed into a few
 // fellow groups of four slices, with backpressure on every channel. Lines must hit in reserve storage.
-IDL_TEST(random_reserve, 405, false) {
+IDL_TEST(random_reserve, 405, any) {
   start_clean(sim);
   Rng r(sim.opt.seed);
   for (auto& m : sim.masters) {

@@ -247,14 +247,14 @@ TxnP atomic_load_add(Sim& sim, int port, int id, uint64_t line) {
 }  // namespace
 
 // clean by address range, without and with traffic
-IDL_TEST(walk_clean_range, 501, false) { range_case(sim, IDL_WALK_OP_CLEAN, "clean by range"); }
+IDL_TEST(walk_clean_range, 501, any) { range_case(sim, IDL_WALK_OP_CLEAN, "clean by range"); }
 
 // clean and invalidate by address range, without and with traffic
-IDL_TEST(walk_clean_inv_range, 502, false) { range_case(sim, IDL_WALK_OP_CLEAN_INV, "clean and invalidate by range"); }
+IDL_TEST(walk_clean_inv_range, 502, any) { range_case(sim, IDL_WALK_OP_CLEAN_INV, "clean and invalidate by range"); }
 
 // clean and invalidate by bucket mask: three home buckets of the slice and one bucket of another slice in
 // the mask, two home buckets outside it
-IDL_TEST(walk_bucket_mask, 503, false) {
+IDL_TEST(walk_bucket_mask, 503, any) {
   begin(sim);
   // every bucket named here is a home bucket of slice 7, or of slice 3 in a build of four slices
   const int kSlice = 7 % sim.opt.num_slices;

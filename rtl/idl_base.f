@@ -20,6 +20,7 @@ rtl/if/idl_slice_ctl_if.sv
 rtl/if/idl_reconfig_regs_if.sv
 rtl/common/idl_clock_gate.sv
 rtl/common/idl_fifo.sv
+rtl/common/idl_fifo_ram.sv
 rtl/common/idl_ram_1r1w.sv
 rtl/common/idl_ram_1rw.sv
 rtl/common/idl_rr_arb.sv

@@ -1,2 +1,3 @@
 rtl/check/idl_fifo_chk.sv
+rtl/check/idl_fifo_ram_chk.sv
 rtl/check/idl_rr_arb_chk.sv

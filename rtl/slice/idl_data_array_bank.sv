@@ -95,7 +95,7 @@ module idl_data_array_bank
   logic      [QueueCountW-1:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  idl_fifo #(
+  idl_fifo_ram #(
       .WIDTH($bits(da_entry_t)),
       .DEPTH(DA_QUEUE_DEPTH)
   ) u_queue (

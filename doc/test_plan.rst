@@ -107,7 +107,8 @@ watchdog.
    * - ``unit-slice``
      - ``idl_slice``
      - the slice's units together: read data, write acknowledgements, retirements, events, clamped outputs
-       while not powered, walks through the control port with their filters, steal rate and write-back
+       while not powered (from the first cycle of a power cycle of a slice holding clean lines, after
+       which a read offered while off is taken the cycle after the tags are ready and no line hits), walks through the control port with their filters, steal rate and write-back
        fence, draining writes and reads (every written line stays and hits), a walker slot against a full write-back buffer and a stream of
        write-throughs, retirement marks, idle. Indirect hits back to back that fill the swap queue (every
        one counted as SWAP and a direct hit when read again), a bucket-mask walk beside a miss entry of
@@ -835,7 +836,7 @@ A row is never deleted. A row that does not build or whose line is gone is comme
 New rows are only added, either drawn by ``dv/mutants/draw.py`` or written again for the fault of a retired
 row whose logic is still in the design.
 
-The table holds 48 rows, 25 of control and 23 of data, and 24 commented rows. The last full run, within a
+The table holds 50 rows, 26 of control and 24 of data, and 26 commented rows. The last full run, within a
 whole ``.ci/run`` of commit ``8852595`` on the shared eight-core machine, gave the figures below.
 
 ============================== ============================== ==================================

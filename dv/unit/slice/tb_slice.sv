@@ -255,7 +255,8 @@ module tb_slice;
       // outputs stay idle while the slice is off
       if (!powered) begin
         expect_true(
-            !line_req.ready && !line_rsp.valid && !retire.valid && !tags_ready && mem_valid == '0,
+            !line_req.ready && !line_rsp.valid && !retire.valid && !tags_ready && mem_valid == '0 &&
+            !ctl.walk_busy && !ctl.walk_done && events.pulse == '0,
             "isolated slice is quiet");
       end
 
@@ -1181,6 +1182,53 @@ module tb_slice;
     rsv_on = 1'b0;
   endtask
 
+  // power cycle with clean lines
+  // In the first cycle that powered is low the slice flops still hold their state, so only the
+  // clamp at the ports keeps them quiet then.
+  task automatic power_cycle_phase();
+    localparam int unsigned OffCycles = 40;
+    line_addr_t  first_line;
+    int unsigned issued_before;
+    int unsigned ready_cycle;
+    $display("phase power cycle");
+    for (int set = 0; set < int'(SETS); set++) begin
+      directed_q.push_back(directed_write(walk_line(1700, set), '1, '0));
+      directed_q.push_back(directed_write(walk_line(1701, set), line_mask_t'(64'hF00F), '0));
+    end
+    quiesce("lines before the power cycle");
+    run_walk(WALK_CLEAN, WFILT_ALL, 1, "clean before the power cycle");
+    quiesce("clean before the power cycle");
+    probe(walk_line(1700, 0), 1'b1, "a clean line stays until the power cycle");
+    quiesce("probe before the power cycle");
+    expect_true(line_req.ready && tags_ready, "an idle slice takes requests before the power-down");
+
+    issued_before = issued;
+    @(negedge clk);
+    powered = 1'b0;
+    first_line = walk_line(1701, 5);
+    directed_q.push_back(directed_read(first_line));
+    repeat (OffCycles) @(posedge clk);
+    expect_true(issued == issued_before && line_req.valid,
+                "no request taken while the slice is off");
+
+    @(negedge clk);
+    powered = 1'b1;
+    wait (tags_ready);
+    ready_cycle = cyc;
+    wait_idle("read offered across the power cycle");
+    expect_true(issued == issued_before + 1 && accept_cycle - ready_cycle <= 1, $sformatf(
+                "read offered while off taken %0d cycles after the tags are ready",
+                accept_cycle - ready_cycle));
+    probe(first_line, 1'b1, "the read after power-up installs its line");
+    for (int set = 0; set < int'(SETS); set++) begin
+      if (set != 5) begin
+        probe(walk_line(1701, set), 1'b0, "no line survives the power cycle");
+      end
+      probe(walk_line(1700, set), 1'b0, "no line survives the power cycle");
+    end
+    quiesce("after the power cycle");
+  endtask
+
   // One port's crossbar queue stays full while it has more reads in the slice than there are shared
   // response slots. Reads of other lines from every other port must still be answered, one at a time
   // and then all together, and the stalled port's reads only after its room returns.
@@ -1318,6 +1366,7 @@ module tb_slice;
     hot_swap_phase();
     walk_busy_entry_phase();
     walk_row_claim_phase();
+    power_cycle_phase();
     repeat (50) @(posedge clk);
 
     for (int b = 0; b < NUM_BUCKETS; b++) begin

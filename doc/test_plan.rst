@@ -848,6 +848,12 @@ waived                         1 in that run, 2 after it      ``make mutants``
 known or survived              1 in that run (``tag_pipe-7``) ``make mutants``
 ============================== ============================== ==================================
 
+That run predates rows ``wbb-5``, ``wbb-6``, ``mshr-7`` and ``slice-4``. The rows of the write-back buffer,
+the MSHR file and the slice were then run alone on commit ``a9feab6`` (``dv/mutants/run.sh`` with the units
+``wbb mshr slice``): seven of their ten rows were killed, ``slice-4`` by the power cycle of
+``unit-slice``, and ``mshr-2``, ``mshr-3`` and ``mshr-6`` were proved equivalent. The other units were not
+run again.
+
 Proofs of equivalence
 ~~~~~~~~~~~~~~~~~~~~~
 

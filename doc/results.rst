@@ -42,260 +42,47 @@ as macro tiles with the macro models of ``rtl/common``.
      - ``fakeregfile_64x64``, 5 and 5
      - 10
    * - write-back buffer allocation and eviction lines
-     - 32 x 576, 32 x 512
-     - ``fakeregfile_32x46``, 13 and 12
-     - 25
+     - 32 x 576 each
+     - ``fakeregfile_32x46``, 13 and 13
+     - 26
+   * - data array bank queues, RAM part behind the two output registers
+     - 7 x 841 each
+     - ``fakeregfile_32x46``, 19 per bank
+     - 38
+   * - response slots for reads and for MSHR responses
+     - 16 x 530, 8 x 530
+     - ``fakeregfile_32x46``, 12 and 12
+     - 24
+   * - replay table requests
+     - 8 x 662
+     - ``fakeregfile_32x46``, 15
+     - 15
 
-A slice holds 248 macros. Outside the slices each ingress port's read data buffer (64 x 512) takes 8
+A slice holds 326 macros. Outside the slices each ingress port's read data buffer (64 x 512) takes 8
 ``fakeregfile_64x64``, 64 in all, and each of the four hold queues (16 x 662) takes 15
-``fakeregfile_32x46``, 60 in all. The design holds 4,092 macros. These counts are those of the
-synthesized netlists of ``make synth``.
+``fakeregfile_32x46``, 60 in all. Each of the memory port's four downstream ports keeps its write data
+(256 x 619) in 20 ``fakeregfile_128x64``, and its read issue lines (256 x 42) and read and write done
+records (256 x 51 each) in 2 each, 104 in all. The design holds 5,444 macros. These counts are those of the
+synthesized netlists of ``make synth`` on commit ``fdc8f1d``.
 
 
 
 Synthesis
 ---------
 
-Synthesis runs for the ASAP7 platform at its slow corner with the 533 MHz clock of ``syn/idl.sdc``. Every
-block port has a fifth of the period outside it. Slack is the synthesis estimate, which adds wires, the
-clock tree and port buffers to the netlist. Synthesis gives spare time back as area, so a met clock shows as a
-slack of a few picoseconds.
-
-Paths between units
-~~~~~~~~~~~~~~~~~~~
-
-``make synth-joined`` synthesizes the full-size top with every unit but the slices kept, each slice as a
-black box whose pins are timed by a default guess (outputs valid at 40% of the period, inputs due at 60%).
-``make synth-two-slices`` synthesizes the whole design with two full-size slices and every unit kept.
-
-The latest ``make synth-joined`` timed commit ``e0ff5db``, with the pipelined memory port and the border
-changes of the hold queue, the write gather and the round-robin arbiter, before the walk command (which
-changes only the boxed slices and the downstream port function). It missed by 643 ps with the clock out of
-reach, in 3,064,433 cells and 618,896 flip-flops. Its latest path is the write gather of ingress port 1, from
-the queue head's address (``u_wr_gather.aw_head[44]``) through the increment of its upper bits to the beat
-address (``cur_addr[46]``), a path that the ingress port meets alone (+14.6 ps). The write gather's path was
--385 ps in a run before its incremented upper bits got a register of their own and -644 ps after, the second
-of two attempts. Within the run the memory port's own estimate is -20.5 ps (1,436,590 cells, 216,570
-flip-flops, 104 ``fakeregfile_128x64`` macros, against -3,637 ps before its pipelining), each ingress port
--15.6 to -19.4 ps, the response crossbar -18.9 ps, the registers -6.3 ps, the request crossbar +0.2 ps and
-the bucket map +6.0 ps. The 20 worst estimate paths lie between -20.5 and -18.2 ps: the
-memory port's registered error outputs (``mem_error_valid``, ``mem_write_error``, ``mem_read_error``), ingress
-``out_req_q`` to ``line_req.req``, the memory port's write take into a tracker's ``go`` flag, and the
-response crossbar's ``out_valid`` to ``port_rsp.valid``. A second run with the write gather's ``cur_addr`` endpoints cut, to list the paths behind it, had not
-finished when this was written. ``make synth-two-slices`` timed commit ``8852595``, the RTL of this round with the walk command and the
-draining merges. It missed by 699 ps with the clock out of reach, in 3,016,610 cells and 567,707
-flip-flops. Its latest path runs in a slice's write-back buffer, from ``u_wbb.entry_valid[0]`` through the
-ranks of the free entries that a walker slot takes to ``free_count``. The 20 worst estimate paths are all in
-the slices: the same ranks into ``entry_bucket`` (-401 to -412 ps), the MSHR file's entry state into its
-free count (-413 and -424 ps), the tag pipeline's stage 3 operation into the reserve walk's ``covered``
-flags (-388 and -395 ps), ``powered`` into the response RAMs and ``line_req.ready`` (-220 to -284 ps), and
-the MSHR file's registered fetch line to ``mem_rd`` (-118 to -139 ps). Within that run the memory port's
-estimate is -89.9 ps, the ingress ports -13.9 to -20.0 ps, the response crossbar -12.8 ps, the registers
--11.1 ps, the bucket map -7.6 ps and the request crossbar +3.9 ps. The slice alone on the same commit misses
-by 410 ps (``make synth-idl_slice``: 340,314 cells, 65,872 flip-flops, 288 macros), led by the write-back
-buffer's walker allocation into ``entry_bucket`` (-399 to -410 ps) and ``powered`` into the response RAMs
-(-163 to -198 ps), against +10.6 ps before the walk command.
-
-The runs of an earlier round timed commit ``5a18ba1``: the previous memory port with one queue per slice and port, the
-slice's response RAMs, and the usage block's counters in 8-bit segments with registered carry flags and the
-policy's threshold products over two cycles. They ran before the memory port's separate read and write
-queues, the write gather's head register, the write-back buffer's second output slot and the swap queue
-change were merged. ``make synth-joined`` was run once more on commit ``02ae64e``, with all of these: it missed by 4,262 ps
-with the clock out of reach, in 3,203,784 cells and 604,272 flip-flops, of which the memory port has
-1,554,851 cells, 202,266 flip-flops, 80 ``fakeregfile_128x64`` macros and an estimate of -3,637 ps (from its
-write error line into the trackers' per-ID list tails), while every other unit was within 20 ps as before.
-Its latest path runs inside the memory port from the write tracker allocation index to the tracker state.
-
-.. list-table::
-   :header-rows: 1
-
-   * - run
-     - cells
-     - flip-flops
-     - macros
-     - whole design
-     - make target
-   * - full size, slices as boxes, before the usage counter change
-     - 2,327,293
-     - 563,850
-     - 124
-     - missed by 374 ps
-     - ``make synth-joined``
-   * - full size, slices as boxes, ``5a18ba1``
-     - 2,364,799
-     - 571,936
-     - 124
-     - missed by 278 ps
-     - ``make synth-joined``
-   * - two slices, all kept, ``5a18ba1``
-     - 1,979,918
-     - 439,465
-     - 698
-     - missed by 271 ps
-     - ``make synth-two-slices``
-   * - full size, slices as boxes, ``e0ff5db`` (pipelined memory port)
-     - 3,064,433
-     - 618,896
-     - 228
-     - missed by 643 ps, clock out of reach
-     - ``make synth-joined``
-   * - two slices, all kept, ``8852595`` (walk command, draining merges)
-     - 3,016,610
-     - 567,707
-     - 804
-     - missed by 699 ps, clock out of reach
-     - ``make synth-two-slices``
-
-With the usage counters in segments, synthesis no longer reports the clock out of reach, so no run with a
-cut endpoint was needed. The latest path of ``make synth-joined`` is the write gather of ingress port 1
-(``u_wr_gather.u_aw_queue.head[3]`` to ``cur_addr[47]``), at -278 ps: the queue's head pointer fans out to
-every bit of the read select and the beat address increment. The write gather now keeps its oldest address
-entry in a register in front of its queue, which has not been synthesized. The latest path of ``make
-synth-two-slices`` runs inside a slice, from the MSHR file's entry state (``u_mshr.state[132]``) to the
-present-entry arbiter's priority mask (``u_present_arb.priority_mask[46]``), at -271 ps, while the slice's
-own estimate is +11.0 ps. The 20 worst estimate paths of ``make synth-joined`` lie between -18.1 and
--14.7 ps, all from an ingress port's registered request (``out_req_q``) to its output ``line_req.req``.
-Those of ``make synth-two-slices`` lie between -24.5 and -14.0 ps: ingress ``out_valid_q`` and
-``out_req_q`` to ``line_req``, and the memory port's registered response to a slice (``u_rsp.rsp`` and
-``rsp_valid`` to ``rsp_out``, -19.2 to -17.5 ps). Each of these is a register driving a unit output, whose
-budget is set by the wire to the reading unit, so only another register stage would close it.
-
-The estimate per unit within the runs of ``5a18ba1`` (the units of ``make synth-two-slices`` are built at
-two slices, so the crossbars, bucket map, registers and memory port are smaller there):
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - cells
-     - cell area (um2)
-     - flip-flops
-     - macros
-     - worst slack (ps), ``make synth-joined``
-     - worst slack (ps), ``make synth-two-slices``
-   * - ``idl_bucket_map``
-     - 98,582
-     - 10,732
-     - 7,912
-     - 0
-     - +1.1
-     - -8.4
-   * - ``idl_ingress`` (each of 8)
-     - 79,869 to 80,533
-     - 10,184 to 10,213
-     - 18,132
-     - 8
-     - -14.7 to -18.1
-     - -13.9 to -24.5
-   * - ``idl_xbar_req``
-     - 344,826
-     - 46,385
-     - 82,020
-     - 0
-     - +2.3
-     - +1.3
-   * - ``idl_xbar_rsp``
-     - 475,813
-     - 72,048
-     - 149,176
-     - 0
-     - -12.6
-     - -6.1
-   * - ``idl_mem_port``
-     - 721,532
-     - 94,659
-     - 169,938
-     - 0
-     - -14.6
-     - -19.2
-   * - ``idl_regs``
-     - 30,206
-     - 3,606
-     - 6,009
-     - 0
-     - -8.6
-     - -10.1
-   * - top's own logic
-     - 52,294
-     - 6,589
-     - 11,825
-     - 60
-     - -8.3
-     - -8.1
-   * - ``idl_slice`` (two slices)
-     - 319,606 and 320,351
-     - 39,492 and 39,533
-     - 61,609 each
-     - 287 each
-     - boxed
-     - +13.8 and +11.0
-
-The borders changed the flip-flops of the request crossbar from 76,616 to 82,004, of the response crossbar
-from 140,568 to 149,176, of the bucket map from 7,812 to 7,912 and of the registers from 5,927 to 6,007 (``make
-synth-joined`` before and after).
-
-Later changes were synthesized unit by unit, each unit alone with ``make synth-UNIT`` on its own RTL before
-and after the change, and not joined. The slice's read and MSHR response slots (16 and 8 lines of 530 bits)
-and the replay table's requests moved into RAMs behind an output stage that picks the next slot a cycle
-ahead. The ingress port takes the request crossbar's ready into a skid register instead of its grants. The
-response crossbar builds each port's grant one-hot, and the usage block registers its period end a cycle
-ahead, one copy per slice counter (in ``make synth-top`` the usage block's failing endpoints before
-buffering fell from 5,771, worst -401 ps, to 746, worst -192 ps). The slice was measured before the memory
-port change, which also altered its memory interface.
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - flip-flops before and after
-     - cell area before and after (um2)
-     - macros before and after
-     - worst slack before and after (ps)
-     - make target
-   * - ``idl_slice``
-     - 78,616 and 61,605
-     - 46,829 and 39,120
-     - 248 and 287
-     - +4.0 and +1.0
-     - ``make synth-idl_slice``
-   * - ``idl_ingress``
-     - 17,472 and 18,132
-     - 9,858 and 10,251
-     - 8 and 8
-     - +10.0 and +1.5
-     - ``make synth-idl_ingress``
-   * - ``idl_xbar_rsp``
-     - 149,176 and 149,176
-     - 72,057 and 72,369
-     - 0 and 0
-     - +11.0 and +38.0
-     - ``make synth-idl_xbar_rsp``
-   * - top with the units as boxes
-     - 9,042 and 9,040
-     - 5,085 and 5,135
-     - 60 and 60
-     - -6.0 and +7.0
-     - ``make synth-top``
-
-Across 16 slices the response RAMs save some 272,000 flip-flops and add 624 ``fakeregfile_32x46`` macros.
-The response crossbar's queues are 1,060 bits each, below the RAM limit, and sharing a RAM between them
-would need up to 16 writes or 8 reads per cycle. The rewritten memory port keeps write data in a RAM between
-take and issue, but its line and run search arrays (some 26,000 flip-flops) and per-ID lists (some 8,400)
-need a parallel search. ``make synth-joined`` gives it 202,266 flip-flops (about 50,600 per downstream
-port), against 169,949 before. The data array bank queues are still flip-flops.
+Synthesis runs for the ASAP7 platform at its slow corner with the 533 MHz clock (1,875 ps) of
+``syn/idl.sdc``, which no run relaxes. Every block port has a fifth of the period outside it. Slack is the
+synthesis estimate, which adds wires, the clock tree and port buffers to the netlist, and a block's figure
+is the worst of its estimated paths and of the timing of the whole block (given to the picosecond).
+Synthesis gives spare time back as area, so a met clock shows as a slack of a few picoseconds. Cell counts
+and cell areas are of standard cells, and the macros are counted apart. Every figure in this section was
+measured on commit ``fdc8f1d``, and each summary (``summary.txt`` in the run's folder below
+``build/synth``) lists the 20 worst estimated paths of its run.
 
 Units alone
 ~~~~~~~~~~~
 
-``make synth`` synthesizes each unit alone and the top with the units as boxes. The table below was
-measured on an earlier round's RTL. In the latest round each unit was synthesized alone on its own branch
-before the merge (``make synth-UNIT``): ingress +14.6 ps (79,354 cells, 18,171 flip-flops, 8 macros), slice
-+10.6 ps (325,676 cells, 64,237 flip-flops, 287 macros), request crossbar +5.6 ps (330,051 cells, 82,020
-flip-flops), bucket map +55.0 ps (80,103 cells, 7,912 flip-flops), response crossbar +38.0 ps (486,931 cells,
-149,176 flip-flops), registers +5.9 ps (29,567 cells, 6,017 flip-flops), the top with the units as boxes
-+10.0 ps (53,186 cells, 11,833 flip-flops, 60 macros), and the pipelined memory port -275 ps (1,414,407 cells,
-216,573 flip-flops, 104 macros, 202,277 flip-flops before its pipelining). On the merged tree, with the walk
-command and the draining merges, the slice alone misses by 410 ps (see above).
+``make synth`` synthesizes each unit alone, then the top with the units as black boxes.
 
 .. list-table::
    :header-rows: 1
@@ -310,86 +97,85 @@ command and the draining merges, the slice alone misses by 410 ps (see above).
      - make target
    * - ``idl_ingress``
      - 8
-     - 77,206
-     - 9,858
-     - 17,472
+     - 79,354
+     - 10,194
+     - 18,171
      - 8
-     - +10
+     - +14.6
      - ``make synth-idl_ingress``
    * - ``idl_bucket_map``
      - 1
-     - 79,029
-     - 9,261
-     - 7,812
+     - 80,103
+     - 9,351
+     - 7,912
      - 0
-     - +25
+     - +55.0
      - ``make synth-idl_bucket_map``
    * - ``idl_xbar_req``
      - 1
-     - 320,263
-     - 43,036
-     - 76,632
+     - 330,051
+     - 45,361
+     - 82,020
      - 0
-     - +2
+     - +5.6
      - ``make synth-idl_xbar_req``
    * - ``idl_xbar_rsp``
      - 1
-     - 405,124
-     - 63,628
-     - 140,568
+     - 486,931
+     - 72,369
+     - 149,176
      - 0
-     - +59
+     - +38.0
      - ``make synth-idl_xbar_rsp``
    * - ``idl_slice``
      - 16
-     - 331,668
-     - 43,213
-     - 74,236
-     - 248
-     - +27
+     - 335,934
+     - 40,002
+     - 56,694
+     - 326
+     - +28.0
      - ``make synth-idl_slice``
    * - ``idl_mem_port``
      - 1
-     - 733,659
-     - 95,090
-     - 169,949
-     - 0
-     - +7
+     - 1,419,584
+     - 162,605
+     - 216,573
+     - 104
+     - -323, clock out of reach
      - ``make synth-idl_mem_port``
    * - ``idl_regs``
      - 1
-     - 29,280
-     - 3,467
-     - 5,927
+     - 29,554
+     - 3,499
+     - 6,017
      - 0
-     - +7
+     - +4.0
      - ``make synth-idl_regs``
    * - top with the units as boxes
      - 1
-     - 41,497
-     - 5,159
-     - 9,033
+     - 53,186
+     - 6,644
+     - 11,833
      - 60
-     - +3
+     - +10.0
      - ``make synth-top``
    * - whole design
      -
-     - 7,533,188
-     - 989,910
-     - 1,737,473
-     - 4,092
+     - 8,409,185
+     - 1,021,411
+     - 1,526,003
+     - 5,444
      -
      - ``make synth`` (sum)
 
 The whole design row adds up each unit times its places. The slice's one latch is that of its clock gate.
-The macros of a slice take 431,629 um2, those of all 16 slices 6.91 mm2, and the design's 6.93 mm2.
+The macros of a slice take 438,057 um2, those of all 16 slices 7.01 mm2, and the design's 7.06 mm2.
 
-In that earlier run every block met the clock alone. The top's closest path, +3 ps, is the policy scan of the
-reconfiguration controller: from the registered usage read (``u_reconfig.u_usage.read_count``) through the
-scaling by 100, written as three shifted copies added up, into ``stage_a_scaled``. Synthesis builds the sum
-as a ripple chain of 27 full adders and two majority cells, 33 cells in all. The same path missed by 17 ps
-in a run before the Q-channel controller's stopped flag got its own flop, a change that does not touch it,
-so it is within the spread of synthesis. The closest paths of the units are these.
+Every unit but the memory port meets the clock alone. The memory port misses by 323 ps, and synthesis
+reports the clock out of reach. Its latest path, by the timing of the whole block, is the round-robin pick
+of the next write among the 256 trackers of downstream port 1, from the last pick
+(``g_port[1].u_chan.u_track.wr_last[3]``) back into ``wr_last[6]``, while every path of its estimate by
+module keeps at least +2.7 ps. The closest paths of the other units are these.
 
 .. list-table::
    :header-rows: 1
@@ -397,46 +183,449 @@ so it is within the spread of synthesis. The closest paths of the units are thes
    * - unit
      - start
      - end
-     - cells
      - slack (ps)
-   * - ``idl_xbar_req``
-     - a port queue head (``g_port[4].g_queue[4].u_queue.head``)
-     - output ``hold_depart[0]``
-     - 26
-     - +2
-   * - ``idl_mem_port``
-     - ``g_port[1].u_chan.b_id_q[6]``
-     - ``g_port[1].u_chan.u_track.alloc_idx[0]``
-     - 29
-     - +7
    * - ``idl_regs``
-     - input ``events[13].pulse[7]``
-     - ``u_status.event_count[735]``
-     - 42
-     - +7
+     - input ``events[10].pulse[5]``
+     - ``u_status.event_count[1759]``
+     - +4.3
+   * - ``idl_xbar_req``
+     - ``g_port[0].g_queue[0].u_queue.head``
+     - ``out_req[3][454]``
+     - +5.6
+   * - top with the units as boxes
+     - ``u_regs/reconfig.policy_low_pct[2]``, a register block output
+     - ``u_reconfig.u_usage.low_part_lo[23]``
+     - +10.1
    * - ``idl_ingress``
-     - input ``line_rsp.rsp[520]``
-     - ``u_rdb.next_valid[50]``
-     - 23
-     - +10
-   * - ``idl_bucket_map``
-     - input ``lookup_bucket[11]``
-     - output ``lookup_slice[6]``
-     - 12
-     - +25
+     - input ``line_rsp.rsp[524]``
+     - ``u_rd_order.head[18]``
+     - +14.6
    * - ``idl_slice``
-     - a data array bank's macro row of the last read (``u_data_array.gen_bank[0].u_bank.u_ram.g_store.read_row[0]``)
-     - write data of a data array macro (``...g_row[0].g_col[3].g_kind.u_macro/wd_in[28]``)
-     - 34
-     - +27
+     - ``u_data_array.gen_bank[1].u_bank.u_ram.g_store.read_row[1]``
+     - write enable of a bank queue macro (``u_data_array.gen_bank[0].u_bank.u_queue.u_ram...u_macro/wen_in``)
+     - +28.1
    * - ``idl_xbar_rsp``
-     - a slice queue count (``g_slice[4].g_queue[4].u_queue.count[0]``)
-     - ``out_rsp[4][211]``
-     - 17
-     - +59
+     - ``g_slice[5].g_queue[5].u_queue.count[1]``
+     - ``out_rsp[5][94]``
+     - +38.1
+   * - ``idl_bucket_map``
+     - ``dec_retire_q[115]``
+     - ``dec_delta_q[1048]``
+     - +55.2
 
-The slice's closest output is ``line_rsp.rsp``, which leaves the slice 1,037 ps after the clock edge (from
-``reset_chain[1]`` through 21 cells, +38 ps against its budget).
+Against the figures of the previous round (each unit alone on its own branch, and the slice alone on
+commit ``8852595``), the ingress port, bucket map, both crossbars and the top give the same cells,
+flip-flops and slack, and the registers 29,554 cells and +4.0 ps against 29,567 and +5.9 ps with the same
+6,017 flip-flops. The slice has 56,694 flip-flops and 326 macros, against 64,237 and 287 on its branch
+and 65,872 and 288 on ``8852595``, because the data array bank queues now keep the entries behind their two
+output registers in RAM (two queues of 7 x 841 bits, 38 macros). It meets the clock by 28.0 ps, against a
+miss of 410 ps on ``8852595``, after the write-back buffer's free-entry ranks and the MSHR file's count of
+freed entries were put in registers. The memory port misses by 323 ps against 275 ps before (1,414,407
+cells), with the same 216,573 flip-flops.
+
+Paths between units
+~~~~~~~~~~~~~~~~~~~
+
+``make synth-joined`` synthesizes the full-size top with every unit but the slices kept, each slice as a
+black box whose pins are timed by a default guess (outputs valid at 40% of the period, inputs due at 60%).
+``make synth-two-slices`` synthesizes the whole design with two full-size slices and every unit kept, so
+that the crossbars, bucket map, registers and memory port are built for two slices there. In the table of
+runs below, cells include the macros, as synthesis counts them for the whole design.
+
+The write gather of the ingress ports holds a path that these runs cannot close (633 ps late in ingress port
+3 in ``make synth-two-slices``): the increment of the upper part of the beat address, from the queue head's address (``u_wr_gather.aw_head``) or the registered beat
+address (``cur_addr``) into ``cur_addr`` and its registered incremented upper part (``cur_high_up``). The
+ingress port alone meets the clock with this path. Because synthesis relaxes the whole clock where one path
+is out of reach, the paths behind it show late too. Two runs were therefore made with
+``SYNTH_CUT='*/u_wr_gather.cur_addr* */u_wr_gather.cur_high_up*'``, which leaves every path that ends at
+those two registers of the eight ingress ports untimed in that run only, so that the paths behind them can
+be seen. No failing endpoint of either cut run ends at those registers. The product constraints hold no cut,
+and the write gather path stands as failing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - cells
+     - flip-flops
+     - macros
+     - whole design
+     - make target
+   * - two slices, all kept
+     - 2,989,304
+     - 549,349
+     - 880
+     - missed by 633 ps, clock out of reach
+     - ``make synth-two-slices``
+   * - two slices, all kept, write gather cut
+     - 2,987,353
+     - 549,349
+     - 880
+     - missed by 286 ps, clock out of reach
+     - ``make synth-two-slices SYNTH_CUT=...``
+   * - full size, slices as boxes, write gather cut
+     - 3,071,063
+     - 618,896
+     - 228
+     - missed by 346 ps, clock out of reach
+     - ``make synth-joined SYNTH_CUT=...``
+
+``make synth-joined`` was not run without the cut on this commit. The latest path of each run, by the
+timing of the whole, is this:
+
+- ``make synth-two-slices``: ingress port 3, from ``u_wr_gather.aw_head[44]`` to ``u_wr_gather.cur_addr[46]``.
+- ``make synth-two-slices`` with the cut: slice 1's MSHR file, from ``u_mshr.u_done_fifo.head[4]`` to
+  ``u_mshr.applied_q``, while that slice's own estimate is -15.5 ps and the slice alone meets the clock.
+- ``make synth-joined`` with the cut: the memory port's downstream port 3, from ``g_port[3].u_chan.b_id_q[4]``
+  to the per-ID list head ``g_port[3].u_chan.id_head[157][2]``.
+
+With the clock out of reach in every run, each of these may show late because of the relaxed clock, and a
+run with the memory port's and the MSHR file's endpoints cut as well would tell which of them fail on their
+own. That run was not made.
+
+The estimate per unit within each run follows. The top's own figure is that of its own logic (the
+Q-channel controllers, the reconfiguration controller and the glue), apart from the timing of the whole.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - cell area (um2)
+     - flip-flops
+     - macros
+     - worst slack (ps)
+     - make target
+   * - ``idl_bucket_map``
+     - 100,081
+     - 10,852
+     - 7,912
+     - 0
+     - +5.9
+     - ``make synth-joined SYNTH_CUT=...``
+   * - ``idl_ingress`` (each of 8)
+     - 79,984 to 80,321
+     - 10,194 to 10,222
+     - 18,171
+     - 8
+     - -13.5 to -21.2
+     - ``make synth-joined SYNTH_CUT=...``
+   * - ``idl_xbar_req``
+     - 328,151
+     - 45,402
+     - 82,020
+     - 0
+     - +0.2
+     - ``make synth-joined SYNTH_CUT=...``
+   * - ``idl_xbar_rsp``
+     - 478,976
+     - 72,391
+     - 149,176
+     - 0
+     - -23.2
+     - ``make synth-joined SYNTH_CUT=...``
+   * - ``idl_mem_port``
+     - 1,439,305
+     - 164,885
+     - 216,570
+     - 104
+     - -55.0
+     - ``make synth-joined SYNTH_CUT=...``
+   * - ``idl_regs``
+     - 30,346
+     - 3,614
+     - 6,017
+     - 0
+     - -6.1
+     - ``make synth-joined SYNTH_CUT=...``
+   * - top's own logic
+     - 52,586
+     - 6,611
+     - 11,833
+     - 60
+     - -8.3
+     - ``make synth-joined SYNTH_CUT=...``
+   * - ``idl_bucket_map`` (two slices)
+     - 48,633
+     - 5,792
+     - 6,976
+     - 0
+     - -7.4, cut -7.4
+     - ``make synth-two-slices``, with and without the cut
+   * - ``idl_ingress`` (each of 8)
+     - 80,030 to 80,605
+     - 10,201 to 10,232
+     - 18,171
+     - 8
+     - -13.9 to -20.0, cut -15.6 to -25.2
+     - ``make synth-two-slices``, with and without the cut
+   * - ``idl_xbar_req`` (two slices)
+     - 174,854
+     - 25,536
+     - 52,004
+     - 0
+     - +0.6, cut +0.6
+     - ``make synth-two-slices``, with and without the cut
+   * - ``idl_xbar_rsp`` (two slices)
+     - 68,292
+     - 10,387
+     - 22,364
+     - 0
+     - -12.8, cut -12.8
+     - ``make synth-two-slices``, with and without the cut
+   * - ``idl_slice`` (two slices)
+     - 339,294 and 336,661
+     - 40,217 and 40,061
+     - 56,699 each
+     - 326 each
+     - -20.2 and -15.5, cut -20.2 and -15.5
+     - ``make synth-two-slices``, with and without the cut
+   * - ``idl_mem_port`` (two slices)
+     - 1,340,481
+     - 153,422
+     - 202,668
+     - 104
+     - -58.9, cut -171.9
+     - ``make synth-two-slices``, with and without the cut
+   * - ``idl_regs`` (two slices)
+     - 8,690
+     - 972
+     - 1,495
+     - 0
+     - -4.0, cut -4.0
+     - ``make synth-two-slices``, with and without the cut
+   * - top's own logic (two slices)
+     - 29,127
+     - 3,319
+     - 5,074
+     - 60
+     - -8.1, cut -11.2
+     - ``make synth-two-slices``, with and without the cut
+
+The cells, cell area and flip-flops of the two-slice rows are those of the run without the cut. With the cut
+the ingress ports took 79,486 to 80,280 cells (10,176 to 10,212 um2), the memory port 1,341,386 cells
+(153,637 um2) and the top's own logic 28,112 cells (3,269 um2), and the other units and every flip-flop
+count stayed the same.
+
+The ingress ports' latest estimated paths run from their registered request (``out_req_q``,
+``out_valid_q``) to their output ``line_req``, the response crossbar's from ``out_valid`` to ``port_rsp``,
+and the slices' from the MSHR file's registered fetch (``u_mshr.out_line``, ``out_idx``) to ``mem_rd``. Each
+of these is a register that drives a unit output, whose budget is set by the wire to the reading unit. In
+the two-slice runs the memory port's latest estimated paths run from a freed tracker's index
+(``rd_done_idx``, ``wr_done_idx``) into the run links of its tracker list (``u_track.done_same_run``,
+``done_next_run``), and with the cut also from the write take's ready register to the output
+``wr_in.ready`` (-93.7 ps). In the joined run its latest is the fill slice register of downstream port 1
+(``fill_slice[2]``, -55.0 ps), followed by its registered error outputs.
+
+The 20 worst estimated paths of each run follow. Registers are named without the cell suffix, and a port of
+a kept unit carries the unit's instance path.
+
+``make synth-two-slices``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - start
+     - end
+     - slack (ps)
+   * - ``u_mem_port/g_port[2].u_chan.rd_done_idx[7]``
+     - ``u_mem_port/g_port[2].u_chan.u_track.done_same_run[0][511]``
+     - -58.9
+   * - ``u_mem_port/g_port[2].u_chan.rd_done_idx[7]``
+     - ``u_mem_port/g_port[2].u_chan.u_track.done_next_run[0][511]``
+     - -58.2
+   * - ``u_mem_port/g_port[2].u_chan.wr_done_idx[7]``
+     - ``u_mem_port/g_port[2].u_chan.u_track.done_next_run[1][446]``
+     - -37.6
+   * - ``u_mem_port/g_port[2].u_chan.rd_done_idx[7]``
+     - ``u_mem_port/g_port[2].u_chan.u_track.done_same_run[0][469]``
+     - -36.8
+   * - ``u_mem_port/u_rsp.rsp[1031]``
+     - output ``u_mem_port/rsp_out[0].rsp[512]``
+     - -35.8
+   * - ``u_mem_port/u_rsp.rsp[512]``
+     - output ``u_mem_port/rsp_out[1].rsp[512]``
+     - -35.6
+   * - ``u_mem_port/u_rsp.rsp_valid[0]``
+     - output ``u_mem_port/rsp_out[0].valid``
+     - -32.8
+   * - ``u_mem_port/u_rsp.rsp_valid[1]``
+     - output ``u_mem_port/rsp_out[1].valid``
+     - -32.4
+   * - ``gen_slice[0].u_slice/u_mshr.out_line[1][14]``
+     - output ``gen_slice[0].u_slice/mem_rd[1].req[597]``
+     - -20.2
+   * - ``gen_port[2].u_ingress/out_valid_q``
+     - output ``gen_port[2].u_ingress/line_req.valid``
+     - -20.0
+   * - ``gen_slice[0].u_slice/u_mshr.out_idx[0][0]``
+     - output ``gen_slice[0].u_slice/mem_rd[0].req[577]``
+     - -19.1
+   * - ``gen_port[0].u_ingress/out_valid_q``
+     - output ``gen_port[0].u_ingress/line_req.valid``
+     - -19.1
+   * - ``gen_slice[0].u_slice/u_mshr.out_idx[2][0]``
+     - output ``gen_slice[0].u_slice/mem_rd[2].req[577]``
+     - -19.1
+   * - ``gen_slice[0].u_slice/u_mshr.out_idx[1][0]``
+     - output ``gen_slice[0].u_slice/mem_rd[1].req[577]``
+     - -19.1
+   * - ``gen_port[4].u_ingress/out_valid_q``
+     - output ``gen_port[4].u_ingress/line_req.valid``
+     - -17.9
+   * - ``gen_port[3].u_ingress/out_valid_q``
+     - output ``gen_port[3].u_ingress/line_req.valid``
+     - -17.9
+   * - ``gen_port[7].u_ingress/out_req_q[561]``
+     - output ``gen_port[7].u_ingress/line_req.req[561]``
+     - -17.9
+   * - ``gen_port[4].u_ingress/out_req_q[600]``
+     - output ``gen_port[4].u_ingress/line_req.req[600]``
+     - -17.6
+   * - ``gen_port[4].u_ingress/out_req_q[539]``
+     - output ``gen_port[4].u_ingress/line_req.req[539]``
+     - -17.4
+   * - ``gen_port[7].u_ingress/out_req_q[551]``
+     - output ``gen_port[7].u_ingress/line_req.req[551]``
+     - -17.4
+
+``make synth-two-slices SYNTH_CUT='*/u_wr_gather.cur_addr* */u_wr_gather.cur_high_up*'``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - start
+     - end
+     - slack (ps)
+   * - ``u_mem_port/g_port[1].u_chan.wr_done_idx[7]``
+     - ``u_mem_port/g_port[1].u_chan.u_track.done_next_run[1][142]``
+     - -171.9
+   * - ``u_mem_port/g_port[1].u_chan.wr_done_idx[7]``
+     - ``u_mem_port/g_port[1].u_chan.u_track.done_next_run[1][141]``
+     - -165.5
+   * - ``u_mem_port/g_port[1].u_chan.wr_done_idx[7]``
+     - ``u_mem_port/g_port[1].u_chan.u_track.done_next_run[1][132]``
+     - -158.3
+   * - ``u_mem_port/g_port[1].u_chan.wr_done_idx[7]``
+     - ``u_mem_port/g_port[1].u_chan.u_track.done_next_run[1][154]``
+     - -154.1
+   * - ``u_mem_port/g_port[0].u_chan.u_wr_take.req_ready[0]``
+     - output ``u_mem_port/wr_in[0].ready``
+     - -93.7
+   * - ``u_mem_port/g_port[1].u_chan.u_wr_take.req_ready[1]``
+     - output ``u_mem_port/wr_in[5].ready``
+     - -47.2
+   * - ``u_mem_port/g_port[3].u_chan.u_wr_take.req_ready[0]``
+     - output ``u_mem_port/wr_in[3].ready``
+     - -45.6
+   * - ``u_mem_port/u_rsp.rsp[1031]``
+     - output ``u_mem_port/rsp_out[0].rsp[512]``
+     - -36.3
+   * - ``gen_port[6].u_ingress/out_valid_q``
+     - output ``gen_port[6].u_ingress/line_req.valid``
+     - -25.2
+   * - ``gen_port[0].u_ingress/out_req_q[600]``
+     - output ``gen_port[0].u_ingress/line_req.req[600]``
+     - -21.9
+   * - ``gen_port[0].u_ingress/out_valid_q``
+     - output ``gen_port[0].u_ingress/line_req.valid``
+     - -21.2
+   * - ``gen_port[2].u_ingress/out_valid_q``
+     - output ``gen_port[2].u_ingress/line_req.valid``
+     - -21.0
+   * - ``gen_port[5].u_ingress/out_req_q[550]``
+     - output ``gen_port[5].u_ingress/line_req.req[550]``
+     - -20.6
+   * - ``gen_slice[0].u_slice/u_mshr.out_line[1][14]``
+     - output ``gen_slice[0].u_slice/mem_rd[1].req[597]``
+     - -20.2
+   * - ``gen_port[5].u_ingress/out_req_q[609]``
+     - output ``gen_port[5].u_ingress/line_req.req[609]``
+     - -19.6
+   * - ``gen_port[5].u_ingress/out_req_q[291]``
+     - output ``gen_port[5].u_ingress/line_req.req[291]``
+     - -19.6
+   * - ``gen_port[5].u_ingress/out_req_q[614]``
+     - output ``gen_port[5].u_ingress/line_req.req[614]``
+     - -19.3
+   * - ``gen_slice[0].u_slice/u_mshr.out_idx[0][0]``
+     - output ``gen_slice[0].u_slice/mem_rd[0].req[577]``
+     - -19.1
+   * - ``gen_slice[0].u_slice/u_mshr.out_idx[2][0]``
+     - output ``gen_slice[0].u_slice/mem_rd[2].req[577]``
+     - -19.1
+   * - ``gen_slice[0].u_slice/u_mshr.out_idx[1][0]``
+     - output ``gen_slice[0].u_slice/mem_rd[1].req[577]``
+     - -19.1
+
+``make synth-joined SYNTH_CUT='*/u_wr_gather.cur_addr* */u_wr_gather.cur_high_up*'``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - start
+     - end
+     - slack (ps)
+   * - ``u_mem_port/g_port[1].u_chan.fill_slice[2]``
+     - ``u_mem_port/g_port[1].u_chan.fill_slice[2]``
+     - -55.0
+   * - ``u_xbar_rsp/out_valid[4]``
+     - output ``u_xbar_rsp/port_rsp[4].valid``
+     - -23.2
+   * - ``u_mem_port/mem_write_error``
+     - output ``u_mem_port/mem_write_error``
+     - -23.1
+   * - ``u_mem_port/mem_read_error``
+     - output ``u_mem_port/mem_read_error``
+     - -23.0
+   * - ``u_mem_port/mem_error_valid``
+     - output ``u_mem_port/mem_error_valid``
+     - -23.0
+   * - ``gen_port[7].u_ingress/out_req_q[610]``
+     - output ``gen_port[7].u_ingress/line_req.req[610]``
+     - -21.2
+   * - ``u_xbar_rsp/out_valid[3]``
+     - output ``u_xbar_rsp/port_rsp[3].valid``
+     - -20.4
+   * - ``u_xbar_rsp/out_valid[5]``
+     - output ``u_xbar_rsp/port_rsp[5].valid``
+     - -20.0
+   * - ``gen_port[6].u_ingress/out_req_q[517]``
+     - output ``gen_port[6].u_ingress/line_req.req[517]``
+     - -18.7
+   * - ``gen_port[5].u_ingress/out_req_q[586]``
+     - output ``gen_port[5].u_ingress/line_req.req[586]``
+     - -18.6
+   * - ``gen_port[6].u_ingress/out_req_q[494]``
+     - output ``gen_port[6].u_ingress/line_req.req[494]``
+     - -18.5
+   * - ``gen_port[5].u_ingress/out_req_q[590]``
+     - output ``gen_port[5].u_ingress/line_req.req[590]``
+     - -18.4
+   * - ``u_xbar_rsp/out_valid[0]``
+     - output ``u_xbar_rsp/port_rsp[0].valid``
+     - -18.4
+   * - ``gen_port[3].u_ingress/out_req_q[541]``
+     - output ``gen_port[3].u_ingress/line_req.req[541]``
+     - -18.4
+   * - ``gen_port[5].u_ingress/out_req_q[634]``
+     - output ``gen_port[5].u_ingress/line_req.req[634]``
+     - -18.1
+   * - ``gen_port[3].u_ingress/out_req_q[518]``
+     - output ``gen_port[3].u_ingress/line_req.req[518]``
+     - -18.1
+   * - ``gen_port[5].u_ingress/out_req_q[661]``
+     - output ``gen_port[5].u_ingress/line_req.req[661]``
+     - -18.1
+   * - ``gen_port[6].u_ingress/out_req_q[583]``
+     - output ``gen_port[6].u_ingress/line_req.req[583]``
+     - -18.0
+   * - ``gen_port[3].u_ingress/out_req_q[610]``
+     - output ``gen_port[3].u_ingress/line_req.req[610]``
+     - -18.0
+   * - ``gen_port[3].u_ingress/out_req_q[516]``
+     - output ``gen_port[3].u_ingress/line_req.req[516]``
+     - -18.0
 
 
 Layout

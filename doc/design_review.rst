@@ -8,7 +8,7 @@ rows SR-6 to SR-9 from later changes to the slice, and rows DR-13 to DR-28 from 
 map, usage policy, sequencer, walks, hold queues and atomics. Rows DR-29, DR-31, DR-32 and DR-33 settle cases that tests needed,
 and rows DR-30 and DR-34 to DR-37 come from the analysis of failing tests. Rows DP-1 to DP-5 come from the
 review of the revised drain path, after target 3 was missed, row DP-6 from the trace of a drain, and rows DR-38 and DR-39 from the review of the
-registers added at the unit borders for the clock, row DR-40 from a later review of the response path, and row DR-41 from the analysis of a failing test. ``make model`` runs the Murphi models, and each fix
+registers added at the unit borders for the clock, row DR-40 from a later review of the response path, and rows DR-41 and DR-42 from the analysis of failing tests. ``make model`` runs the Murphi models, and each fix
 in them has a constant that reproduces its counterexample when turned off. A test named as planned is not yet in
 the suite. A fix that the RTL does not carry yet is listed among the known
 issues of the README.
@@ -621,3 +621,14 @@ issues of the README.
        for requests of its line in the replay table. The tag pipeline checker bounds the swaps sent back in a
        row outside a walked unit.
      - ``unit-slice`` (hot line in reserve storage), top-level test ``busy_line_writes``
+   * - DR-42
+     - A stream of installing misses keeps one set busy during a clean walk. A request of the set's fellow
+       group waits in the replay table and is granted in the slot right behind a fill of the group. The
+       fill writes the reserve row at stage 5 while the request is at stage 4, so the request replays on
+       the stale row. Fills of the set keep coming back, and the request took the slot behind one again at
+       each try until it completed 2,042 cycles after its handshake against a bound of 2,024.
+     - medium
+     - The replay table is not granted in the cycle after a fill of the request's fellow group, and
+       another source takes that slot.
+     - top-level test ``walk_busy_set_bound`` (completion bound on every request of the busy set during the
+       walk)

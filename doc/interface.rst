@@ -606,6 +606,23 @@ ECC result rather than when its first write-through is taken, and the lock keeps
 passing the set before then, so its write-through is behind that walk's fence. The write-throughs of the other uncounted writes are reserved at
 stage 4 before the invalidating walk visits their set, so they are behind its fence as well.
 
+Tag pipeline arbitration
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tag pipeline of a slice takes one operation per cycle. Its sources, highest priority first, are merges
+that run again after an uncorrectable ECC result, fills, requests waiting in the replay table, walker slots
+and new requests from the slice input. A new request that has been passed over in seven slots takes the next
+one ahead of the replay table and the walker, so new requests get at least one slot in eight. Queued swaps
+take the slots that no other source wants, or go ahead of requests as described under `Reserve storage`_.
+Fills and merges that run again cannot replay, so while one of them waits for room no lower source is
+granted and the pipeline empties for it.
+
+A request from the replay table is not granted in the cycle after a fill of its fellow group, and another
+source may take that slot. The fill can write the group's reserve row at stage 5 while the request is at
+stage 4, and the request would then replay on the stale row. Fills of a set that installs many misses can
+follow one another closely, so a request that always took the slot right behind one could replay past the
+completion bound.
+
 Maintenance walks
 -----------------
 
@@ -628,7 +645,7 @@ of that one is known. A slot replays only for its own lines or for write-back ro
 write-back fence`_). A walk of a slice with SETS sets that writes nothing back and whose slots do not replay
 ends within 1.25 x SETS x max(STEAL, 8) + 16 cycles of its start, whatever the state of lines outside its
 filter. Slots rank below fills, merges that run again, replayed requests and, in one slot of eight, new
-requests at the tag pipeline, so a steady stream of those can still delay a walk.
+requests (see `Tag pipeline arbitration`_), so a steady stream of those can still delay a walk.
 
 A clean or invalidate slot takes one pipeline slot, whatever the number of its dirty lines. It reserves its
 write-back entries at stage 4, writes the tag row (or the reserve row) once at stage 5, and in the same cycle

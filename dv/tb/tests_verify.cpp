@@ -81,10 +81,36 @@ struct Probe {
   int fetches = 0;
   std::vector<int> writes;
   std::array<uint32_t, kEvents> counts{};
+  uint64_t line = 0;
+  bool other_line = false;
 };
 
-Probe probe(Sim& sim, uint64_t x, uint64_t y, bool second_write, int64_t offset, int part) {
-  const int slice = bucket_of(x) % sim.opt.num_slices;
+// The requests of a probe are counted once each in ACCESS and in one class, and the first request and the
+// line of the same set miss.
+void check_classes(Sim& sim, Probe& p, uint64_t y, size_t reads_y0) {
+  const uint32_t requests = p.other_line ? 3 : 2;
+  const auto& c = p.counts;
+  if (c[kEvAccess] != requests || c[kEvDirectHit] + c[kEvMiss] != requests || c[kEvIndirectHit] != 0) {
+    fail("offset %lld line %#llx: ACCESS %u DIRECT_HIT %u INDIRECT_HIT %u MISS %u for %u requests",
+         (long long)p.offset, (unsigned long long)p.line, c[kEvAccess], c[kEvDirectHit], c[kEvIndirectHit],
+         c[kEvMiss], requests);
+  }
+  if (c[kEvMiss] < requests - 1) {
+    fail("offset %lld line %#llx: MISS %u, the first request%s must miss", (long long)p.offset,
+         (unsigned long long)p.line, c[kEvMiss], p.other_line ? " and the line of the same set" : "");
+  }
+  p.second_missed = c[kEvMiss] == requests;
+  if (p.other_line && fetches_since(sim, y, reads_y0) != 1) {
+    fail("offset %lld: line %#llx of the same set fetched %d times, expected once", (long long)p.offset,
+         (unsigned long long)y, fetches_since(sim, y, reads_y0));
+  }
+}
+
+// Counts are taken in the given slice, or in the home slice of the line when it is negative. A caller that
+// passes check false checks the classes itself once it knows where the requests went.
+Probe probe(Sim& sim, uint64_t x, uint64_t y, bool second_write, int64_t offset, int part, int slice = -1,
+            bool check = true) {
+  if (slice < 0) slice = bucket_of(x) % sim.opt.num_slices;
   const auto base = events(sim, slice);
   const size_t reads0 = sim.mems[mem_port_of(x)].read_log.size();
   const size_t writes0 = sim.mems[mem_port_of(x)].strobe_log.size();
@@ -110,23 +136,9 @@ Probe probe(Sim& sim, uint64_t x, uint64_t y, bool second_write, int64_t offset,
   result.counts = events_since(sim, slice, base);
   result.fetches = fetches_since(sim, x, reads0);
   result.writes = strobes_since(sim, x, writes0);
-  const uint32_t requests = y ? 3 : 2;
-  const auto& c = result.counts;
-  if (c[kEvAccess] != requests || c[kEvDirectHit] + c[kEvMiss] != requests || c[kEvIndirectHit] != 0) {
-    fail("offset %lld line %#llx: ACCESS %u DIRECT_HIT %u INDIRECT_HIT %u MISS %u for %u requests",
-         (long long)result.offset, (unsigned long long)x, c[kEvAccess], c[kEvDirectHit], c[kEvIndirectHit],
-         c[kEvMiss], requests);
-  }
-  // the first request and the other line always miss
-  if (c[kEvMiss] < requests - 1) {
-    fail("offset %lld line %#llx: MISS %u, the first request%s must miss", (long long)result.offset,
-         (unsigned long long)x, c[kEvMiss], y ? " and the line of the same set" : "");
-  }
-  result.second_missed = c[kEvMiss] == requests;
-  if (y && fetches_since(sim, y, reads_y0) != 1) {
-    fail("offset %lld: line %#llx of the same set fetched %d times, expected once", (long long)result.offset,
-         (unsigned long long)y, fetches_since(sim, y, reads_y0));
-  }
+  result.line = x;
+  result.other_line = y != 0;
+  if (check) check_classes(sim, result, y, reads_y0);
   return result;
 }
 
@@ -278,39 +290,75 @@ IDL_TEST(fill_class_behind_no_alloc, 703, any) {
   sim.check_final_image(4);
 }
 
-// Fills of a draining bucket, with a second read or partial write behind them, for as long as a slow
-// firmware walk and the move's own walks keep the bucket DRAINING.
+// Fills of a draining bucket, with a second read or partial write behind them, while a slow firmware walk
+// and the move's own walks keep the bucket DRAINING. The bucket moves back and forth until the probes of
+// each kind have spread over the fill window. A probe is kept only if the bucket was still DRAINING in the
+// same slice after it, because a request that reaches a HELD bucket goes to its new slice and is counted
+// there.
 IDL_TEST(fill_class_behind_draining, 704, any) {
   start(sim);
   fixed_memory(sim, kMemLatency);
-  const std::vector<uint64_t> lines = bucket_lines(kDrainBucket, 64, kDrainBase);
+  constexpr size_t kProbesEach = 12;
+  constexpr int kMoves = 6;
+  const std::vector<uint64_t> lines = bucket_lines(kDrainBucket, 128, kDrainBase);
   const auto [low, high] = fill_window(sim, lines[0]);
-  sim.apb_write(IDL_REG_SEQ_CTRL, 15);
-  WalkSpec slow;
-  slow.op = IDL_WALK_OP_CLEAN;
-  slow.filter = IDL_WALK_FILTER_ALL;
-  slow.slice = kDrainBucket % sim.opt.num_slices;
-  slow.steal = 15;
-  sim.start_walk(slow);
-  sim.move_bucket(kDrainBucket, 1);
-  sim.wait_until([&] { return sim.read_bucket(kDrainBucket).state == IDL_BUCKET_STATE_DRAINING; }, 2000, "bucket DRAINING");
-  std::vector<Probe> reads, writes;
   const int64_t span = high - low + 20;
-  for (int i = 1; i < static_cast<int>(lines.size()); i++) {
-    const bool second_write = i % 2 == 0;
-    // spread the offsets over the window, the reads and the writes in turn
-    const int64_t offset = low + ((i / 2) * 7) % span;
-    Probe p = probe(sim, lines[i], 0, second_write, offset, 0);
-    if (sim.read_bucket(kDrainBucket).state != IDL_BUCKET_STATE_DRAINING) break;
-    (second_write ? writes : reads).push_back(p);
+  sim.apb_write(IDL_REG_SEQ_CTRL, 15);
+  std::vector<Probe> reads, writes;
+  size_t next = 1;
+  int discarded = 0;
+  for (int move = 0; move < kMoves && (reads.size() < kProbesEach || writes.size() < kProbesEach); move++) {
+    const int host = sim.read_bucket(kDrainBucket).slice;
+    const int target = host == 0 ? 1 : 0;
+    WalkSpec slow;
+    slow.op = IDL_WALK_OP_CLEAN;
+    slow.filter = IDL_WALK_FILTER_ALL;
+    slow.slice = host;
+    slow.steal = 15;
+    sim.start_walk(slow);
+    sim.move_bucket(kDrainBucket, target);
+    sim.wait_until([&] { return sim.read_bucket(kDrainBucket).state == IDL_BUCKET_STATE_DRAINING; }, 2000,
+                   "bucket DRAINING");
+    while (next < lines.size()) {
+      // the kind with fewer probes goes next, and each kind steps through the window in strides of 37
+      const bool second_write = writes.size() < reads.size();
+      std::vector<Probe>& kept = second_write ? writes : reads;
+      const int64_t offset = low + (static_cast<int64_t>(kept.size()) * 37) % span;
+      const auto target_base = events(sim, target);
+      Probe p = probe(sim, lines[next++], 0, second_write, offset, 0, host, false);
+      const BucketEntry after = sim.read_bucket(kDrainBucket);
+      if (after.state != IDL_BUCKET_STATE_DRAINING || after.slice != host) {
+        // each request is still counted once, in the slice that served it
+        const auto at_target = events_since(sim, target, target_base);
+        printf("probe at offset %lld left out, the drain ended during it: ACCESS %u MISS %u in slice %d, "
+               "ACCESS %u MISS %u in slice %d, %d fetches\n",
+               (long long)p.offset, p.counts[kEvAccess], p.counts[kEvMiss], host, at_target[kEvAccess],
+               at_target[kEvMiss], target, p.fetches);
+        if (p.counts[kEvAccess] + at_target[kEvAccess] != 2 || p.counts[kEvMiss] + at_target[kEvMiss] != 2 ||
+            p.counts[kEvMiss] == 0) {
+          fail("offset %lld line %#llx: ACCESS and MISS over slices %d and %d are %u and %u for 2 requests, "
+               "the first counted in slice %d",
+               (long long)p.offset, (unsigned long long)p.line, host, target,
+               p.counts[kEvAccess] + at_target[kEvAccess], p.counts[kEvMiss] + at_target[kEvMiss], host);
+        }
+        discarded++;
+        break;
+      }
+      check_classes(sim, p, 0, 0);
+      kept.push_back(p);
+    }
+    if (!(sim.wait_irq(IDL_IRQ_RECONFIG_DONE, kSequenceLimit, "move of the bucket") & IDL_IRQ_RECONFIG_DONE)) {
+      fail("move did not finish");
+    }
   }
-  printf("%zu read and %zu write probes while the bucket drained\n", reads.size(), writes.size());
-  if (reads.size() < 3 || writes.size() < 3) fail("harness: the bucket stopped draining after too few probes");
+  printf("%zu read and %zu write probes while the bucket drained, %d left out\n", reads.size(), writes.size(),
+         discarded);
+  if (reads.size() < kProbesEach || writes.size() < kProbesEach) {
+    fail("harness: %zu read and %zu write probes in %d moves, expected %zu of each", reads.size(), writes.size(),
+         kMoves, kProbesEach);
+  }
   check_nonfill(reads, false, "fill of a draining bucket");
   check_nonfill(writes, true, "fill of a draining bucket");
-  if (!(sim.wait_irq(IDL_IRQ_RECONFIG_DONE, kSequenceLimit, "move of the bucket") & IDL_IRQ_RECONFIG_DONE)) {
-    fail("move did not finish");
-  }
   sim.apb_write(IDL_REG_SEQ_CTRL, 1);
   sim.check_final_image(5);
 }

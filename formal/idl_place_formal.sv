@@ -21,7 +21,10 @@ module idl_place_formal
     input logic [NUM_MEM_PORTS-1:0][AXI_RESP_W-1:0] mem_bresp,
 
     // hold queue tracers
-    input logic [MAX_HOLD_QUEUES-1:0] trace_pick
+    input logic [MAX_HOLD_QUEUES-1:0] trace_pick,
+
+    // watched line, taken in the reset cycle
+    input logic [LINE_BITS-1:0] watch_pick
 );
 
   localparam int unsigned Groups = (SETS > GROUP_SETS) ? SETS / GROUP_SETS : 1;
@@ -217,14 +220,24 @@ module idl_place_formal
     end
   end
 
-  // watched line and its bucket
-  (* anyconst *) logic [LINE_BITS-1:0] watch_bits;
+  // The watched line is taken from a free input in the reset cycle and held in a register after, so
+  // it is one line for the whole trace. The reader drops the anyconst attribute.
+  logic [LINE_BITS-1:0] watch_held;
+  logic [LINE_BITS-1:0] watch_bits;
   line_addr_t watch_line;
   bucket_t watch;
   logic [SetW-1:0] watch_set;
   logic [TagW-1:0] watch_tag;
   logic [GroupW-1:0] watch_group;
   logic [MEMBER_W-1:0] watch_member;
+
+  always_ff @(posedge clk) begin
+    if (first) begin
+      watch_held <= watch_pick;
+    end
+  end
+
+  assign watch_bits = first ? watch_pick : watch_held;
 
   assign watch_line = line_addr_t'(watch_bits);
   assign watch = bucket_of(watch_line);

@@ -115,10 +115,8 @@ clean:
 # formal: every proof job as a target of its own, so that make -j runs them side by side. A job passes
 # only when the tool ends with PASS; a failed, undecided or timed-out proof or a tool error fails it.
 # FORMAL_LIMIT is the wall-clock limit of one job, in seconds, beside the time-out in its .sby file.
-# place.sby, the two-slice build with the slices and the memory port, is left out: its model alone takes
-# longer than the limit to build.
 FORMAL_JOBS ?= hold_queue.prove bucket_map.prove_0 bucket_map.prove_1 bucket_map.prove_255 handoff.bmc_1 \
-  handoff.cover_1 mem_chan.bmc mem_chan.cover mshr.index mshr.reset replay_free.prove
+  handoff.cover_1 mem_chan.bmc mem_chan.cover mshr.index mshr.reset replay_free.prove place.bmc
 FORMAL_LIMIT ?= 660
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_JOBS))
 

@@ -416,6 +416,34 @@ module idl_place_formal
       .queue_bound_inc (u_top.u_bucket_map.bound_inc)
   );
 
+  // steps of a move, to show how far a bounded run reaches
+  logic watched_arrival;
+
+  always_comb begin
+    watched_arrival = 1'b0;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (slice_take[s] && slice_bucket[s] == watch) begin
+        watched_arrival = 1'b1;
+      end
+    end
+  end
+
+  watched_arrives :
+  cover property (@(posedge clk) rst_n && watched_arrival);
+
+  line_stored :
+  cover property (@(posedge clk) rst_n && |in_slice);
+
+  watched_draining :
+  cover property (@(posedge clk) rst_n && u_top.bucket_ctl.state[watch] == BKT_DRAINING);
+
+  watched_held :
+  cover property (@(posedge clk) rst_n && u_top.bucket_ctl.state[watch] == BKT_HELD);
+
+  watched_flips :
+  cover property (@(posedge clk) rst_n && u_top.bucket_ctl.flip_valid &&
+      u_top.bucket_ctl.flip_bucket == watch);
+
   // A complete move from reset: the watched line is stored in its home slice, the bucket drains,
   // is walked, held and flipped, and a request of the bucket reaches the other slice.
   slice_idx_t home;

@@ -456,8 +456,8 @@ by files of the same module name in ``formal/``:
 Neither property reads data, so the data paths are cut:
 
 * Request data and memory read data are zero, and the response codes are free.
-* The data array's RAM (``idl_ram_1rw_cut.sv``) and the ECC decoder (``idl_ecc_dec_cut.sv``) return free
-  words and free error flags, so every ECC outcome of a hit, an eviction or a walk is included.
+* The data array's RAM (``idl_ram_1rw_cut.sv``) reads back zero and the ECC decoder (``idl_ecc_dec_cut.sv``)
+  gives free error flags, so every ECC outcome of a hit, an eviction or a walk is included.
 * Every other RAM keeps the product's behavioural model, and the harness reads the stored tag and reserve
   rows by name. The proof script makes the value of a row not written since power-up free (a cut point on
   the model's ``noise``). The model's power tracking has no reset, so the harness assumes that the tag and
@@ -488,30 +488,47 @@ word-level cells, most of them in words that mix 512 data bits with control fiel
 slice input queues, the data array's command queues), which word-level passes cannot split cheaply.
 ``splitcells`` on this model ran for more than 3 minutes without finishing and was stopped.
 
-The proof script now only elaborates, cuts the stored noise and makes undriven nets free, and leaves the
-optimization to the tool's own preparation. Measured with ``make formal-place.bmc`` on the shared machine
-under a load of about 17, the script took 100 s, the preparation 314 s (its design check alone 81 s of
-CPU time) and the bit-level model for the ``abc`` engines had not been written when the 600 s time-out
-ended the task. The word-level model for ``smtbmc`` was complete after about 7.5 minutes, and each
-unrolled step then took about 30 s. No depth was reached within the limit, no bound is claimed, no cover
-trace of a complete move exists, and induction was not attempted, so the job stays out of ``make formal``.
-The depth a move needs is set by the tag initialization walk of four sets, a miss with its fill, the drain,
-the mask delay of four cycles, the drain walk, the hold and the flip, which is estimated at 50 to 60 cycles,
-far past what this model reaches in minutes. Narrower line addresses and data under the same define would
-shrink the model further, but the package functions that fold address bits (``mem_port_of``,
-``mem_write_id``) read fixed bit positions and would have to be generalized first. Single placement and
-hold-before-flip on the slice build are therefore checked by simulation only, and the handoff, the hold
-queues and the memory channel's line order are proven on their own harnesses below.
-
-With the hold queues at 4 entries under ``IDL_FORMAL_SIZES``, the data array and ECC decoder cuts returning
-zero words, request data dropped in the ingress cut, and cut points on the read data of the RAMs that hold
+The proof script only elaborates, cuts the stored noise and the data words below, and makes undriven nets
+free, and leaves the optimization to the tool's own preparation. The hold queues have 4 entries under
+``IDL_FORMAL_SIZES``, request data is dropped in the ingress cut, and the read data of the RAMs that hold
 only data (the MSHR's memory, overlay, operand and result RAMs, the write-back buffer's two RAMs, the
-response RAMs and the memory channels' write store) and on both atomic units' outputs, the model holds
-241,000 register bits after preparation. The word-level model was then built in 111 s and ``smtbmc`` with
-yices checked one step in about 8 s (``sby -f place.sby bmc``, one run). That run failed
-``counter_exact`` at step 6 because the watched line changes from cycle to cycle: read_slang does not take
-the ``anyconst`` attribute on ``watch_bits``, which therefore becomes a free input. The watched line must
-be held in a register before the job can be judged, and the cover task was not rerun after that finding.
+response RAMs and the memory channels' write store) and both atomic units' outputs are cut points. The model
+then holds 241,000 register bits after preparation, and the word-level model for ``smtbmc`` is written in
+2.5 to 3.5 minutes on the loaded machine. The bit-level model for the ``abc`` engines was still being written
+when the 600 s time-out ended the task. Narrower line addresses and data under the same define would shrink
+the model further, but the package functions that fold address bits (``mem_port_of``, ``mem_write_id``) read
+fixed bit positions and would have to be generalized first.
+
+The watched line is taken from a free input in the reset cycle and held in a register, because the reader
+drops the ``anyconst`` attribute. Without the register the line was free in every cycle, and the bounded run
+failed ``counter_exact`` at step 6 as the watched bucket changed under the checker, a fault of the harness and
+not of the design.
+
+The task ``bmc`` is bounded at 14 cycles from reset and runs in ``make formal``. In 600 s the same task
+reached 16 cycles (steps 0 to 15) without a failure before the time-out, and the time per step grows from
+about 12 s to 60 s, so 14 cycles keep it inside ``FORMAL_LIMIT``. The bound is short against the design's
+own start-up. The tag initialization walk after reset takes the four normal rows, the reserve row and the
+pipeline drain, so a slice takes its first request after about 12 cycles, and a line is stored only after
+that request has missed and been filled. A move needs the drain, the mask delay of four cycles, two walks of
+the host slice (clean, then invalidate), the hold and the flip, an estimated 50 to 60 cycles in all. The
+task ``reach`` covers each step of a move up to the same 14 cycles. None of its cover points was reached up
+to step 11, and step 12 was unfinished at the 600 s time-out: in the first 12 cycles no request of the
+watched bucket reaches a slice, the bucket is not DRAINING, no line is stored, and nothing is held or
+flipped. The bound therefore checks the properties over reset and the tag initialization, with requests
+waiting ahead of the slices, and exercises neither single placement nor hold-before-flip.
+
+The cover task ``cover`` did not reach ``move_complete``: no trace up to step 15, and step 16 unfinished at
+the 600 s time-out. There is no cover trace of a complete move on the slice build. A move without the walks
+is covered on the handoff harness (``handoff.cover_1``), and moves with stored lines run in simulation.
+
+Two attempts at an unbounded proof were made, 14 minutes in all. ``prove`` (abc pdr) ran out its 600 s
+while the bit-level model was still being written, so PDR did not start. ``induct`` (k-induction, smtbmc
+with yices, depth 2) passed its base case and failed the induction step in 263 s on ``bound_count_exact``,
+``counts_never_negative`` and ``one_slice_at_a_time``, from a free state in which the checker's reference
+counts do not match the requests the fabric holds. That is the gap the lemmas of the handoff harness close
+(``HANDOFF_LEMMAS``, below), and this harness has none of them, so the result says nothing about the design.
+Only ``bmc`` runs in ``make formal``. ``cover``, ``prove`` and ``induct`` do not pass, and ``reach`` is a
+measure of the bound, so those four are left out.
 
 In simulation the same properties are checked over every line, not a watched one, by
 ``rtl/check/idl_place_chk.sv``, which ``rtl/idl_top_chk.f`` binds into ``idl_top``. The checker takes each
@@ -735,6 +752,34 @@ Run times were measured one or two jobs at a time on the shared eight-core machi
      - the two free entry properties
      - k-induction, smtbmc with yices, depth 10
      - unbounded proof, 1 to 4 s
+   * - ``place.sby``, task ``bmc``
+     - ``idl_top`` at two slices of four sets, data paths cut
+     - ``one_place``, ``only_in_mapped_slice``, every property of ``idl_handoff_prop`` for the watched
+       bucket and of ``idl_hold_queue_prop`` for each queue
+     - bounded, smtbmc with yices, 14 cycles from reset
+     - no failure in 14 cycles, 433 s (16 cycles before the 600 s time-out at depth 20)
+   * - ``place.sby``, task ``reach``
+     - as ``bmc``
+     - ``watched_arrives``, ``line_stored``, ``watched_draining``, ``watched_held``, ``watched_flips``,
+       ``move_complete``: the steps of a move of the watched line's bucket
+     - cover, smtbmc with yices, up to 14 cycles
+     - none reached up to step 11, step 12 unfinished at the 600 s time-out
+   * - ``place.sby``, task ``cover``
+     - as ``bmc``
+     - ``move_complete``
+     - cover, smtbmc with yices, up to 60 cycles
+     - not reached: no trace up to step 15, step 16 unfinished at the 600 s time-out
+   * - ``place.sby``, task ``prove``
+     - as ``bmc``
+     - as ``bmc``
+     - PDR, abc pdr
+     - not started: the bit-level model was still being written at the 600 s time-out
+   * - ``place.sby``, task ``induct``
+     - as ``bmc``
+     - as ``bmc``
+     - k-induction, smtbmc with yices, depth 2, no lemmas
+     - base case passes, the induction step fails from a free state (``bound_count_exact``,
+       ``counts_never_negative``, ``one_slice_at_a_time``), 263 s
 
 The task ``bmc_1`` is bounded. Ten cycles from reset reach a complete move of bucket 1 without a walk (drain,
 hold, flip and the first request at the new slice, at cycle 9 in the cover trace), a flip at cycle 6

@@ -4,7 +4,11 @@ module idl_ingress_wr_gather
     parameter int unsigned AW_QUEUE_DEPTH = 16,
     parameter int unsigned WRITE_QUEUE_DEPTH = 4,
     localparam int unsigned WrapOffsW = 9,
-    localparam int unsigned WrapLinesW = WrapOffsW - OFFSET_W
+    localparam int unsigned WrapLinesW = WrapOffsW - OFFSET_W,
+    localparam int unsigned HighW = ADDR_W - WrapOffsW,
+    localparam int unsigned HighSegmentW = 8,
+    localparam int unsigned HighSegments = (HighW + HighSegmentW - 1) / HighSegmentW,
+    localparam int unsigned HighFlagsW = HighSegments - 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -115,6 +119,7 @@ module idl_ingress_wr_gather
 
   aw_entry_t aw_push;
   aw_entry_t aw_head;
+  aw_entry_t head_next;
   logic [AwEntryW-1:0] aw_queue_bits;
   logic aw_full;
   logic aw_empty;
@@ -149,13 +154,20 @@ module idl_ingress_wr_gather
   logic [AXI_LEN_W-1:0] beat_count;
   logic [WrapOffsW-1:0] step;
   logic [WrapOffsW-1:0] aligned;
-  logic [WrapOffsW:0] low_sum;
+  logic [WrapOffsW-1:0] size_mask;
+  logic [WrapOffsW-1:0] low_sum;
   logic [OFFSET_W:0] line_sum;
   logic [WrapOffsW-1:0] next_low;
-  logic [ADDR_W-1:WrapOffsW] next_high;
-  logic [ADDR_W-1:WrapOffsW] cur_high_up;
-  logic [ADDR_W-1:WrapOffsW] cur_high_sum;
-  logic [ADDR_W-1:WrapOffsW] head_high_up;
+  logic [HighW-1:0] head_high;
+  logic [HighW-1:0] head_high_up;
+  logic [HighW-1:0] cur_high;
+  logic [HighW-1:0] cur_high_up;
+  logic [HighW-1:0] next_high;
+  logic [HighFlagsW-1:0] head_ones;
+  logic [HighFlagsW-1:0] head_up_ones;
+  logic [HighFlagsW-1:0] cur_ones;
+  logic [HighFlagsW-1:0] cur_up_ones;
+  logic [HighFlagsW-1:0] next_ones;
   logic high_carry;
   addr_t next_addr;
   logic last_beat;
@@ -168,6 +180,16 @@ module idl_ingress_wr_gather
   logic [UP_STRB_W-1:0] lane_bytes;
   line_data_t merged_data;
   line_mask_t merged_mask;
+
+  // all-ones flags of the full segments of an upper address part
+  function automatic logic [HighFlagsW-1:0] segment_ones(
+      input logic [HighFlagsW*HighSegmentW-1:0] value);
+    logic [HighFlagsW-1:0] ones;
+    for (int segment = 0; segment < HighFlagsW; segment++) begin
+      ones[segment] = &value[segment*HighSegmentW+:HighSegmentW];
+    end
+    return ones;
+  endfunction
 
   idl_ingress_decode u_decode (
       .offset    (awaddr[OFFSET_W-1:0]),
@@ -253,9 +275,12 @@ module idl_ingress_wr_gather
     end
   end
 
+  assign head_next = aw_queue_empty ? aw_push : aw_entry_t'(aw_queue_bits);
+
   always_ff @(posedge clk) begin
     if (aw_head_load) begin
-      aw_head <= aw_queue_empty ? aw_push : aw_entry_t'(aw_queue_bits);
+      aw_head   <= head_next;
+      head_ones <= segment_ones(head_next.addr[WrapOffsW+:HighFlagsW*HighSegmentW]);
     end
   end
 
@@ -266,18 +291,51 @@ module idl_ingress_wr_gather
   assign beat_addr = started ? cur_addr : aw_head.addr;
   assign beat_count = started ? beats_left : aw_head.len;
   // The next beat address is formed in its low nine bits, which decide the line change, and the
-  // carry into the upper bits only picks an upper part that was incremented beforehand.
+  // carry into the upper bits only picks an upper part that was incremented beside them.
   assign step = WrapOffsW'(1) << aw_head.size;
-  assign aligned = beat_addr[WrapOffsW-1:0] & ~(step - 1'b1);
-  assign low_sum = {1'b0, aligned} + {1'b0, step};
+  assign size_mask = step - 1'b1;
+  assign aligned = beat_addr[WrapOffsW-1:0] & ~size_mask;
+  assign low_sum = aligned + step;
   assign next_low = aw_head.wrap ? ((beat_addr[WrapOffsW-1:0] & ~aw_head.wrap_mask)
-                                   | (low_sum[WrapOffsW-1:0] & aw_head.wrap_mask))
-                                 : low_sum[WrapOffsW-1:0];
-  assign cur_high_sum = cur_addr[ADDR_W-1:WrapOffsW] + 1'b1;
-  assign head_high_up = aw_head.addr[ADDR_W-1:WrapOffsW] + 1'b1;
-  assign high_carry = !aw_head.wrap && low_sum[WrapOffsW];
-  assign next_high = !high_carry ? beat_addr[ADDR_W-1:WrapOffsW] :
+                                   | (low_sum & aw_head.wrap_mask))
+                                 : low_sum;
+  // an aligned address plus its step leaves the low nine bits exactly when its bits from the size
+  // up are all set
+  assign high_carry = !aw_head.wrap && (&(beat_addr[WrapOffsW-1:0] | size_mask));
+
+  // The upper part is incremented in segments of eight bits, each taking its carry from registered
+  // all-ones flags of the segments below, so no carry runs past one segment. Written as one 39-bit
+  // increment it was built as a ripple chain, far too slow when the units are synthesized together.
+  // The flags are loaded with their address and follow its increment.
+  assign head_high = aw_head.addr[ADDR_W-1:WrapOffsW];
+  assign cur_high = cur_addr[ADDR_W-1:WrapOffsW];
+
+  for (genvar segment = 0; segment < HighSegments; segment++) begin : g_high_segment
+    localparam int unsigned Low = segment * HighSegmentW;
+    localparam int unsigned Top = ((Low + HighSegmentW < HighW) ? Low + HighSegmentW : HighW) - 1;
+    localparam logic [HighFlagsW-1:0] Below = HighFlagsW'((1 << segment) - 1);
+    logic head_carry;
+    logic cur_carry;
+
+    assign head_carry = &(head_ones | ~Below);
+    assign cur_carry = &(cur_ones | ~Below);
+    assign head_high_up[Top:Low] = head_carry ? head_high[Top:Low] + 1'b1 : head_high[Top:Low];
+    assign cur_high_up[Top:Low] = cur_carry ? cur_high[Top:Low] + 1'b1 : cur_high[Top:Low];
+
+    // a segment that takes the carry is all ones after it when it was one short before
+    if (segment < HighFlagsW) begin : g_flag
+      localparam logic [HighSegmentW-1:0] OneShort = ~HighSegmentW'(1);
+
+      assign head_up_ones[segment] = head_carry ? (head_high[Top:Low] == OneShort)
+                                                : head_ones[segment];
+      assign cur_up_ones[segment] = cur_carry ? (cur_high[Top:Low] == OneShort) : cur_ones[segment];
+    end
+  end
+
+  assign next_high = !high_carry ? (started ? cur_high : head_high) :
                      started ? cur_high_up : head_high_up;
+  assign next_ones = !high_carry ? (started ? cur_ones : head_ones) :
+                     started ? cur_up_ones : head_up_ones;
   assign next_addr = {next_high, next_low};
   assign last_beat = (beat_count == '0);
   assign line_sum = {1'b0, aligned[OFFSET_W-1:0]} + step[OFFSET_W:0];
@@ -354,16 +412,10 @@ module idl_ingress_wr_gather
     end
   end
 
-  // The incremented upper part of cur_addr is registered, so it is stale for one cycle after a
-  // beat that carried. The beat after a carry cannot carry, since a carry leaves the low nine bits
-  // below the step, so the stale value is never picked.
-  always_ff @(posedge clk) begin
-    cur_high_up <= (beat && !started) ? head_high_up : cur_high_sum;
-  end
-
   always_ff @(posedge clk) begin
     if (beat) begin
       cur_addr   <= next_addr;
+      cur_ones   <= next_ones;
       beats_left <= beat_count - 1'b1;
       if (line_change) begin
         gather_data <= unpark ? park_data : gather_data;

@@ -461,6 +461,23 @@ module tb_ingress;
     return a;
   endfunction
 
+  // an address shortly below a boundary at bit 12 to 46, so that a burst from it carries through
+  // every address bit from bit 9 up to the boundary
+  function automatic u64 carry_address();
+    int boundary_bit;
+    u64 boundary;
+    u64 below;
+    boundary_bit = $urandom_range(12, 46);
+    boundary = {$urandom, $urandom} & 64'h0000_7fff_ffff_ffff;
+    boundary = ((boundary >> boundary_bit) | 1) << boundary_bit;
+    if ($urandom_range(0, 3) == 0) begin
+      below = u64'($urandom_range(1, 64));
+    end else begin
+      below = u64'($urandom_range(1, 4096));
+    end
+    return boundary - below;
+  endfunction
+
   // one random transaction of the current mode, or null when its lines are busy
   function automatic txn_c make_txn(bit write);
     txn_c t;
@@ -483,6 +500,11 @@ module tb_ingress;
       // one long aligned read
       t.addr = REGION_BASE + u64'($urandom_range(0, 63)) * 4096;
       t.len  = 255;
+    end else if (gen_mode == 4) begin
+      // INCR bursts across a carry into the upper address bits
+      t.addr  = carry_address();
+      t.size  = ($urandom_range(0, 3) != 0) ? 5 : $urandom_range(0, 5);
+      t.len   = $urandom_range(0, 255);
     end else begin
       kind   = (gen_mode == 3) ? 99 : $urandom_range(0, 99);
       t.size = ($urandom_range(0, 1) != 0) ? 5 : $urandom_range(0, 5);
@@ -659,6 +681,12 @@ module tb_ingress;
     end
     if ((t.addr >> 12) != (t.beats[t.len] >> 12)) begin
       count({dir, " crossing 4 KiB"});
+    end
+    if ((t.addr >> 41) != (t.beats[t.len] >> 41)) begin
+      count({dir, " carrying into address bit 41"});
+    end
+    if (t.len > 0 && (t.addr >> 17) != (t.beats[1] >> 17)) begin
+      count({dir, " carrying past address bit 16 on its first beat"});
     end
     if (t.lines.size() > RDB_SLOTS) begin
       count({dir, " over 64 lines"});
@@ -1197,6 +1225,8 @@ module tb_ingress;
       "write unaligned start",
       "read crossing 4 KiB",
       "write crossing 4 KiB",
+      "write carrying into address bit 41",
+      "write carrying past address bit 16 on its first beat",
       "read over 64 lines",
       "write over 64 lines",
       "read error-only",
@@ -1327,6 +1357,15 @@ module tb_ingress;
       drain(100000);
       compare_memory();
     end
+
+    // bursts across carries into the upper address bits, after the phases above so that their
+    // stimulus stays as it was
+    gen_mode   = 4;
+    write_pct  = 70;
+    gen_budget = 400;
+    set_knobs(90, 80, 80, 90, 1, 30, 10);
+    drain(200000);
+    compare_memory();
 
     $display("%0d transactions completed, %0d cycles", completed, cycle);
     foreach (cover_count[what]) begin

@@ -97,7 +97,8 @@ top-tests: $(addprefix top-tests-,$(TOP_CONFIGS))
 $(addprefix top-tests-,$(TOP_CONFIGS)): top-tests-%: $(TOP_BUILD)/%/tb
 	@dv/run_top_tests.sh report $(TOP_BUILD) $* $(TOP_LIST_$*) $(TOP_KNOWN) $(TOP_TESTS_$*)
 
-# one test of the four-slice build by name, failing when the test fails, as a mutant row's named test
+# one test of the four-slice build by name, failing when the test fails, as a mutant row's named test; the
+# tail of a failing test's log is printed, because the mutant runner keeps only make's output
 top-four-%: $(TOP_BUILD)/four/tb
 	@dv/run_top_tests.sh run $(TOP_BUILD) four $* $(call top_cpu,four,$*) $(TOP_TEST_TIMEOUT)
-	@grep -q "^PASS $*\$$" $(TOP_BUILD)/logs/$*.log
+	@grep -q "^PASS $*\$$" $(TOP_BUILD)/logs/$*.log || { tail -n 12 $(TOP_BUILD)/logs/$*.log; exit 1; }

@@ -77,6 +77,8 @@ uint64_t line_in(const Sim& sim, int slice, int set, int k, uint64_t from) {
 // another line of its set, issued a given number of cycles after the first request's address handshake.
 struct Probe {
   int64_t offset = 0;
+  int64_t second_done = 0;
+  int64_t data_back = 0;
   bool second_missed = false;
   int fetches = 0;
   std::vector<int> writes;
@@ -107,6 +109,11 @@ Probe probe(Sim& sim, uint64_t x, uint64_t y, bool second_write, int64_t offset,
   sim.run(60);
   Probe result;
   result.offset = static_cast<int64_t>(second->t_accept) - static_cast<int64_t>(t0);
+  result.second_done = static_cast<int64_t>(second->t_done) - static_cast<int64_t>(t0);
+  const auto& fetch_log = sim.mems[mem_port_of(x)].read_log;
+  for (size_t i = reads0; i < fetch_log.size() && !result.data_back; i++) {
+    if (fetch_log[i].first == x) result.data_back = static_cast<int64_t>(fetch_log[i].second) + kMemLatency - static_cast<int64_t>(t0);
+  }
   result.counts = events_since(sim, slice, base);
   result.fetches = fetches_since(sim, x, reads0);
   result.writes = strobes_since(sim, x, writes0);
@@ -149,7 +156,10 @@ std::pair<int64_t, int64_t> fill_window(Sim& sim, uint64_t x) {
 // Installing fills. The second request joins the miss entry while it gathers and is counted as a miss,
 // and from some offset on it finds the installed line and is a direct hit. It never causes a second fetch,
 // and a miss never follows a hit at a larger offset. The line of the same set misses and is fetched once.
-// Afterwards both lines hit, and no line of the sweep was written to memory.
+// Afterwards both lines hit, and no line of the sweep was written to memory. The specification lets a
+// second write replay until the install instead of joining, so a write sweep may hold no miss. A write
+// counted as a direct hit must then have passed the ordering point after the line's data came back from
+// memory, which its B shows.
 void sweep_installing(Sim& sim, bool second_write, int slice, uint64_t from) {
   const auto [low, high] = fill_window(sim, line_in(sim, slice, 63, 0, from));
   std::vector<Probe> probes;
@@ -179,6 +189,11 @@ void sweep_installing(Sim& sim, bool second_write, int slice, uint64_t from) {
            "(MISS %u), expected 2 of 2",
            (long long)p.offset, after[kEvDirectHit], after[kEvAccess], after[kEvMiss]);
     }
+    if (second_write && !p.second_missed && p.second_done <= p.data_back) {
+      fail("installing fill, offset %lld: the second write, counted as a direct hit, had its B at %lld, before "
+           "the line's data came back from memory at %lld",
+           (long long)p.offset, (long long)p.second_done, (long long)p.data_back);
+    }
     probes.push_back(p);
   }
   std::sort(probes.begin(), probes.end(), [](const Probe& a, const Probe& b) { return a.offset < b.offset; });
@@ -189,7 +204,12 @@ void sweep_installing(Sim& sim, bool second_write, int slice, uint64_t from) {
   }
   printf("installing fill, second %s: miss up to offset %lld, direct hit from offset %lld\n",
          second_write ? "write" : "read", (long long)last_miss, (long long)first_hit);
-  if (first_hit < 0 || last_miss < 0) fail("harness: the sweep did not cover both classes of the second request");
+  if (first_hit < 0 || (last_miss < 0 && !second_write)) {
+    fail("harness: the sweep did not cover both classes of the second request");
+  }
+  if (last_miss < 0 && probes.front().offset >= probes.front().data_back) {
+    fail("harness: no second write was accepted before the line's data came back from memory");
+  }
   if (last_miss > first_hit) {
     fail("installing fill: the second request missed at offset %lld after a direct hit at offset %lld",
          (long long)last_miss, (long long)first_hit);
@@ -484,6 +504,305 @@ IDL_TEST(ecc_clean_partial_write_data, 706, any) {
   serial(sim, refetched);
   check_bytes(refetched, "read after the eviction");
   sim.check_final_image(2);
+}
+
+namespace {
+
+constexpr uint64_t kBehindLines = 0x5c0000000ull / kLineBytes;
+
+const char* const kClassNames[] = {"direct hit", "indirect hit", "miss"};
+const char* const kEventNames[] = {"ACCESS", "DIRECT_HIT", "INDIRECT_HIT", "MISS", "EVICT",
+                                   "WRITEBACK", "ECC_CORR", "ECC_UNCORR", "SWAP", "MOVE"};
+
+// event counts of one slice that a model copy added since a base copy
+std::array<uint32_t, kEvents> model_since(const TagModel& now, const TagModel& base, int slice) {
+  std::array<uint32_t, kEvents> counts{};
+  for (int e = 0; e < kEvents; e++) counts[e] = now.count(slice, e) - base.count(slice, e);
+  return counts;
+}
+
+std::string event_list(const std::array<uint32_t, kEvents>& counts) {
+  std::string text;
+  char item[40];
+  for (int e = 0; e < kEvents; e++) {
+    snprintf(item, sizeof item, "%s%s %u", e ? " " : "", kEventNames[e], counts[e]);
+    text += item;
+  }
+  return text;
+}
+
+// one serialized read of a line, its class and counters against the tag model
+void serial_read_class(Sim& sim, TagModel& tags, uint64_t line, const char* what, int64_t offset) {
+  const int slice = tags.slice_of(line);
+  const auto base = events(sim, slice);
+  const TagModel before = tags;
+  const HitClass want = tags.access(line, false, 0);
+  serial(sim, sim.read(5, 6, line * kLineBytes, 1, 5));
+  const auto got = events_since(sim, slice, base);
+  const auto model = model_since(tags, before, slice);
+  if (got != model) {
+    fail("offset %lld: serialized read of the %s %#llx, expected a %s; counters show %s, model %s", (long long)offset,
+         what, (unsigned long long)line, kClassNames[want], event_list(got).c_str(), event_list(model).c_str());
+  }
+}
+
+// A read miss whose fill installs into a full set, with a read or a partial write of the fill's victim
+// issued a given number of cycles after the miss. The victim request passes the ordering point either
+// before the install, as a direct hit that changes the victim, or after it, as an indirect hit of the line
+// in reserve storage that swaps it back. The counters must match exactly one of the two orders as the tag
+// model plays them, and the tags then follow that order.
+struct VictimProbe {
+  int64_t offset = 0;
+  bool after_install = false;
+  std::pair<uint32_t, uint32_t> evict_move{};
+};
+
+VictimProbe victim_probe(Sim& sim, TagModel& tags, const std::vector<uint64_t>& resident, uint64_t x,
+                         bool write, int64_t offset, bool exact_moves) {
+  const int slice = tags.slice_of(x);
+  TagModel installed = tags;
+  installed.access(x, false, 0);
+  uint64_t victim = 0;
+  for (uint64_t line : resident) {
+    if (!tags.in_reserve(line) && installed.in_reserve(line)) victim = line;
+  }
+  if (!victim) fail("harness: no victim of line %#llx moves to reserve storage in the model", (unsigned long long)x);
+
+  const auto base = events(sim, slice);
+  const size_t reads_x = sim.mems[mem_port_of(x)].read_log.size();
+  const size_t reads_v = sim.mems[mem_port_of(victim)].read_log.size();
+  TxnP first = sim.read(0, 1, x * kLineBytes, 1, 5);
+  sim.submit(first);
+  sim.wait_until([&] { return first->accepted; }, 2000, "the miss's address");
+  const uint64_t t0 = first->t_accept;
+  while (static_cast<int64_t>(sim.now + 1) < static_cast<int64_t>(t0) + offset) sim.step();
+  TxnP second = write ? sim.write(3, 2, victim * kLineBytes + 24, 0, 3, kIncr, 0, sim.rng, 100)
+                      : sim.read(2, 2, victim * kLineBytes, 1, 5);
+  sim.submit(second);
+  sim.wait_until([&] { return first->done && second->done; }, 40000, "the miss and the victim request");
+  settle_memory(sim, 20000);
+  sim.run(60);
+
+  VictimProbe result;
+  result.offset = static_cast<int64_t>(second->t_accept) - static_cast<int64_t>(t0);
+  auto got = events_since(sim, slice, base);
+  TagModel victim_first = tags;
+  victim_first.access(victim, write, 0);
+  victim_first.access(x, false, 0);
+  TagModel victim_after = installed;
+  victim_after.access(victim, write, 0);
+  auto want_first = model_since(victim_first, tags, slice);
+  auto want_after = model_since(victim_after, tags, slice);
+  if (!exact_moves) {
+    result.evict_move = {got[kEvEvict], got[kEvMove]};
+    for (auto* counts : {&got, &want_first, &want_after}) (*counts)[kEvEvict] = (*counts)[kEvMove] = 0;
+  }
+  if (got == want_after) {
+    result.after_install = true;
+    tags = victim_after;
+  } else if (got == want_first) {
+    tags = victim_first;
+  } else {
+    fail("offset %lld: %s of the victim %#llx of line %#llx: counters %s; model with the victim first %s, with the "
+         "install first %s",
+         (long long)result.offset, write ? "partial write" : "read", (unsigned long long)victim,
+         (unsigned long long)x, event_list(got).c_str(), event_list(want_first).c_str(),
+         event_list(want_after).c_str());
+  }
+  if (fetches_since(sim, x, reads_x) != 1) {
+    fail("offset %lld: line %#llx fetched %d times, expected once", (long long)result.offset, (unsigned long long)x,
+         fetches_since(sim, x, reads_x));
+  }
+  if (fetches_since(sim, victim, reads_v) != 0) {
+    fail("offset %lld: the cached victim %#llx was fetched %d times", (long long)result.offset,
+         (unsigned long long)victim, fetches_since(sim, victim, reads_v));
+  }
+
+  // both lines where the chosen order left them, with their data
+  serial_read_class(sim, tags, x, "filled line", result.offset);
+  serial_read_class(sim, tags, victim, "victim", result.offset);
+  return result;
+}
+
+// A read miss followed by a burst of three reads and a partial write of its line from four more ports,
+// issued together a given number of cycles after the miss, so that they reach the slice in consecutive
+// cycles. Each request passes the ordering point before the install, joining the miss entry or replaying
+// when it has no target slot, or after it as a direct hit. The line is fetched once and not written to
+// memory, and every other count follows the one install.
+int burst_probe(Sim& sim, TagModel& tags, uint64_t x, int64_t offset, int64_t* accepted) {
+  const int slice = tags.slice_of(x);
+  const auto base = events(sim, slice);
+  const TagModel before = tags;
+  tags.access(x, true, 0);
+  const auto want = model_since(tags, before, slice);
+  const size_t reads0 = sim.mems[mem_port_of(x)].read_log.size();
+  const size_t writes0 = sim.mems[mem_port_of(x)].strobe_log.size();
+  TxnP first = sim.read(0, 1, x * kLineBytes, 1, 5);
+  sim.submit(first);
+  sim.wait_until([&] { return first->accepted; }, 2000, "the miss's address");
+  const uint64_t t0 = first->t_accept;
+  while (static_cast<int64_t>(sim.now + 1) < static_cast<int64_t>(t0) + offset) sim.step();
+  std::vector<TxnP> burst = {
+      sim.read(1, 2, x * kLineBytes, 1, 5),
+      sim.read(2, 2, x * kLineBytes + 32, 0, 5),
+      sim.write(3, 2, x * kLineBytes + 40, 0, 3, kIncr, 0, sim.rng, 100),
+      sim.read(4, 2, x * kLineBytes, 1, 5),
+  };
+  for (const TxnP& r : burst) sim.submit(r);
+  sim.wait_until([&] { return first->done && all_done(burst); }, 40000, "the miss and the burst");
+  settle_memory(sim, 20000);
+  sim.run(60);
+  *accepted = static_cast<int64_t>(burst[0]->t_accept) - static_cast<int64_t>(t0);
+
+  const auto got = events_since(sim, slice, base);
+  const uint32_t requests = 1 + static_cast<uint32_t>(burst.size());
+  bool bad = got[kEvAccess] != requests || got[kEvIndirectHit] != 0 || got[kEvMiss] < 1 ||
+             got[kEvDirectHit] + got[kEvMiss] != requests;
+  for (int e : {kEvEvict, kEvWriteback, kEvEccCorr, kEvEccUncorr, kEvSwap, kEvMove}) bad |= got[e] != want[e];
+  if (bad) {
+    fail("offset %lld: a read miss of line %#llx and a burst of %zu requests behind it: counters %s; the model's "
+         "install %s",
+         (long long)*accepted, (unsigned long long)x, burst.size(), event_list(got).c_str(),
+         event_list(want).c_str());
+  }
+  if (fetches_since(sim, x, reads0) != 1) {
+    fail("offset %lld: line %#llx fetched %d times, expected once", (long long)*accepted, (unsigned long long)x,
+         fetches_since(sim, x, reads0));
+  }
+  if (!strobes_since(sim, x, writes0).empty()) {
+    fail("offset %lld: line %#llx written to memory while it was cached", (long long)*accepted,
+         (unsigned long long)x);
+  }
+  serial_read_class(sim, tags, x, "burst line", *accepted);
+  return static_cast<int>(got[kEvMiss]);
+}
+
+}  // namespace
+
+namespace {
+
+// the line of a calibration read, taken out of the tag model's way, and the offsets of the sweep around
+// the install, which passes the ordering point some 15 to 30 cycles before the first read's last beat
+std::pair<int64_t, int64_t> install_window(Sim& sim, TagModel& tags, int slice) {
+  const uint64_t line = line_in(sim, slice, 63, 0, kBehindLines);
+  const auto [fetch_low, high] = fill_window(sim, line);
+  tags.access(line, false, 0);
+  return {std::max(fetch_low, high - 75), high};
+}
+
+constexpr int kVictimSet = 5;
+
+// A full set, and one read miss per offset whose install moves a victim to the fellow group's reserve
+// row, with a read or a partial write of that victim behind it, then a serialized read of every line the
+// set ever held. With exact_moves off, EVICT and MOVE of each concurrent pair are printed and left out
+// of the match.
+void victim_sweep(Sim& sim, bool exact_moves) {
+  const int slice = scaled_slice(sim, 12);
+  TagModel tags(sim.opt.num_slices, sim.opt.sets, true);
+  const auto [low, high] = install_window(sim, tags, slice);
+  std::vector<uint64_t> resident;
+  for (int k = 0; k < kWays; k++) {
+    const uint64_t line = line_in(sim, slice, kVictimSet, k, kBehindLines + 0x100000);
+    resident.push_back(line);
+    serial_read_class(sim, tags, line, "line of the full set", 0);
+  }
+  std::vector<VictimProbe> probes;
+  int probe_index = 0;
+  int extra = 0;
+  for (int64_t offset = low; offset <= high; offset++, probe_index++) {
+    const uint64_t x = line_in(sim, slice, kVictimSet, kWays + probe_index, kBehindLines + 0x100000);
+    const VictimProbe p = victim_probe(sim, tags, resident, x, probe_index % 2 == 1, offset, exact_moves);
+    if (!exact_moves && p.evict_move != std::make_pair(1u, 1u)) {
+      printf("offset %lld: %s of the victim %s the install: EVICT %u MOVE %u for one install\n", (long long)p.offset,
+             probe_index % 2 ? "partial write" : "read", p.after_install ? "after" : "before", p.evict_move.first,
+             p.evict_move.second);
+      extra++;
+    }
+    probes.push_back(p);
+    resident.push_back(x);
+  }
+  if (!exact_moves) printf("%d of %zu pairs counted other than one EVICT and one MOVE\n", extra, probes.size());
+  // reads and writes apart, because a write's line request follows its W beat
+  for (int kind = 0; kind < 2; kind++) {
+    int64_t last_first = -1, first_after = -1;
+    for (size_t i = kind; i < probes.size(); i += 2) {
+      const VictimProbe& p = probes[i];
+      if (!p.after_install && p.offset > last_first) last_first = p.offset;
+      if (p.after_install && (first_after < 0 || p.offset < first_after)) first_after = p.offset;
+    }
+    const char* what = kind ? "partial write" : "read";
+    printf("%s of the victim behind a fill: before the install up to offset %lld, after it from offset %lld\n", what,
+           (long long)last_first, (long long)first_after);
+    if (last_first < 0 || first_after < 0) fail("harness: the victim %s offsets did not cover both orders", what);
+    if (last_first > first_after) {
+      fail("victim %s at offset %lld passed before the install, after one at offset %lld passed after it", what,
+           (long long)last_first, (long long)first_after);
+    }
+  }
+  for (uint64_t line : resident) serial_read_class(sim, tags, line, "line of the set at the end", 0);
+}
+
+}  // namespace
+
+// A read miss and a burst of requests of its line timed to reach the ordering point around the install,
+// from before the fetch returns until after the first read completes. A request one pipeline slot behind
+// the fill must see the tags that the fill wrote. The classes, every other counter, the fetch count and
+// the data of every read follow the one install in the tag model.
+IDL_TEST(fill_class_behind_install, 707, any) {
+  start(sim);
+  fixed_memory(sim, kMemLatency);
+  const int slice = scaled_slice(sim, 12);
+  TagModel tags(sim.opt.num_slices, sim.opt.sets, true);
+  const auto [low, high] = install_window(sim, tags, slice);
+
+  // in sets of other fellow groups than the victim tests' set, two lines a set
+  const int groups = sim.opt.sets / kGroupSets;
+  std::vector<int> burst_sets;
+  for (int set = 0; set < sim.opt.sets - 1; set++) {
+    if (set % groups != kVictimSet % groups) burst_sets.push_back(set);
+  }
+  const int burst_count = static_cast<int>(burst_sets.size());
+  std::vector<std::pair<int64_t, int>> misses;
+  int probe_index = 0;
+  for (int64_t offset = low; offset <= high; offset++, probe_index++) {
+    const int set = burst_sets[probe_index % burst_count];
+    const uint64_t x = line_in(sim, slice, set, 1 + probe_index / burst_count, kBehindLines);
+    int64_t accepted = 0;
+    const int missed = burst_probe(sim, tags, x, offset, &accepted);
+    misses.push_back({accepted, missed});
+  }
+  std::sort(misses.begin(), misses.end());
+  for (size_t i = 1; i < misses.size(); i++) {
+    if (misses[i].second > misses[i - 1].second) {
+      fail("burst at offset %lld counted %d misses, more than the %d of the burst at offset %lld",
+           (long long)misses[i].first, misses[i].second, misses[i - 1].second, (long long)misses[i - 1].first);
+    }
+  }
+  printf("burst behind a fill: %d misses at offset %lld, %d at offset %lld\n", misses.front().second,
+         (long long)misses.front().first, misses.back().second, (long long)misses.back().first);
+  if (misses.front().second < 2 || misses.back().second != 1) {
+    fail("harness: the burst offsets did not reach from a full miss entry to direct hits");
+  }
+  sim.check_final_image(4);
+}
+
+// The fill's victim behind the install: each pair of requests counts exactly as the tag model plays it in
+// one of its two orders, EVICT and MOVE included.
+IDL_TEST(fill_victim_class_behind_install, 708, any) {
+  start(sim);
+  fixed_memory(sim, kMemLatency);
+  victim_sweep(sim, true);
+  sim.check_final_image(4);
+}
+
+// The same sweep with EVICT and MOVE of the concurrent pairs left out of the match, as they fail in
+// fill_victim_class_behind_install. The classes, SWAP, the fetches, the data of every read and the tags
+// that the serialized reads find after each pair and at the end are still checked against the model.
+IDL_TEST(fill_victim_tags_behind_install, 709, any) {
+  start(sim);
+  fixed_memory(sim, kMemLatency);
+  victim_sweep(sim, false);
+  sim.check_final_image(4);
 }
 
 }  // namespace idl

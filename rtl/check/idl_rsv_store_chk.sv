@@ -7,6 +7,8 @@ module idl_rsv_store_chk
 
     input logic      s3_valid,
     input rsv_mask_t s3_hit_vec,
+    input logic      s3_forward,
+    input logic      s3_group_written,
 
     input logic         s4_valid,
     // the properties read a few fields of each
@@ -28,6 +30,10 @@ module idl_rsv_store_chk
   // a line sits in at most one entry, and never in both storages
   hit_at_most_one :
   assert property (@(posedge clk) disable iff (!rst_n) s3_valid |-> $onehot0(s3_hit_vec));
+
+  // the forward select compared a stage ahead matches the write of the row at stage 5
+  forward_select :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_forward == s3_group_written);
 
   direct_or_indirect :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -86,6 +92,8 @@ bind idl_rsv_store idl_rsv_store_chk u_rsv_store_chk (
     .rst_n           (rst_n),
     .s3_valid        (s3_valid),
     .s3_hit_vec      (s3_hit_vec),
+    .s3_forward      (s3_forward),
+    .s3_group_written(s5_write_q && (s5_group == s3_group)),
     .s4_valid        (s4_valid),
     .s4_request      (s4_request),
     .s4_plan         (s4_plan),

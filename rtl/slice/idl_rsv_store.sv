@@ -16,9 +16,10 @@ module idl_rsv_store
     input logic     read_en,
     input set_idx_t read_set,
 
-    // stage 3: compare, and the lines of the row for the walk filter
+    // stage 3: compare, and the lines of the row as read and whether stage 5 replaces them
     input  line_addr_t s3_line,
     output line_addr_t s3_lines    [RSV_ROW_ENTRIES],
+    output logic       s3_forward,
     output set_idx_t   s3_place_set,
     output way_t       s3_place_way,
 
@@ -88,6 +89,7 @@ module idl_rsv_store
 
   set_idx_t s3_set;
   rsv_row_t s3_row;
+  logic s3_same_group;
 
   set_idx_t s4_set;
   rsv_row_t s4_row;
@@ -154,6 +156,7 @@ module idl_rsv_store
     s2_override_row <= s5_row;
     s3_set <= s2_set;
     s3_row <= (s5_write_q && (s5_group == s2_group)) ? s5_row : s2_row;
+    s3_same_group <= (s4_group == s2_group);
   end
 
   // stage 3: compare, free entry and LRU entry
@@ -163,14 +166,17 @@ module idl_rsv_store
   rsv_entry_t s3_hit_entry;
   rsv_entry_t s3_place_entry;
 
-  assign s3_row_fwd = (s5_write_q && (s5_group == s3_group)) ? s5_row : s3_row;
+  // The groups of stages 4 and 2 are compared a cycle ahead, as they move on to stages 5 and 3
+  // together, so that the forward select comes from flip-flops.
+  assign s3_forward = s5_write_q && s3_same_group;
+  assign s3_row_fwd = s3_forward ? s5_row : s3_row;
 
   always_comb begin
     for (int e = 0; e < RSV_ROW_ENTRIES; e++) begin
       s3_hit_vec[e] = s3_row_fwd.entry[e].valid && (s3_row_fwd.entry[e].member == member_of(s3_line)
           ) && (s3_row_fwd.entry[e].tag == s3_line[LINE_ADDR_W-1:SetW]);
       s3_free_vec[e] = !s3_row_fwd.entry[e].valid;
-      s3_lines[e] = entry_line(s3_row_fwd.entry[e], s3_group);
+      s3_lines[e] = entry_line(s3_row.entry[e], s3_group);
     end
   end
 

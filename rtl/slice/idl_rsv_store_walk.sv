@@ -12,35 +12,43 @@ module idl_rsv_store_walk
     input line_addr_t                   walk_limit,
     input logic       [NUM_BUCKETS-1:0] walk_buckets,
 
-    // stage 3: the lines of the reserve row
-    input line_addr_t   s3_lines [RSV_ROW_ENTRIES],
+    // stage 3: the lines of the reserve row as read, or those of its write at stage 5
+    input line_addr_t   s3_lines  [RSV_ROW_ENTRIES],
+    input logic         s3_forward,
+    input line_addr_t   s5_lines  [RSV_ROW_ENTRIES],
     input walk_filter_e s3_filter,
     input logic         s3_disable,
 
     // stage 4: write-backs of the slot and their room
-    input  rsv_mask_t                                 s4_evict,
-    input  way_t                                      s4_ways    [RSV_ROW_ENTRIES],
-    input  logic       [    WBB_IDX_W:0]              wbb_room,
-    input  logic       [  BankCreditW-1:0]            bank_credit[DA_BANKS],
-    output rsv_mask_t                                 covered,
-    output logic       [  EvictCountW-1:0]            evict_count,
-    output logic       [DA_BANKS-1:0][EvictCountW-1:0] evict_bank,
-    output logic                                      room_ok
+    input  rsv_mask_t                                    s4_evict,
+    input  way_t                                         s4_ways    [RSV_ROW_ENTRIES],
+    input  logic      [    WBB_IDX_W:0]                  wbb_room,
+    input  logic      [BankCreditW-1:0]                  bank_credit[       DA_BANKS],
+    output rsv_mask_t                                    covered,
+    output logic      [EvictCountW-1:0]                  evict_count,
+    output logic      [   DA_BANKS-1:0][EvictCountW-1:0] evict_bank,
+    output logic                                         room_ok
 );
 
   // filter at stage 3
+  function automatic logic line_covered(line_addr_t line, walk_filter_e filter, logic disable_rsv);
+    logic hit;
+    unique case (filter)
+      WFILT_RANGE: hit = (line >= walk_base) && (line <= walk_limit);
+      WFILT_BUCKET: hit = walk_buckets[bucket_of(line)];
+      default: hit = 1'b1;
+    endcase
+    return hit || disable_rsv;
+  endfunction
+
+  // Both rows are filtered and the forward select picks the result, because ahead of the
+  // compares it would fan out to every line bit.
   rsv_mask_t s3_covered;
 
   always_comb begin
     for (int e = 0; e < RSV_ROW_ENTRIES; e++) begin
-      unique case (s3_filter)
-        WFILT_RANGE: s3_covered[e] = (s3_lines[e] >= walk_base) && (s3_lines[e] <= walk_limit);
-        WFILT_BUCKET: s3_covered[e] = walk_buckets[bucket_of(s3_lines[e])];
-        default: s3_covered[e] = 1'b1;
-      endcase
-      if (s3_disable) begin
-        s3_covered[e] = 1'b1;
-      end
+      s3_covered[e] = s3_forward ? line_covered(s5_lines[e], s3_filter, s3_disable) :
+          line_covered(s3_lines[e], s3_filter, s3_disable);
     end
   end
 

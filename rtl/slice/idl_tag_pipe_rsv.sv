@@ -130,6 +130,7 @@ module idl_tag_pipe_rsv
 
   // request of the op in stage 4
   line_addr_t s3_lines[RSV_ROW_ENTRIES];
+  logic s3_forward;
   logic s4_place_locked;
   rsv_request_t request;
   rsv_mask_t covered;
@@ -187,6 +188,7 @@ module idl_tag_pipe_rsv
       .read_set    (read_set),
       .s3_line     (s3_op.req.line),
       .s3_lines    (s3_lines),
+      .s3_forward  (s3_forward),
       .s3_place_set(s3_place_set),
       .s3_place_way(s3_place_way),
       .s4_valid    (s4_valid),
@@ -210,6 +212,8 @@ module idl_tag_pipe_rsv
       .walk_limit  (walk_limit),
       .walk_buckets(walk_buckets),
       .s3_lines    (s3_lines),
+      .s3_forward  (s3_forward),
+      .s5_lines    (s5_lines),
       .s3_filter   (s3_op.walk.filter),
       .s3_disable  (s3_op.walk.op == WALK_RSV_DISABLE),
       .s4_evict    (s4_plan.walk_evict),

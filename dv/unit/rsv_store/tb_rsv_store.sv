@@ -16,6 +16,7 @@ module tb_rsv_store;
   set_idx_t read_set;
   line_addr_t s3_line;
   line_addr_t s3_lines[Entries];
+  logic s3_forward;
   // the placement location is checked through the plan at stage 4
   set_idx_t s3_place_set;
   way_t s3_place_way;
@@ -36,6 +37,7 @@ module tb_rsv_store;
       .read_set  (read_set),
       .s3_line   (s3_line),
       .s3_lines  (s3_lines),
+      .s3_forward(s3_forward),
       .s3_place_set(s3_place_set),
       .s3_place_way(s3_place_way),
       .s4_valid  (s4_valid),
@@ -222,6 +224,8 @@ module tb_rsv_store;
   int cov_clean;
   int cov_place_locked;
   int cov_stale_fill;
+  int cov_lines_read;
+  int cov_lines_forwarded;
 
   function automatic int first_free(int group);
     for (int e = 0; e < Entries; e++) begin
@@ -613,6 +617,26 @@ module tb_rsv_store;
     return p.row_write;
   endfunction
 
+  // The op at stage 3 sees its group's row after every op that has passed stage 4, which the
+  // model holds until the op now at stage 4 is applied.
+  function automatic void check_stage3_lines(op_m op);
+    int g;
+    bit expect_forward;
+    line_addr_t seen;
+    g = op_group(op);
+    expect_forward = model_s5_write && (model_s5_group == g);
+    check(s3_forward == expect_forward, "forward select at stage 3");
+    for (int e = 0; e < Entries; e++) begin
+      if (reserve[g][e].valid) begin
+        seen = s3_forward ? s5_lines[e] : s3_lines[e];
+        check(seen == make_line(reserve[g][e].tag, reserve[g][e].member * Groups + g), $sformatf(
+              "line of entry %0d at stage 3 (forward %0b)", e, s3_forward));
+        cov_lines_read += int'(!s3_forward);
+        cov_lines_forwarded += int'(s3_forward);
+      end
+    end
+  endfunction
+
   // drive on the falling edge, sample the plan before the rising edge
   rsv_request_t request;
   bit stale;
@@ -643,6 +667,9 @@ module tb_rsv_store;
       s4_valid = stage[4].valid;
       s4_request = request;
       #1;
+      if (stage[3].valid) begin
+        check_stage3_lines(stage[3]);
+      end
       stale = model_s5_write && stage[4].valid && (model_s5_group == op_group(stage[4]));
       wrote = 1'b0;
       model_s5_evict = '0;
@@ -773,6 +800,9 @@ module tb_rsv_store;
           cov_stale_fill > 0, "swap ops, fill steps, drops, locked and stale placements seen");
     check(cov_clean > 0, "draining write cleaning a dirty entry seen");
     $display("dirty entries cleaned by draining writes %0d", cov_clean);
+    $display("reserve lines at stage 3 as read %0d, forwarded from stage 5 %0d", cov_lines_read,
+             cov_lines_forwarded);
+    check(cov_lines_read > 0 && cov_lines_forwarded > 0, "stage 3 lines as read and forwarded seen");
     if (errors == 0) begin
       $display("PASS %0d checks", checks);
     end else begin

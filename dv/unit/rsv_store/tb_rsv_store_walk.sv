@@ -13,6 +13,8 @@ module tb_rsv_store_walk;
   line_addr_t walk_limit;
   logic [NUM_BUCKETS-1:0] walk_buckets;
   line_addr_t s3_lines[Entries];
+  logic s3_forward;
+  line_addr_t s5_lines[Entries];
   walk_filter_e s3_filter;
   logic s3_disable;
   rsv_mask_t s4_evict;
@@ -30,6 +32,8 @@ module tb_rsv_store_walk;
       .walk_limit  (walk_limit),
       .walk_buckets(walk_buckets),
       .s3_lines    (s3_lines),
+      .s3_forward  (s3_forward),
+      .s5_lines    (s5_lines),
       .s3_filter   (s3_filter),
       .s3_disable  (s3_disable),
       .s4_evict    (s4_evict),
@@ -85,6 +89,18 @@ module tb_rsv_store_walk;
     return LINE_ADDR_W'({$urandom, $urandom});
   endfunction
 
+  // many lines at the range's ends
+  function automatic line_addr_t edge_line();
+    case ($urandom_range(5))
+      0: return walk_base;
+      1: return walk_limit;
+      2: return walk_base - 1'b1;
+      3: return walk_limit + 1'b1;
+      4: return walk_base + LINE_ADDR_W'($urandom_range(0, 200));
+      default: return random_line();
+    endcase
+  endfunction
+
   // coverage
   int cov_range_in;
   int cov_range_out;
@@ -93,12 +109,15 @@ module tb_rsv_store_walk;
   int cov_bucket_out;
   int cov_empty_range;
   int cov_disable;
+  int cov_forward_taken;
+  int cov_forward_passed;
   int cov_room_wbb;
   int cov_room_bank;
   int cov_room_ok;
 
   initial begin
     rsv_mask_t expect_covered;
+    line_addr_t row_line;
     int count;
     int bank_count[DA_BANKS];
     bit expect_room;
@@ -110,8 +129,10 @@ module tb_rsv_store_walk;
     s3_disable = 1'b0;
     s4_evict = '0;
     wbb_room = '0;
+    s3_forward = 1'b0;
     for (int e = 0; e < Entries; e++) begin
       s3_lines[e] = '0;
+      s5_lines[e] = '0;
       s4_ways[e] = way_t'(NUM_WAYS);
     end
     for (int b = 0; b < DA_BANKS; b++) begin
@@ -121,7 +142,7 @@ module tb_rsv_store_walk;
     for (int cycle = 0; cycle < Cycles; cycle++) begin
       @(negedge clk);
 
-      // filter of the walk and the lines of the row, many of them at the range's ends
+      // filter of the walk
       walk_base = random_line();
       walk_limit = ($urandom_range(9) == 0) ? walk_base - LINE_ADDR_W'($urandom_range(1, 50)) :
           walk_base + LINE_ADDR_W'($urandom_range(0, 200));
@@ -133,23 +154,24 @@ module tb_rsv_store_walk;
         default: s3_filter = WFILT_BUCKET;
       endcase
       s3_disable = ($urandom_range(9) == 0);
+      // the row as read and the row written at stage 5, one of which the forward select picks
+      s3_forward = ($urandom_range(2) == 0);
       for (int e = 0; e < Entries; e++) begin
-        case ($urandom_range(5))
-          0: s3_lines[e] = walk_base;
-          1: s3_lines[e] = walk_limit;
-          2: s3_lines[e] = walk_base - 1'b1;
-          3: s3_lines[e] = walk_limit + 1'b1;
-          4: s3_lines[e] = walk_base + LINE_ADDR_W'($urandom_range(0, 200));
-          default: s3_lines[e] = random_line();
-        endcase
+        s3_lines[e] = edge_line();
+        s5_lines[e] = ($urandom_range(3) == 0) ? s3_lines[e] : edge_line();
       end
       for (int e = 0; e < Entries; e++) begin
-        expect_covered[e] = model_covered(s3_lines[e]);
+        row_line = s3_forward ? s5_lines[e] : s3_lines[e];
+        expect_covered[e] = model_covered(row_line);
+        if (model_covered(s3_lines[e]) != model_covered(s5_lines[e])) begin
+          cov_forward_taken += int'(s3_forward);
+          cov_forward_passed += int'(!s3_forward);
+        end
         if (!s3_disable && s3_filter == WFILT_RANGE) begin
           cov_range_in += int'(expect_covered[e]);
           cov_range_out += int'(!expect_covered[e]);
           cov_range_edge += int'(expect_covered[e] &&
-                                 (s3_lines[e] == walk_base || s3_lines[e] == walk_limit));
+                                 (row_line == walk_base || row_line == walk_limit));
         end
         if (!s3_disable && s3_filter == WFILT_BUCKET) begin
           cov_bucket_in += int'(expect_covered[e]);
@@ -208,23 +230,28 @@ module tb_rsv_store_walk;
       @(posedge clk);
       #1;
       check(covered == expect_covered, $sformatf(
-            "covered %h, expected %h (filter %s, disable %0b)",
+            "covered %h, expected %h (filter %s, disable %0b, forward %0b)",
             covered,
             expect_covered,
             s3_filter.name(),
-            s3_disable
+            s3_disable,
+            s3_forward
             ));
     end
 
     $display("range in %0d out %0d at its ends %0d, empty ranges %0d, bucket in %0d out %0d",
              cov_range_in, cov_range_out, cov_range_edge, cov_empty_range, cov_bucket_in,
              cov_bucket_out);
+    $display("entries whose two rows filter apart, forwarded %0d, as read %0d", cov_forward_taken,
+             cov_forward_passed);
     $display("reserve disable over a filter %0d, room refused by the buffer %0d, by a bank %0d, given %0d",
              cov_disable, cov_room_wbb, cov_room_bank, cov_room_ok);
     check(cov_range_in > 0 && cov_range_out > 0 && cov_range_edge > 0 && cov_empty_range > 0,
           "range filter inside, outside, at its ends and empty seen");
     check(cov_bucket_in > 0 && cov_bucket_out > 0, "bucket filter inside and outside seen");
     check(cov_disable > 0, "reserve disable over a filter seen");
+    check(cov_forward_taken > 0 && cov_forward_passed > 0,
+          "both choices of the forward select between rows that filter apart seen");
     check(cov_room_wbb > 0 && cov_room_bank > 0 && cov_room_ok > 0, "room refused both ways and given seen");
     if (errors == 0) begin
       $display("PASS %0d checks", checks);

@@ -33,7 +33,7 @@ module idl_rsv_store_chk
 
   // the forward select compared a stage ahead matches the write of the row at stage 5
   forward_select :
-  assert property (@(posedge clk) disable iff (!rst_n) s3_forward == s3_group_written);
+  assert property (@(posedge clk) disable iff (!rst_n) s3_valid |-> s3_forward == s3_group_written);
 
   direct_or_indirect :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -12,9 +12,10 @@ module idl_rsv_store
     input logic rst_n,
     input logic powered,
 
-    // stage 1: row read
-    input logic     read_en,
-    input set_idx_t read_set,
+    // stage 1: row read, and its set at stage 2
+    input  logic     read_en,
+    input  set_idx_t read_set,
+    output set_idx_t s2_set,
 
     // stage 3: compare, and the lines of the row as read and whether stage 5 replaces them
     input  line_addr_t s3_line,
@@ -83,7 +84,6 @@ module idl_rsv_store
   logic s2_valid;
   logic s3_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-  set_idx_t s2_set;
   logic s2_override;
   rsv_row_t s2_override_row;
 

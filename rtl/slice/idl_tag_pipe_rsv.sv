@@ -129,6 +129,7 @@ module idl_tag_pipe_rsv
   assign swap_bucket = swap_head.bucket;
 
   // request of the op in stage 4
+  set_idx_t s2_set;
   line_addr_t s3_lines[RSV_ROW_ENTRIES];
   logic s3_forward;
   logic s4_place_locked;
@@ -186,6 +187,7 @@ module idl_tag_pipe_rsv
       .powered     (powered),
       .read_en     (read_en),
       .read_set    (read_set),
+      .s2_set      (s2_set),
       .s3_line     (s3_op.req.line),
       .s3_lines    (s3_lines),
       .s3_forward  (s3_forward),
@@ -206,11 +208,14 @@ module idl_tag_pipe_rsv
     end
   end
 
-  idl_rsv_store_walk u_walk (
+  idl_rsv_store_walk #(
+      .SETS(SETS)
+  ) u_walk (
       .clk         (clk),
       .walk_base   (walk_base),
       .walk_limit  (walk_limit),
       .walk_buckets(walk_buckets),
+      .s2_set      (s2_set),
       .s3_lines    (s3_lines),
       .s3_forward  (s3_forward),
       .s5_lines    (s5_lines),

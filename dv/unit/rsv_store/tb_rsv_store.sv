@@ -14,6 +14,8 @@ module tb_rsv_store;
 
   logic read_en;
   set_idx_t read_set;
+  set_idx_t s2_set;
+  set_idx_t prev_read_set;
   line_addr_t s3_line;
   line_addr_t s3_lines[Entries];
   logic s3_forward;
@@ -35,6 +37,7 @@ module tb_rsv_store;
       .powered   (1'b1),
       .read_en   (read_en),
       .read_set  (read_set),
+      .s2_set    (s2_set),
       .s3_line   (s3_line),
       .s3_lines  (s3_lines),
       .s3_forward(s3_forward),
@@ -646,6 +649,7 @@ module tb_rsv_store;
   line_addr_t prev_evict_line[Entries];
 
   task automatic run_cycles(int count);
+    prev_read_set = read_set;
     repeat (count) begin
       @(negedge clk);
       cycle++;
@@ -659,9 +663,11 @@ module tb_rsv_store;
         end
       end
 
+      check(s2_set == prev_read_set, "set of the row read at stage 2");
       stage[1] = new_op();
       read_en = stage[1].valid;
       read_set = stage[1].valid ? set_idx_t'(stage[1].line[SetW-1:0]) : '0;
+      prev_read_set = read_set;
       s3_line = stage[3].line;
       request = make_request(stage[4]);
       s4_valid = stage[4].valid;

@@ -5,13 +5,16 @@ module tb_rsv_store_walk;
   localparam int unsigned Entries = RSV_ROW_ENTRIES;
   localparam int unsigned EvictCountW = $clog2(RSV_ROW_ENTRIES + 1);
   localparam int unsigned BankCreditW = $clog2(DA_QUEUE_DEPTH + 1);
-  localparam int unsigned Cycles = 20000;
+  localparam int unsigned Rows = 20000;
+  localparam int unsigned SmallSets = 16;
+  localparam int unsigned LowBits = 8;
 
   logic clk;
 
   line_addr_t walk_base;
   line_addr_t walk_limit;
   logic [NUM_BUCKETS-1:0] walk_buckets;
+  set_idx_t s2_set;
   line_addr_t s3_lines[Entries];
   logic s3_forward;
   line_addr_t s5_lines[Entries];
@@ -25,12 +28,22 @@ module tb_rsv_store_walk;
   logic [EvictCountW-1:0] evict_count;
   logic [DA_BANKS-1:0][EvictCountW-1:0] evict_bank;
   logic room_ok;
+  rsv_mask_t small_covered;
+  // the small build's write-back counts are those of the full one
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [EvictCountW-1:0] small_evict_count;
+  logic [DA_BANKS-1:0][EvictCountW-1:0] small_evict_bank;
+  logic small_room_ok;
+  /* verilator lint_on UNUSEDSIGNAL */
 
+  // The lines of a row end in the low bits of the set at stage 2, as in the slice, so one stimulus
+  // serves the full-size build (eight group bits) and a reduced one (two group bits).
   idl_rsv_store_walk dut (
       .clk         (clk),
       .walk_base   (walk_base),
       .walk_limit  (walk_limit),
       .walk_buckets(walk_buckets),
+      .s2_set      (s2_set),
       .s3_lines    (s3_lines),
       .s3_forward  (s3_forward),
       .s5_lines    (s5_lines),
@@ -44,6 +57,29 @@ module tb_rsv_store_walk;
       .evict_count (evict_count),
       .evict_bank  (evict_bank),
       .room_ok     (room_ok)
+  );
+
+  idl_rsv_store_walk #(
+      .SETS(SmallSets)
+  ) dut_small (
+      .clk         (clk),
+      .walk_base   (walk_base),
+      .walk_limit  (walk_limit),
+      .walk_buckets(walk_buckets),
+      .s2_set      (s2_set),
+      .s3_lines    (s3_lines),
+      .s3_forward  (s3_forward),
+      .s5_lines    (s5_lines),
+      .s3_filter   (s3_filter),
+      .s3_disable  (s3_disable),
+      .s4_evict    (s4_evict),
+      .s4_ways     (s4_ways),
+      .wbb_room    (wbb_room),
+      .bank_credit (bank_credit),
+      .covered     (small_covered),
+      .evict_count (small_evict_count),
+      .evict_bank  (small_evict_bank),
+      .room_ok     (small_room_ok)
   );
 
   initial begin
@@ -101,6 +137,14 @@ module tb_rsv_store_walk;
     endcase
   endfunction
 
+  // a line of the row: the upper bits of a line near the range, the low bits of the row's set
+  function automatic line_addr_t row_line_near();
+    line_addr_t line;
+    line = edge_line();
+    line[LowBits-1:0] = s2_set[LowBits-1:0];
+    return line;
+  endfunction
+
   // coverage
   int cov_range_in;
   int cov_range_out;
@@ -130,6 +174,7 @@ module tb_rsv_store_walk;
     s4_evict = '0;
     wbb_room = '0;
     s3_forward = 1'b0;
+    s2_set = '0;
     for (int e = 0; e < Entries; e++) begin
       s3_lines[e] = '0;
       s5_lines[e] = '0;
@@ -139,7 +184,7 @@ module tb_rsv_store_walk;
       bank_credit[b] = '0;
     end
 
-    for (int cycle = 0; cycle < Cycles; cycle++) begin
+    for (int row = 0; row < Rows; row++) begin
       @(negedge clk);
 
       // filter of the walk
@@ -148,6 +193,20 @@ module tb_rsv_store_walk;
           walk_base + LINE_ADDR_W'($urandom_range(0, 200));
       cov_empty_range += int'(walk_base > walk_limit);
       walk_buckets = {8{$urandom}};
+
+      // the set read at stage 2, often with the low bits of a range end or next to one
+      s2_set = set_idx_t'($urandom);
+      case ($urandom_range(4))
+        0: s2_set[LowBits-1:0] = walk_base[LowBits-1:0];
+        1: s2_set[LowBits-1:0] = walk_limit[LowBits-1:0];
+        2: s2_set[LowBits-1:0] = walk_base[LowBits-1:0] - 1'b1;
+        3: s2_set[LowBits-1:0] = walk_limit[LowBits-1:0] + 1'b1;
+        default: begin
+        end
+      endcase
+
+      // the row at stage 3 a cycle later, under the same walk
+      @(negedge clk);
       case ($urandom_range(2))
         0: s3_filter = WFILT_ALL;
         1: s3_filter = WFILT_RANGE;
@@ -157,8 +216,8 @@ module tb_rsv_store_walk;
       // the row as read and the row written at stage 5, one of which the forward select picks
       s3_forward = ($urandom_range(2) == 0);
       for (int e = 0; e < Entries; e++) begin
-        s3_lines[e] = edge_line();
-        s5_lines[e] = ($urandom_range(3) == 0) ? s3_lines[e] : edge_line();
+        s3_lines[e] = row_line_near();
+        s5_lines[e] = ($urandom_range(3) == 0) ? s3_lines[e] : row_line_near();
       end
       for (int e = 0; e < Entries; e++) begin
         row_line = s3_forward ? s5_lines[e] : s3_lines[e];
@@ -232,6 +291,14 @@ module tb_rsv_store_walk;
       check(covered == expect_covered, $sformatf(
             "covered %h, expected %h (filter %s, disable %0b, forward %0b)",
             covered,
+            expect_covered,
+            s3_filter.name(),
+            s3_disable,
+            s3_forward
+            ));
+      check(small_covered == expect_covered, $sformatf(
+            "reduced build: covered %h, expected %h (filter %s, disable %0b, forward %0b)",
+            small_covered,
             expect_covered,
             s3_filter.name(),
             s3_disable,

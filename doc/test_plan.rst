@@ -505,9 +505,12 @@ drops the ``anyconst`` attribute. Without the register the line was free in ever
 failed ``counter_exact`` at step 6 as the watched bucket changed under the checker, a fault of the harness and
 not of the design.
 
-The task ``bmc`` is bounded at 14 cycles from reset and runs in ``make formal``. In 600 s the same task
-reached 16 cycles (steps 0 to 15) without a failure before the time-out, and the time per step grows from
-about 12 s to 60 s, so 14 cycles keep it inside ``FORMAL_LIMIT``. The bound is short against the design's
+The task ``bmc`` is bounded at 14 cycles from reset (``make formal-place.bmc``) and is not in ``make
+formal``. It passed at 14 cycles in 433 s on a machine loaded with other runs, and in 600 s the same task
+reached 16 cycles (steps 0 to 15) without a failure before the time-out, with the time per step growing from
+about 12 s to 60 s. Beside a full CI run the model alone took 280 s to build and a run bounded at 12 cycles
+timed out at 600 s, so in CI the task would fail on its time limit rather than on the design, and the short
+bound below gives it little to check. The bound is short against the design's
 own start-up. The tag initialization walk after reset takes the four normal rows, the reserve row and the
 pipeline drain, so a slice takes its first request after about 12 cycles, and a line is stored only after
 that request has missed and been filled. A move needs the drain, the mask delay of four cycles, two walks of
@@ -757,8 +760,9 @@ Run times were measured one or two jobs at a time on the shared eight-core machi
      - ``idl_top`` at two slices of four sets, data paths cut
      - ``one_place``, ``only_in_mapped_slice``, every property of ``idl_handoff_prop`` for the watched
        bucket and of ``idl_hold_queue_prop`` for each queue
-     - bounded, smtbmc with yices, 14 cycles from reset
-     - no failure in 14 cycles, 433 s (16 cycles before the 600 s time-out at depth 20)
+     - bounded, smtbmc with yices, 14 cycles from reset; not in ``make formal``
+     - no failure in 14 cycles, 433 s (16 cycles before the 600 s time-out at depth 20); 12 cycles timed
+       out at 600 s beside a CI run
    * - ``place.sby``, task ``reach``
      - as ``bmc``
      - ``watched_arrives``, ``line_stored``, ``watched_draining``, ``watched_held``, ``watched_flips``,

@@ -41,16 +41,19 @@ $(TOP_BUILD)/%/tb: $(TOP_DEPS)
 # CPU seconds, and a wall-clock limit far beyond that stops only a test that no longer runs. The full-size
 # limit is above the throughput test's 100,000 cycles. The reduced tests that pass did so under a limit
 # of 1,800 s of wall-clock time, which bounds their CPU time, so a known failure that hangs stops there.
+# CPU time grows with the load of the machine, since tests then share cores. In a CI run beside several
+# synthesis and test runs (a load of about 16 on eight cores) power_down_atomic_in_mshr, which took about
+# 730 s in the run that ordered the tests below, and deny_then_return were stopped at a budget of 900 s,
+# and power_cycle_many went past 3,000 s. The budgets leave room for such a load.
 TOP_TEST_CPU_full ?= 4800
-TOP_TEST_CPU_small ?= 1800
-# The longest four-slice tests took 300 to 335 s of CPU time.
-TOP_TEST_CPU_four ?= 900
+TOP_TEST_CPU_small ?= 3600
+TOP_TEST_CPU_four ?= 2400
 TOP_TEST_TIMEOUT ?= 28800
 
 # Tests with a budget of their own: the policy's rounds of short periods under traffic, and twelve power
 # rounds with their returns.
-TOP_TEST_CPU_policy_skew ?= 3600
-TOP_TEST_CPU_power_cycle_many ?= 3600
+TOP_TEST_CPU_policy_skew ?= 7200
+TOP_TEST_CPU_power_cycle_many ?= 7200
 top_cpu = $(or $(TOP_TEST_CPU_$(2)),$(TOP_TEST_CPU_$(1)))
 
 # test names by the build they need, from their registrations (true: full size, false: 16 slices, any: any

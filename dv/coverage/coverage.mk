@@ -44,10 +44,11 @@ COV_LEFT_OUT := $(shell sed -n 's/^unit:\([A-Za-z0-9_]*\).*/\1/p' $(COV_EXCLUDE)
 COV_UNITS ?= $(filter-out $(COV_LEFT_OUT),$(COV_ALL_UNITS))
 
 # Every top-level test of the four-slice build, longest first, but those that the exclusion file leaves out
-# with their reasons. Each stops after COV_TOP_CPU seconds.
+# with their reasons. Each stops after COV_TOP_CPU seconds, the budget of the four-slice build's tests,
+# which leaves room for a loaded machine (dv/top.mk).
 COV_TOP_LEFT_OUT := $(shell sed -n 's/^test:\([A-Za-z0-9_]*\).*/\1/p' $(COV_EXCLUDE))
 COV_TOP_TESTS ?= $(filter-out $(COV_TOP_LEFT_OUT),$(call top_order,four))
-COV_TOP_CPU ?= 900
+COV_TOP_CPU ?= $(TOP_TEST_CPU_four)
 
 COV_TOP_RESULTS := $(patsubst %,$(COV_BUILD)/logs/%.rc,$(COV_TOP_TESTS))
 COV_UNIT_RESULTS := $(patsubst %,$(COV_BUILD)/unit/%.rc,$(COV_UNITS))

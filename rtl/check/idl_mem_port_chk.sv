@@ -123,7 +123,7 @@ bind idl_mem_port_chan idl_mem_port_chk #(
     .rd_free_count(rd_free_count),
     .wr_free_count(wr_free_count),
     .b_valid      (b_valid_q),
-    .b_id_busy    (id_busy[b_slot]),
+    .b_id_busy    (id_busy[b_lookup_slot]),
     .aw_push      (aw_push),
     .aw_full      (aw_full),
     .w_full       (w_full),

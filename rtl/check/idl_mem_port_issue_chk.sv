@@ -316,7 +316,7 @@ module idl_mem_port_issue_chk
   assign counts_match =
       (32'(rd_free_count) + 32'(rd_live_count) == TRACKERS) &&
       (32'(wr_free_count) + 32'(wr_live_count) == TRACKERS) &&
-      (32'(id_total) + 32'(aw_counting) + 32'(wr_done) == 32'(wr_issued_count)) &&
+      (32'(id_total) + 32'(aw_counting) == 32'(wr_issued_count)) &&
       (32'(rd_waiting_count) == 32'(ar_count) + 32'(rd_sel_valid) + 32'(rd_out_valid)) &&
       (32'(wr_waiting_count) == 32'(aw_count) + 32'(wr_sel_valid) + 32'(wr_out_valid)) &&
       busy_match;
@@ -405,7 +405,7 @@ bind idl_mem_port_chan idl_mem_port_issue_chk #(
     .aw_id        (m_axi_awid),
     .aw_counting  (aw_sent),
     .aw_slot      (aw_slot),
-    .b_valid      (b_valid_q),
+    .b_valid      (wr_done),
     .b_slot       (b_slot),
     .rd_done      (rd_done),
     .rd_done_idx  (rd_done_idx),

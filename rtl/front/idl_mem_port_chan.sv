@@ -245,8 +245,10 @@ module idl_mem_port_chan
   logic aw_sent;
   logic [IdW-1:0] aw_slot;
   track_idx_t aw_sent_idx;
-  logic [IdW-1:0] b_slot;
+  logic [IdW-1:0] b_lookup_slot;
+  logic b_follows;
   track_idx_t b_head;
+  logic [IdW-1:0] b_slot;
   logic b_last;
 
   // responses
@@ -263,7 +265,7 @@ module idl_mem_port_chan
   logic b_valid_q;
   mem_id_t b_id_q;
   logic [AXI_RESP_W-1:0] b_resp_q;
-  // the ID feeds the bound checker
+  // the ID bits past the list index feed the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   mem_id_t wr_done_id;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -637,16 +639,22 @@ module idl_mem_port_chan
     end
   end
 
+  // The head of a B's ID is looked up in the cycle after the B, and the write leaves its list in
+  // the cycle after that, with wr_done. A B of the same ID in the cycle between finds the list not
+  // yet advanced, so it takes the next write of the leaving one instead.
+  assign b_lookup_slot = IdW'(b_id_q);
+  assign b_follows = wr_done && (b_slot == b_lookup_slot);
+  assign b_head = b_follows ? id_next[wr_done_idx] : id_head[b_lookup_slot];
+
   // an ID whose head is its tail has one write in flight
-  assign b_slot = IdW'(b_id_q);
-  assign b_head = id_head[b_slot];
-  assign b_last = (b_head == id_tail[b_slot]);
+  assign b_slot = IdW'(wr_done_id);
+  assign b_last = (wr_done_idx == id_tail[b_slot]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       id_busy <= '0;
     end else begin
-      if (b_valid_q && b_last) begin
+      if (wr_done && b_last) begin
         id_busy[b_slot] <= 1'b0;
       end
       if (aw_sent) begin
@@ -656,11 +664,11 @@ module idl_mem_port_chan
   end
 
   always_ff @(posedge clk) begin
-    if (b_valid_q) begin
-      id_head[b_slot] <= id_next[b_head];
+    if (wr_done) begin
+      id_head[b_slot] <= id_next[wr_done_idx];
     end
     if (aw_sent) begin
-      if (!id_busy[aw_slot] || (b_valid_q && b_last && (b_slot == aw_slot))) begin
+      if (!id_busy[aw_slot] || (wr_done && b_last && (b_slot == aw_slot))) begin
         id_head[aw_slot] <= aw_sent_idx;
       end else begin
         id_next[id_tail[aw_slot]] <= aw_sent_idx;
@@ -671,8 +679,7 @@ module idl_mem_port_chan
 
   // write response
   // B and R are registered on input, so the tracker frees from registers and no path runs from
-  // the downstream ports into the allocation decision. The head of the B's ID is looked up in the
-  // cycle after, and the tracker frees in the next.
+  // the downstream ports into the allocation decision.
   assign m_axi_bready = running;
 
   always_ff @(posedge clk) begin

@@ -133,7 +133,9 @@ module idl_mem_port_chan
   // line and run of a tracker, read when its response frees it
   typedef logic [TrackW:0] run_t;
 
+  // the run after the tracker's own is stored beside it, so no add lies behind the store read
   typedef struct packed {
+    run_t next_run;
     run_t run;
     line_addr_t line;
   } done_store_t;
@@ -401,10 +403,12 @@ module idl_mem_port_chan
       .rd_done_idx    (rd_done_idx),
       .rd_done_line   (rd_done_line),
       .rd_done_run    (rd_done_out.run),
+      .rd_done_next   (rd_done_out.next_run),
       .wr_done        (wr_done),
       .wr_done_idx    (wr_done_idx),
       .wr_done_line   (wr_done_line),
-      .wr_done_run    (wr_done_out.run)
+      .wr_done_run    (wr_done_out.run),
+      .wr_done_next   (wr_done_out.next_run)
   );
 
   always_ff @(posedge clk) begin
@@ -502,7 +506,7 @@ module idl_mem_port_chan
       .rdata  (rd_done_out),
       .wen    (rd_take),
       .waddr  (rd_alloc_idx),
-      .wdata  ({rd_take_run, rd_take_req.line})
+      .wdata  ({run_t'(rd_take_run + 1'b1), rd_take_run, rd_take_req.line})
   );
 
   idl_ram_1r1w #(
@@ -516,7 +520,7 @@ module idl_mem_port_chan
       .rdata  (wr_done_out),
       .wen    (wr_take),
       .waddr  (wr_alloc_idx),
-      .wdata  ({wr_take_run, wr_take_req.line})
+      .wdata  ({run_t'(wr_take_run + 1'b1), wr_take_run, wr_take_req.line})
   );
 
   assign rd_done_line = rd_done_out.line;

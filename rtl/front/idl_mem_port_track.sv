@@ -37,15 +37,17 @@ module idl_mem_port_track
     output logic              wr_pick,
     output logic [TrackW-1:0] wr_pick_idx,
 
-    // responses free their entries; line and run come from the port's own copy
+    // responses free their entries; line, run and the run after it come from the port's own copy
     input logic                    rd_done,
     input logic       [TrackW-1:0] rd_done_idx,
     input line_addr_t              rd_done_line,
     input logic       [EntryW-1:0] rd_done_run,
+    input logic       [EntryW-1:0] rd_done_next,
     input logic                    wr_done,
     input logic       [TrackW-1:0] wr_done_idx,
     input line_addr_t              wr_done_line,
-    input logic       [EntryW-1:0] wr_done_run
+    input logic       [EntryW-1:0] wr_done_run,
+    input logic       [EntryW-1:0] wr_done_next
 );
 
   // Reads sit at entries 0 to 255 and writes at 256 to 511. The live requests of a line form
@@ -234,9 +236,9 @@ module idl_mem_port_track
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
       rd_done_same_run[i] = same[KeyRdDone][i] && !writing[i] && (run[i] == rd_done_run);
-      rd_done_next_run[i] = same[KeyRdDone][i] && !writing[i] && (run[i] == rd_done_run + 1'b1);
+      rd_done_next_run[i] = same[KeyRdDone][i] && !writing[i] && (run[i] == rd_done_next);
       wr_done_same_run[i] = same[KeyWrDone][i] && !writing[i] && (run[i] == wr_done_run);
-      wr_done_next_run[i] = same[KeyWrDone][i] && !writing[i] && (run[i] == wr_done_run + 1'b1);
+      wr_done_next_run[i] = same[KeyWrDone][i] && !writing[i] && (run[i] == wr_done_next);
     end
   end
 

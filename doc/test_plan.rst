@@ -1108,7 +1108,7 @@ Block          Top and parameters     Macros
 ``ingress``    ``idl_ingress``        ``fakeregfile_64x64``
 ``xbar_rsp``   ``idl_xbar_rsp``,      none
                ``NUM_SLICES`` 2
-``xbar_req``   ``idl_xbar_req``,      none
+``xbar_req``   ``idl_xbar_req``,      ``fakeregfile_32x46``
                ``NUM_SLICES`` 2
 ``mem_port``   ``idl_mem_port``,      ``fakeregfile_32x46``
                ``NUM_SLICES`` 2,

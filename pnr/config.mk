@@ -50,6 +50,9 @@ endif
 ifeq ($(BLOCK),hold_queue)
 MACROS = fakeregfile_32x46
 endif
+ifeq ($(BLOCK),xbar_req)
+MACROS = fakeregfile_32x46
+endif
 ifeq ($(BLOCK),mem_port)
 MACROS = fakeregfile_32x46
 endif

@@ -193,7 +193,9 @@ module idl_xbar_req
   // port offers at most one such head per cycle, round-robin over the slices whose output
   // register loads in this cycle, so one read port per storage serves every slice. The offer
   // must follow the load itself: a slice that reads keep busy loads only in cycles that follow
-  // a stall, and a write offered after unstalled cycles only would never reach it.
+  // a stall, and a write offered after unstalled cycles only would never reach it. The storage
+  // is a RAM read at the grant, so the payload reaches the output register a cycle after the
+  // header.
   logic [NUM_PORTS-1:0][WRITE_DEPTH-1:0] write_free;
   logic [NUM_PORTS-1:0] write_room;
   logic [NUM_PORTS-1:0][WriteIdxW-1:0] write_alloc;
@@ -202,15 +204,15 @@ module idl_xbar_req
   logic [NUM_PORTS-1:0] offer_valid;
   logic [NUM_PORTS-1:0] offer_done;
   logic [NUM_PORTS-1:0][WriteIdxW-1:0] offer_idx;
-  req_payload_t offer_payload[NUM_PORTS];
+  req_payload_t write_rdata[NUM_PORTS];
   logic [NUM_SLICES-1:0] load;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     logic [NUM_SLICES-1:0] dest;
     logic [NUM_SLICES-1:0] offer_request;
     logic [SliceIdxW-1:0] offer_grant_idx;
-    req_payload_t write_store[WRITE_DEPTH];
     queue_entry_t stage_entry;
+    req_payload_t write_wdata;
 
     // A waiting route stage owns the port's lookup, and the port takes no request meanwhile, so
     // the answer in a lookup stage's first cycle is always its own.
@@ -328,11 +330,22 @@ module idl_xbar_req
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (write_take[p]) begin
-        write_store[write_alloc[p]] <= '{mask: stage_req[p].mask, data: stage_req[p].data};
-      end
-    end
+    assign write_wdata = '{mask: stage_req[p].mask, data: stage_req[p].data};
+
+    // The crossbar has no power domain of its own, and an entry is read only after its write.
+    idl_ram_1r1w #(
+        .WIDTH(PayloadW),
+        .DEPTH(WRITE_DEPTH)
+    ) u_write_ram (
+        .clk    (clk),
+        .powered(1'b1),
+        .ren    (offer_done[p]),
+        .raddr  (offer_idx[p]),
+        .rdata  (write_rdata[p]),
+        .wen    (write_take[p]),
+        .waddr  (write_alloc[p]),
+        .wdata  (write_wdata)
+    );
 
     // one data-carrying head offered per cycle
     for (genvar s = 0; s < NUM_SLICES; s++) begin : g_offer_request
@@ -359,8 +372,6 @@ module idl_xbar_req
         offer_idx[p] |= {WriteIdxW{offer[p][s]}} & queue_head[p][s].write_idx;
       end
     end
-
-    assign offer_payload[p] = write_store[offer_idx[p]];
 
     // the one-hot offer drives the index mux
     /* verilator lint_off UNUSEDSIGNAL */
@@ -480,6 +491,11 @@ module idl_xbar_req
     logic grant_valid;
     logic [HeadW-1:0] selected_head;
     logic [PayloadW-1:0] selected_payload;
+    logic [NUM_PORTS-1:0] ram_grant;
+    logic [PayloadW-1:0] ram_payload;
+    req_head_t out_head;
+    logic [PayloadW-1:0] out_payload;
+    logic [NUM_PORTS-1:0] out_ram_port;
 
     // a head with data waits for its port's offer
     for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_request
@@ -536,7 +552,7 @@ module idl_xbar_req
       selected_payload = '0;
       for (int p = 0; p < NUM_PORTS; p++) begin
         selected_head |= {HeadW{grant[s][p]}} & queue_head[p][s].head;
-        selected_payload |= {PayloadW{grant[s][p] && head_carries[p][s]}} & offer_payload[p];
+        ram_grant[p] = grant[s][p] && head_carries[p][s];
       end
       for (int h = 0; h < NUM_HOLD; h++) begin
         selected_head |= {HeadW{grant[s][NUM_PORTS+h]}} & head_of(hold_offer[h]);
@@ -557,11 +573,35 @@ module idl_xbar_req
       end
     end
 
+    // payload of a port's write
+    // The payload of a granted port head is on its port's RAM output in the cycle after the grant.
+    // The payload flops are zero then, and take the RAM word if the slice does not take it at once,
+    // because the port's next read replaces that word.
     always_ff @(posedge clk) begin
-      if (load[s] && grant_valid) begin
-        out_req[s] <= join_request(selected_head, selected_payload);
+      if (!rst_n) begin
+        out_ram_port <= '0;
+      end else begin
+        out_ram_port <= (load[s] && grant_valid) ? ram_grant : '0;
       end
     end
+
+    always_comb begin
+      ram_payload = '0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        ram_payload |= {PayloadW{out_ram_port[p]}} & write_rdata[p];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (load[s] && grant_valid) begin
+        out_head    <= selected_head;
+        out_payload <= selected_payload;
+      end else if (!load[s] && (out_ram_port != '0)) begin
+        out_payload <= ram_payload;
+      end
+    end
+
+    assign out_req[s] = join_request(out_head, out_payload | ram_payload);
 
     // the one-hot grants drive the mux
     /* verilator lint_off UNUSEDSIGNAL */

@@ -57,10 +57,11 @@ module tb_ram;
       .rdata  (single_rdata[1])
   );
 
-  // two-port arrays: tag rows, MSHR overlay, write-back lines, read buffer lines
-  localparam int unsigned DUALS = 4;
-  localparam int unsigned DUAL_WIDTH[DUALS] = '{419, 576, 512, 512};
-  localparam int unsigned DUAL_DEPTH[DUALS] = '{1024, 48, 32, 64};
+  // two-port arrays: tag rows, MSHR overlay, write-back lines, read buffer lines, request crossbar
+  // write storage, memory port read response store
+  localparam int unsigned DUALS = 6;
+  localparam int unsigned DUAL_WIDTH[DUALS] = '{419, 576, 512, 512, 576, 61};
+  localparam int unsigned DUAL_DEPTH[DUALS] = '{1024, 48, 32, 64, 8, 256};
 
   logic dual_ren[DUALS];
   logic dual_wen[DUALS];
@@ -191,7 +192,9 @@ module tb_ram;
           0: g_dual[0].u_ram.flip_bits(10'(waddr), 419'(mask));
           1: g_dual[1].u_ram.flip_bits(6'(waddr), mask);
           2: g_dual[2].u_ram.flip_bits(5'(waddr), 512'(mask));
-          default: g_dual[3].u_ram.flip_bits(6'(waddr), 512'(mask));
+          3: g_dual[3].u_ram.flip_bits(6'(waddr), 512'(mask));
+          4: g_dual[4].u_ram.flip_bits(3'(waddr), mask);
+          default: g_dual[5].u_ram.flip_bits(8'(waddr), 61'(mask));
         endcase
         dual_model[d][waddr] ^= mask;
       end
@@ -219,6 +222,8 @@ module tb_ram;
       run_dual(1);
       run_dual(2);
       run_dual(3);
+      run_dual(4);
+      run_dual(5);
     join
 
 `ifdef IDL_RAM_MACROS

@@ -63,7 +63,158 @@ A slice holds 326 macros. Outside the slices each ingress port's read data buffe
 ``fakeregfile_32x46``, 60 in all. Each of the memory port's four downstream ports keeps its write data
 (256 x 619) in 20 ``fakeregfile_128x64``, and its read issue lines (256 x 42) and read and write done
 records (256 x 51 each) in 2 each, 104 in all. The design holds 5,444 macros. These counts are those of the
-synthesized netlists of ``make synth`` on commit ``fdc8f1d``.
+synthesized netlists of ``make synth`` on commit ``fdc8f1d``. The request crossbar's write storage for each ingress
+port (8 x 576) has since moved into a RAM wrapper, which takes 13 ``fakeregfile_32x46`` for it, 104 in all,
+so the design holds 5,548 by the wrapper's choice (see Arrays in flip-flops).
+
+Arrays in flip-flops
+~~~~~~~~~~~~~~~~~~~~
+
+An array of more than 4,096 bits that is read at most once and written at most once per cycle sits behind a
+RAM wrapper, unless its entries are searched in parallel, in which case the searched fields stay in
+flip-flops and the other fields may move. A queue of that size uses ``idl_fifo_ram``, which keeps its two
+oldest entries in output registers and the rest in a RAM wrapper. The table lists the arrays of more than
+4,096 bits outside the macro table above and the largest arrays that stay in flip-flops, per instance at
+full size. Sizes are counted from the declarations.
+
+.. list-table::
+   :header-rows: 1
+
+   * - array
+     - unit, instances
+     - words x bits
+     - bits
+     - reads and writes per cycle
+     - searched
+     - placement
+   * - bank command queue
+     - ``idl_data_array_bank``, 2 per slice
+     - 8 x 841
+     - 6,728
+     - 1 and 1
+     - no
+     - ``idl_fifo_ram``, 2 x 841 in flip-flops and 7 x 841 in a RAM
+   * - read response slot lines
+     - ``idl_slice_rsp``, 1 per slice
+     - 16 x 530
+     - 8,480
+     - 1 and 1
+     - no
+     - RAM
+   * - MSHR answer slot lines
+     - ``idl_slice_rsp``, 1 per slice
+     - 8 x 530
+     - 4,240
+     - 1 and 1
+     - no
+     - RAM
+   * - write acknowledge slots
+     - ``idl_slice_rsp``, 1 per slice
+     - 4 x 530
+     - 2,120
+     - 1 and 1
+     - no
+     - flip-flops, below the limit
+   * - replay table requests
+     - ``idl_tag_pipe_replay``, 1 per slice
+     - 8 x 662
+     - 5,296
+     - 1 and 1
+     - line only
+     - RAM, with a copy of each entry's 42-bit line in flip-flops for the stage 3 and insert compares
+   * - request crossbar write storage
+     - ``idl_xbar_req``, 1 per ingress port
+     - 8 x 576
+     - 4,608
+     - 1 and 1
+     - no
+     - RAM
+   * - memory port write store
+     - ``idl_mem_port_chan``, 1 per downstream port
+     - 256 x 619
+     - 158,464
+     - 1 and 1
+     - no
+     - RAM
+   * - memory port read issue lines
+     - ``idl_mem_port_chan``, 1 per downstream port
+     - 256 x 42
+     - 10,752
+     - 1 and 1
+     - no
+     - RAM
+   * - read done records (run, next run, line)
+     - ``idl_mem_port_chan``, 1 per downstream port
+     - 256 x 60
+     - 15,360
+     - 1 and 1
+     - no
+     - RAM
+   * - write done records (run, next run, line)
+     - ``idl_mem_port_chan``, 1 per downstream port
+     - 256 x 60
+     - 15,360
+     - 1 and 1
+     - no
+     - RAM
+   * - tracker lines
+     - ``idl_mem_port_track``, 1 per downstream port
+     - 512 x 42
+     - 21,504
+     - 4 compares of every entry and 2 writes
+     - yes
+     - flip-flops
+   * - tracker runs
+     - ``idl_mem_port_track``, 1 per downstream port
+     - 512 x 9
+     - 4,608
+     - 4 compares of every entry and 2 writes
+     - yes
+     - flip-flops
+   * - per-ID write list heads, tails and links, and write successors
+     - ``idl_mem_port_chan`` and ``idl_mem_port_track``, 1 per downstream port
+     - 256 x 8 each
+     - 2,048 each
+     - heads 1 and 2, tails 2 and 1, links and successors 1 and 1
+     - no
+     - flip-flops, below the limit
+   * - write data queue
+     - ``idl_mem_port_chan``, 1 per downstream port
+     - 6 x 576
+     - 3,456
+     - 1 and 1
+     - no
+     - flip-flops, below the limit
+   * - event counters
+     - ``idl_regs``
+     - 160 x 32
+     - 5,120
+     - 1 read and up to 160 increments
+     - no
+     - flip-flops, as every counter can step in every cycle
+   * - walk bucket masks
+     - ``idl_reconfig``
+     - 16 x 256
+     - 4,096
+     - not counted
+     - no
+     - flip-flops, not above the limit
+
+The request crossbar's write storage held 8 x 8 x 576 = 36,864 flip-flops and now sits in eight RAMs. A
+granted payload is read from its port's RAM in the grant cycle and reaches the slice from the RAM output in
+the next cycle, beside the header in the output register. It is copied into that register only when the
+slice stalls, because the port's next read replaces the RAM output, so no cycle is added. Each slice output
+gains an 8-bit one-hot register naming the port whose RAM holds its payload, so the crossbar has 36,736 fewer
+flip-flops at 16 slices.
+
+The request crossbar alone (``make synth-idl_xbar_req``), synthesized with the storage in RAMs on a branch
+whose crossbar RTL is the one here, has 236,821 cells, 45,284 flip-flops and 104 macros and meets the clock
+by 4.0 ps, against 330,051 cells, 82,020 flip-flops and no macros at +5.6 ps before. The whole design has not
+been synthesized with it. Its paths from the RAM outputs through the eight-way select to the slices' inputs
+are a unit border that leaves the crossbar from RAM outputs instead of flip-flops.
+
+The memory port keeps each tracker's slice, miss entry and drain flag in flip-flops (256 x 15 = 3,840 bits per
+downstream port, below the limit).
 
 
 

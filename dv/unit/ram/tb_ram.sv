@@ -58,9 +58,9 @@ module tb_ram;
   );
 
   // two-port arrays: tag rows, MSHR overlay, write-back lines, read buffer lines, request crossbar
-  // write storage, memory port read response store
+  // write storage, memory port done records
   localparam int unsigned DUALS = 6;
-  localparam int unsigned DUAL_WIDTH[DUALS] = '{419, 576, 512, 512, 576, 61};
+  localparam int unsigned DUAL_WIDTH[DUALS] = '{419, 576, 512, 512, 576, 60};
   localparam int unsigned DUAL_DEPTH[DUALS] = '{1024, 48, 32, 64, 8, 256};
 
   logic dual_ren[DUALS];
@@ -194,7 +194,7 @@ module tb_ram;
           2: g_dual[2].u_ram.flip_bits(5'(waddr), 512'(mask));
           3: g_dual[3].u_ram.flip_bits(6'(waddr), 512'(mask));
           4: g_dual[4].u_ram.flip_bits(3'(waddr), mask);
-          default: g_dual[5].u_ram.flip_bits(8'(waddr), 61'(mask));
+          default: g_dual[5].u_ram.flip_bits(8'(waddr), 60'(mask));
         endcase
         dual_model[d][waddr] ^= mask;
       end

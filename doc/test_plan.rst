@@ -421,6 +421,31 @@ again and travels with a move. The unit testbench of the data array uses the sam
    * - ``power_down_full_reserve``
      - power-down under traffic of a slice whose normal and reserve storage hold only dirty lines, then the
        memory image; the drain time is printed and is compared with target 3 only on the full-size build
+   * - ``fill_class_behind_read``, ``fill_class_behind_write``, ``fill_class_behind_no_alloc``
+     - a read miss of a line (memory latency fixed at 200 cycles), then a second read or partial write of the
+       line, or one of a partition with an empty allocation mask, swept over the cycles around the fill:
+       the hit class and counters of each pair, the fetches, and for a write counted as a direct hit that its
+       B comes after the line's data returned
+   * - ``fill_class_behind_draining``
+     - the same sweep on a bucket that is draining, moved back and forth between two slices to spread the
+       probes over the fill window; a probe that the end of the drain overtook is checked against the counts
+       of both slices
+   * - ``fill_class_behind_install``
+     - a read miss, then three reads and a partial write of the line from four ports, swept over the cycles
+       around the install: class counts, other counters against the tag model, one fetch, no memory write,
+       and misses that never grow with the offset
+   * - ``fill_victim_class_behind_install``, ``fill_victim_tags_behind_install``
+     - a read miss into a full set whose install moves a victim to reserve storage, with a read or partial
+       write of that victim behind it; counters against the tag model in either legal order, then the tags
+       (both are known failures)
+   * - ``dp4_probe_joins_round``
+     - review row DP-4: a line that cannot install (a partition with an empty allocation mask, then a draining
+       bucket) is answered in rounds by one miss entry, and a read and a write that reach it while it answers
+       join a next round: one fetch of the line and one whole-line write-through
+   * - ``ecc_clean_partial_write_data``
+     - word 0 of a clean line made uncorrectable and wholly covered by the first of two partial writes on
+       one port; reads right after the writes, after they settle and after the line is pushed out, memory's
+       copy after the eviction and the final image, each byte against the model
 
 Formal proofs
 -------------

@@ -896,28 +896,29 @@ Cells are standard cells after layout, with buffers and taps and without fill.
      - equal
    * - ``idl_slice``
      - 4 sets
-     - 457,038
-     - 55,653
-     - 97 (29,615)
-     - 45.6%
-     - +37.8 / +13.2
-     - +561.4 / -1.1
-     - 446,229 of 446,229
+     - 492,414
+     - not recorded
+     - not recorded
+     - not recorded
+     - +50.2 / +26.0
+     - +451.7 / +10.9
+     - every net
      - 0
-     - equal
+     - not finished
 
 Every fabric block and the memory port passed: every net routed, no router DRC violation, no negative
 slack at either corner, and equal to its RTL. The memory port ran in 1,040 s, and its figures equal those of
-its run on commit ``e0ff5db``, whose RTL it shares. The slice was still in its equivalence check when this was
-written, so its row gives the run on an earlier tree (``make pnr-slice``), before the write-back buffer's
-second output slot and the swap queue change, with its RAMs on 6 ``fakeram7_256x256``, 27
-``fakeregfile_64x64`` and 64 ``fakeregfile_32x46`` macros. That run misses hold at the fast corner by 1.1 ps
-after two attempts, on a register-to-register path in the tag pipeline (``u_tag_pipe.u_lookup.s2_op`` to
-``s3_op``) with 41 ps of clock skew and no logic between, so ``pnr/summary.py`` fails the block. The slice
-gates its clock, and its clock tree has 407 to 711 ps of latency while its ports are timed against an ideal
-clock, so the clock tree step inserted 67,102 hold buffers. The first attempt missed setup at the slow corner
-by 28.4 ps on the input ``ctl.walk_op`` through 46 of them into the walker's bucket filter. The second attempt
-reran from global routing with 50 ps of setup and 10 ps of hold margin in the timing repair.
+its run on commit ``e0ff5db``, whose RTL it shares. The slice finished its layout in the same run: every net
+routed, no router DRC violation, and positive setup and hold slack at both corners, so the fast-corner hold
+miss of 1.1 ps of an earlier tree (``u_tag_pipe.u_lookup.s2_op`` to ``s3_op``, 41 ps of clock skew and no
+logic between) did not recur. Its equivalence check was still running when the run's build folder was lost,
+so its equivalence is not known, and its area, macro and utilization figures were not recorded. The slice
+gates its clock; in the earlier tree's run its clock tree had 407 to 711 ps of latency while its ports were
+timed against an ideal clock, and the clock tree step inserted 67,102 hold buffers.
+
+No layout was run on the RTL after commit ``56d1100``: the bank queues of the data array in RAM-backed
+queues, the request crossbar's write storage in RAMs (104 more macros in that block) and the timing changes
+of the write gather, the reserve walk filter and the memory port are not laid out.
 
 ``make pnr`` runs every block in turn, goes on past a failed block and prints the summary of all. The flow's
 own make runs with one job, because under an outer ``-j`` it started floorplan beside synthesis and every

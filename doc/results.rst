@@ -374,6 +374,24 @@ miss of 410 ps on ``8852595``, after the write-back buffer's free-entry ranks an
 freed entries were put in registers. The memory port misses by 323 ps against 275 ps before (1,414,407
 cells), with the same 216,573 flip-flops.
 
+Changes after commit ``fdc8f1d``, each synthesized alone on its own branch with the unit's RTL as it is
+here, and not yet in a run of the whole design:
+
+- The ingress write gather increments the upper beat address in eight-bit segments whose carries come from
+  registered all-ones flags. ``make synth-idl_ingress``: +8.7 ps, 79,159 cells, 18,140 flip-flops; no path
+  from ``aw_head`` or ``cur_addr`` into the increment is among its failing endpoints by ideal clocks, where
+  ``cur_addr[9]`` to ``cur_high_up[47]`` was -334.7 ps before.
+- The reserve walk compares the group bits of its rows once a row at stage 2 and filters the row as read and
+  the row written at stage 5 apart. ``make synth-idl_slice``: +16.0 ps, 343,023 cells, 56,953 flip-flops,
+  326 macros. By ideal clocks 14 of the 16 ``covered`` flags still miss, by -19 to -414 ps, now from the
+  reserve store's stage 5 row instead of ``s5_op``.
+- The memory port advances its per-ID write lists with ``wr_done``, a cycle after the B's head lookup, and
+  stores each tracker's next run beside its run in the done records (60 bits, the same 104 macros).
+  ``make synth-idl_mem_port``: -266 ps with the clock out of reach, latest path ``u_track.wr_last[3]`` to
+  ``wr_sel_idx[7]``; ``wr_done_idx`` to ``done_next_run`` is +8.1 ps in its estimate.
+- The request crossbar's write storage sits in RAMs (see Arrays in flip-flops): ``make synth-idl_xbar_req``
+  +4.0 ps, 236,821 cells, 45,284 flip-flops, 104 macros.
+
 Paths between units
 ~~~~~~~~~~~~~~~~~~~
 

@@ -494,8 +494,7 @@ issues of the README.
        in the table, and the checks of stages 4 and 5 keep them in order in the pipeline. An entry that
        replayed only on the operation ahead of it re-enters after one cycle.
      - ``unit-tag_pipe`` (ordered replays, same set and line, busy line), ``sr5_busy_line_drain`` and
-       ``drain_hot_line_atomics`` (completion bound on every transaction, still missed during the drain in
-       ``sr5_busy_line_drain``)
+       ``drain_hot_line_atomics`` (completion bound on every transaction, met in both on the current tree)
    * - DR-38
      - The bucket map answers a lookup from a register in the next cycle. A read of bucket b is looked up in
        the cycle in which the sequencer's hold of b is taken, sees DRAINING and is counted toward the old
@@ -587,7 +586,7 @@ issues of the README.
        ``drain_write_update_hits`` and ``drain_merge_through_hits``, ``unit-reconfig`` (walk order of every
        sequence), ``unit-tag_pipe`` (draining write hits), ``unit-data_array`` (merges and atomics that write
        through), target 3 in ``perf_drain_under_traffic`` and ``reconfig_under_traffic``
-       (still missed on the reduced build, a known failure, and not measured at full size since the change)
+       (both known failures: the drain time is missed at full size and the throughput on the reduced build)
    * - DP-6
      - A fully dirty slice is drained with one walk command per walker slot. The slice choice fixes byte
        address bits [17:14] of the lines of one set within a 4 MiB window, so with the port taken from

@@ -86,6 +86,15 @@ endif
 ifeq ($(BLOCK),mem_port)
 export HOLD_SLACK_MARGIN = 10
 endif
+# The request crossbar's inputs reach registers up to 490 ps down its clock tree against an ideal
+# clock at the ports, so its hold repair needs more buffers than the flow's cap of 20% of the
+# instances allows. Its setup repair aims past zero, as the slice's does, because those padded
+# input paths lose setup slack in detailed routing.
+ifeq ($(BLOCK),xbar_req)
+export SETUP_SLACK_MARGIN = 50
+export HOLD_SLACK_MARGIN = 10
+export POST_CTS_TCL = $(PNR_HOME)/hold_repair.tcl
+endif
 
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55

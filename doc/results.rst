@@ -892,13 +892,13 @@ Cells are standard cells after layout, with buffers and taps and without fill.
      - equal
    * - ``idl_xbar_req``
      - 2 slices
-     - 298,348
-     - 37,971
-     - 0
-     - 51.6%
-     - +179.5 / +32.2
-     - +725.3 / +30.1
-     - 302,022 of 302,022
+     - 205,372
+     - 21,301
+     - 104 (10,623)
+     - 61.9%
+     - +50.6 / +53.9
+     - +697.2 / +25.7
+     - 206,522 of 206,522
      - 0
      - equal
    * - ``idl_mem_port``
@@ -934,9 +934,18 @@ so its equivalence is not known, and its area, macro and utilization figures wer
 gates its clock; in the earlier tree's run its clock tree had 407 to 711 ps of latency while its ports were
 timed against an ideal clock, and the clock tree step inserted 67,102 hold buffers.
 
-No layout was run on the RTL after commit ``56d1100``: the bank queues of the data array in RAM-backed
-queues, the request crossbar's write storage in RAMs (104 more macros in that block) and the timing changes
-of the write gather, the reserve walk filter and the memory port are not laid out.
+The request crossbar's row is a later run (``make pnr-xbar_req``, 1,013 s) of its RTL as it is here, with
+its write storage on 104 ``fakeregfile_32x46`` macros. Before that the block had no macros, 298,348 cells, and
++179.5 / +32.2 ps at the slow and +725.3 / +30.1 ps at the fast corner. With the macros its inputs reach
+registers up to 490 ps down its clock tree, and the flow's hold repair stopped at its cap of 20% of the
+instances with hold missed by 338 ps (slow) and 157 ps (fast). The block now repairs hold again after the
+clock tree without that cap (``pnr/hold_repair.tcl``) with 10 ps of hold margin; a first attempt at 35%
+utilization then missed setup by 2.5 ps after detailed routing, and the second, at 40% with 50 ps of setup
+margin in the repair, passed. Some 60,000 hold buffers sit in the block.
+
+No other layout was run on the RTL after commit ``56d1100``: the bank queues of the data array in RAM-backed
+queues and the timing changes of the write gather, the reserve walk filter and the memory port are not laid
+out.
 
 ``make pnr`` runs every block in turn, goes on past a failed block and prints the summary of all. The flow's
 own make runs with one job, because under an outer ``-j`` it started floorplan beside synthesis and every

@@ -1009,6 +1009,10 @@ cycles at 66.2% (longest wait 653 cycles), from ``make top-tests-small`` and ``m
 top-tests-full`` on commit ``8852595``. The full-size throughput meets the target, and the drain misses
 its 30,000 cycles by 420 cycles. The rest of the full-size drain time has not been traced.
 
+On the tree of this release, with the registered write-back buffer ranks and MSHR free count and the later
+timing changes, the full-size drain takes 30,332 cycles at 66.1% of steady (longest wait 641 cycles) and the
+reduced drain 3,405 cycles at 50.4% (longest wait 780 cycles), from the same make targets in a CI run.
+
 The reduced pool of 64 lines per slice is written through or fetched a memory round trip apart per line, at
 most about 0.28 operations per cycle for the whole slice against the 0.48 requests per cycle offered, so the
 reduced twin is bound by same-line order at memory more than the full-size test, whose slice has 512 such

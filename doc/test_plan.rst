@@ -1049,19 +1049,20 @@ the summary again from the counts of the last runs. The summary in ``build/cov/s
 measured build and gives lines and branches per file and in total, the lines that each exclusion removed,
 the runs and the tests and testbenches left out, the cover points and the CPU time of the runs.
 
-On the four-slice build, 32 top-level tests and the 12 unit testbenches that run gave the figures below.
-The summary names the least covered files (``idl_tag_pipe_decide`` at 88.2% of branches is the lowest).
+In the last CI run, on the four-slice build, 101 top-level tests (three of them listed known failures, counted
+with the lines they reached) and the 14 unit testbenches gave the figures below. The summary names the least
+covered files (``idl_mem_port`` and ``idl_slice_retire`` at 91.7% of branches are the lowest, and
+``idl_walker`` has the most lines and branches missed, at 93.2% and 92.5%).
 
 ================================ ==================== ======================== =====================
 Measure                          Target               Result                   Measured by
 ================================ ==================== ======================== =====================
-lines                            90%                  99.1% (4,237 of 4,274)   ``make coverage``
-branches                         90%                  97.9% (1,723 of 1,760)   ``make coverage``
+lines                            90%                  99.7% (4,696 of 4,709)   ``make coverage``
+branches                         90%                  98.8% (1,929 of 1,953)   ``make coverage``
 checker cover points             every point reached  3 of 3                   ``make coverage``
-CPU time of the top-level tests  none                 1,413 s                  ``make coverage``
-CPU time of the unit testbenches none                 2,034 s with their       ``make coverage``
+CPU time of the top-level tests  none                 4,722 s                  ``make coverage``
+CPU time of the unit testbenches none                 3,298 s with their       ``make coverage``
                                                       builds
-CPU time of the top-level build  none                 845 s                    ``make build/cov/top/tb``
 ================================ ==================== ======================== =====================
 
 Exclusions are listed in ``dv/coverage/exclude.txt``, one rule per line followed by its reason. A rule is a
@@ -1078,21 +1079,10 @@ unreached. The rules are these:
 - Verilator counts procedural code only, so the top level and the reconfiguration wrapper
   (``rtl/idl_top.sv``, ``rtl/reconfig/idl_reconfig.sv``), which hold continuous assignments and instances
   only, have no points.
-- The bucket map's unit testbench builds its two crossbar benches into C++ files of up to 6 MB, and one of
-  them had compiled a quarter of its files after 18 minutes. The bucket map, hold queues and crossbars are
-  counted through the top-level tests.
-- ``memport_awid_of_line`` is a known failure of the tests until the memory port gives writes the AWID of
-  their line.
-- ``rand_init`` fails under Verilator. The ingress checker's ``no_valid_in_reset`` takes
-  ``$past(!rst_n)`` at the first clock edge, where no earlier sample exists, from the random initial state,
-  and the harness counts the firing as an assertion in reset.
-- ``dr3`` fails on the coverage build in its second round (a partial write miss whose partition's
-  allocation mask is emptied while the fetch is in flight). The test compares memory once memory is idle,
-  and memory is idle for about 25 cycles between the fetch's data and the fill's write-through, so the
-  comparison comes before memory has answered, and so applied, the write-through.
-- ``walk_whole_slice`` counts the lines that memory has written as soon as the walk reports done. The walk
-  ends once the memory port has taken its write-backs, and memory applies a write only when it answers it,
-  so on the coverage build 70 of the 128 dirty lines had been counted.
+
+No unit testbench and no four-slice test is left out: the bucket map's unit testbench builds its crossbar
+benches with their modules kept as classes and without optimization, and ``rand_init`` runs since the
+ingress checker's reset check waits for a first sample.
 
 Every other line of a design module counts. A new exclusion needs a reason that an engineer can check.
 Because the line ranges follow the files, a change to a wrapper's functions must move its rule too.

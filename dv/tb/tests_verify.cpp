@@ -34,6 +34,17 @@ void fixed_memory(Sim& sim, int latency) {
   }
 }
 
+// A read of line x on port 0, ID 1, then steps until a request submitted next has its address handshake
+// offset cycles after this one's.
+TxnP miss_then_step(Sim& sim, uint64_t x, int64_t offset, int part = 0) {
+  TxnP first = sim.read(0, 1, x * kLineBytes, 1, 5, kIncr, part);
+  sim.submit(first);
+  sim.wait_until([&] { return first->accepted; }, 2000, "the miss's address");
+  const uint64_t t0 = first->t_accept;
+  while (static_cast<int64_t>(sim.now + 1) < static_cast<int64_t>(t0) + offset) sim.step();
+  return first;
+}
+
 std::array<uint32_t, kEvents> events(Sim& sim, int slice) {
   std::array<uint32_t, kEvents> counts{};
   for (int e = 0; e < kEvents; e++) counts[e] = sim.apb_read(reg_event(slice, e));
@@ -117,11 +128,8 @@ Probe probe(Sim& sim, uint64_t x, uint64_t y, bool second_write, int64_t offset,
   const size_t reads0 = sim.mems[mem_port_of(x)].read_log.size();
   const size_t writes0 = sim.mems[mem_port_of(x)].strobe_log.size();
   const size_t reads_y0 = sim.mems[mem_port_of(y)].read_log.size();
-  TxnP first = sim.read(0, 1, x * kLineBytes, 1, 5, kIncr, part);
-  sim.submit(first);
-  sim.wait_until([&] { return first->accepted; }, 2000, "first address");
+  TxnP first = miss_then_step(sim, x, offset, part);
   const uint64_t t0 = first->t_accept;
-  while (static_cast<int64_t>(sim.now + 1) < static_cast<int64_t>(t0) + offset) sim.step();
   TxnP second = second_write ? sim.write(1, 2, x * kLineBytes + 8, 0, 3, kIncr, part, sim.rng, 100)
                              : sim.read(1, 2, x * kLineBytes, 1, 5, kIncr, part);
   sim.submit(second);
@@ -619,11 +627,8 @@ VictimProbe victim_probe(Sim& sim, TagModel& tags, const std::vector<uint64_t>& 
   const auto base = events(sim, slice);
   const size_t reads_x = sim.mems[mem_port_of(x)].read_log.size();
   const size_t reads_v = sim.mems[mem_port_of(victim)].read_log.size();
-  TxnP first = sim.read(0, 1, x * kLineBytes, 1, 5);
-  sim.submit(first);
-  sim.wait_until([&] { return first->accepted; }, 2000, "the miss's address");
+  TxnP first = miss_then_step(sim, x, offset);
   const uint64_t t0 = first->t_accept;
-  while (static_cast<int64_t>(sim.now + 1) < static_cast<int64_t>(t0) + offset) sim.step();
   TxnP second = write ? sim.write(3, 2, victim * kLineBytes + 24, 0, 3, kIncr, 0, sim.rng, 100)
                       : sim.read(2, 2, victim * kLineBytes, 1, 5);
   sim.submit(second);
@@ -685,11 +690,8 @@ int burst_probe(Sim& sim, TagModel& tags, uint64_t x, int64_t offset, int64_t* a
   const auto want = model_since(tags, before, slice);
   const size_t reads0 = sim.mems[mem_port_of(x)].read_log.size();
   const size_t writes0 = sim.mems[mem_port_of(x)].strobe_log.size();
-  TxnP first = sim.read(0, 1, x * kLineBytes, 1, 5);
-  sim.submit(first);
-  sim.wait_until([&] { return first->accepted; }, 2000, "the miss's address");
+  TxnP first = miss_then_step(sim, x, offset);
   const uint64_t t0 = first->t_accept;
-  while (static_cast<int64_t>(sim.now + 1) < static_cast<int64_t>(t0) + offset) sim.step();
   std::vector<TxnP> burst = {
       sim.read(1, 2, x * kLineBytes, 1, 5),
       sim.read(2, 2, x * kLineBytes + 32, 0, 5),

@@ -367,7 +367,7 @@ module idl_regs
       drain_share_enable <= 1'b1;
       drain_share <= DrainShareReset;
       drain_reserve <= DrainReserveReset;
-      rsv_enable <= '1;
+      rsv_enable <= slice_present;
       policy_enable <= 1'b0;
       policy_hysteresis <= HystReset;
       policy_min_live <= MinLiveReset;
@@ -388,8 +388,8 @@ module idl_regs
         drain_reserve <= pwdata[ReserveLsb+:ReserveW];
       end
       if (paddr == AddrRsvEnable) begin
-        rsv_enable <= (rsv_enable & ~write_bits[MAX_SLICES-1:0]) |
-            (pwdata[MAX_SLICES-1:0] & write_bits[MAX_SLICES-1:0]);
+        rsv_enable <= ((rsv_enable & ~write_bits[MAX_SLICES-1:0]) |
+            (pwdata[MAX_SLICES-1:0] & write_bits[MAX_SLICES-1:0])) & slice_present;
       end
       if (paddr == AddrPolicyCtrl) begin
         if (pstrb[0]) begin

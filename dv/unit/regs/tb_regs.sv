@@ -678,6 +678,10 @@ module tb_regs;
     if (addr == RegSliceStatus || addr == RegSliceService) begin
       want &= 32'h0003_0003;
     end
+    if (addr == RegRsvEnable) begin
+      want &= 32'h0000_0003;
+      check(rsv_enable_two == MAX_SLICES'(want), "two-slice build: reserve enable outputs");
+    end
     check(two_err == !mapped, $sformatf("two-slice build: PSLVERR %0d on read of %h", two_err, addr
           ));
     check(two_data == want, $sformatf(
@@ -878,6 +882,9 @@ module tb_regs;
 
     // reset values, and every byte offset of the 4 KiB space for PSLVERR
     read_map();
+    read_two_check(RegRsvEnable);
+    write_check(RegRsvEnable, 32'hFFFF_FFFF, 4'hF);
+    read_two_check(RegRsvEnable);
     for (int a = 1; a < 'h1000; a += 4) begin
       read_check(a);
       read_check(a + 1);
@@ -953,6 +960,8 @@ module tb_regs;
       read_map();
     end
     read_two_map();
+    write_check(RegRsvEnable, 32'hFFFF_FFFF, 4'hF);
+    read_two_check(RegRsvEnable);
 
     // event counters
     pulses_on = 1'b1;

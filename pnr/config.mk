@@ -75,8 +75,8 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Repair of the slice aims past zero. Its detailed routing took 43 ps of setup slack that global
-# routing had left, on input paths that already carry the hold padding of a 650 ps clock tree.
+# Repair of the slice aims past zero, because its detailed routing took 43 ps of setup slack that
+# global routing had left.
 ifeq ($(BLOCK),slice)
 export SETUP_SLACK_MARGIN = 50
 export HOLD_SLACK_MARGIN = 10
@@ -86,15 +86,11 @@ endif
 ifeq ($(BLOCK),mem_port)
 export HOLD_SLACK_MARGIN = 10
 endif
-# The request crossbar's inputs reach registers up to 490 ps down its clock tree against an ideal
-# clock at the ports, so its hold repair needs more buffers than the flow's cap of 20% of the
-# instances allows. Its setup repair aims past zero, as the slice's does, because those padded
-# input paths lose setup slack in detailed routing.
-ifeq ($(BLOCK),xbar_req)
-export SETUP_SLACK_MARGIN = 50
-export HOLD_SLACK_MARGIN = 10
-export POST_CTS_TCL = $(PNR_HOME)/hold_repair.tcl
-endif
+
+# setup and hold are repaired after the clock tree in pnr/io_timing.tcl, once the port delays follow
+# the tree
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(PNR_HOME)/io_timing.tcl
 
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55

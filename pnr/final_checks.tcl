@@ -31,3 +31,11 @@ set handle [open $report a]
 puts $handle "signal nets $nets"
 puts $handle "routed nets $routed"
 close $handle
+
+# clock insertion delay at each corner, against the expected delay that the ports are timed from
+foreach corner $::env(CORNERS) {
+  set handle [open $report a]
+  puts $handle "latency $corner"
+  close $handle
+  report_clock_latency -clocks clk -scenes $corner -digits 2 >> $report
+}

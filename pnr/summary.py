@@ -29,18 +29,37 @@ def read_checks(path):
         raise Missing(f"{path}: missing")
     slack = {}
     counts = {}
+    latency = {}
     section = None
+    corner = None
     for number, line in enumerate(path.read_text().splitlines(), 1):
         text = line.strip()
         match = re.fullmatch(r"corner (\w+) (max|min)", text)
         if match:
             section = (match.group(1), match.group(2))
+            corner = None
             continue
-        # one line per path group: the clock, and the clock gate checks of a block that gates it
-        match = re.fullmatch(r"(clk|gated clock)\s+(-?\d+(?:\.\d+)?)", text)
+        # one line per path group: the clock, the paths from an input
+        # straight to an output, and the clock gate checks
+        # of a block that gates it
+        match = re.fullmatch(r"(clk|gated clock|path delay)\s+(-?\d+(?:\.\d+)?)", text)
         if match and section:
             value = float(match.group(2))
             slack[section] = min(value, slack.get(section, value))
+            continue
+        # the clock latency report of a corner: its total line gives the smallest and largest insertion
+        # delay, and the other lines are read past
+        match = re.fullmatch(r"latency (\w+)", text)
+        if match:
+            section = None
+            corner = match.group(1)
+            continue
+        if corner:
+            match = re.fullmatch(r"(-?\d+\.\d+)\s+(-?\d+\.\d+) latency", text)
+            if match:
+                low, high = float(match.group(1)), float(match.group(2))
+                old_low, old_high = latency.get(corner, (low, high))
+                latency[corner] = (min(low, old_low), max(high, old_high))
             continue
         match = re.fullmatch(r"(signal|routed) nets (\d+)", text)
         if match:
@@ -56,7 +75,10 @@ def read_checks(path):
     for kind in ("signal", "routed"):
         if kind not in counts:
             raise Missing(f"{path}: no count of {kind} nets")
-    return slack, counts
+    for corner in CORNERS:
+        if corner not in latency:
+            raise Missing(f"{path}: no clock latency at corner {corner}")
+    return slack, counts, latency
 
 
 def read_drc(path):
@@ -84,7 +106,7 @@ def block_figures(root, block):
     final = read_json(final_path)
     route_path = logs / "5_2_route.json"
     route = read_json(route_path)
-    slack, counts = read_checks(reports / "6_checks.rpt")
+    slack, counts, latency = read_checks(reports / "6_checks.rpt")
     seconds_path = base / "seconds"
     if not seconds_path.is_file():
         raise Missing(f"{seconds_path}: missing")
@@ -95,6 +117,7 @@ def block_figures(root, block):
         "macro_area": float(metric(final, final_path, "finish__design__instance__area__macros")),
         "utilization": float(metric(final, final_path, "finish__design__instance__utilization")),
         "slack": slack,
+        "latency": latency,
         "nets": counts["signal"],
         "routed": counts["routed"],
         "drc": read_drc(reports / "5_route_drc.rpt"),
@@ -126,7 +149,7 @@ def main():
         return 2
     root, blocks = sys.argv[1], sys.argv[2:]
     header = ("block", "cells", "area um2", "macros", "macro um2", "util %", "WC setup", "WC hold", "BC setup", "BC hold",
-              "nets", "routed", "DRC", "equiv", "run s")
+              "nets", "routed", "DRC", "equiv", "run s", "WC tree", "BC tree")
     print(" ".join(f"{name:>10}" for name in header))
     failed = False
     for block in blocks:
@@ -141,7 +164,8 @@ def main():
                f"{100 * figures['utilization']:.1f}",
                slack[("WC", "max")], slack[("WC", "min")], slack[("BC", "max")], slack[("BC", "min")],
                figures["nets"], figures["routed"], figures["drc"],
-               "pass" if figures["equiv"] == 0 else f"exit {figures['equiv']}", figures["seconds"])
+               "pass" if figures["equiv"] == 0 else f"exit {figures['equiv']}", figures["seconds"],
+               "{:.0f}-{:.0f}".format(*figures["latency"]["WC"]), "{:.0f}-{:.0f}".format(*figures["latency"]["BC"]))
         print(" ".join(f"{str(value):>10}" for value in row))
         for fault in faults(figures):
             print(f"{block:>10} fails: {fault}")

@@ -24,6 +24,9 @@ Every path between two units crosses the logic of at most one of them in a cycle
 flip-flops or from shallow logic after them (a select of two or three registered values, an AND with a
 registered valid), and its inputs reach a flip-flop through shallow logic of the same kind. A value that the
 reading unit needs deep in its logic, such as a table index or a count, is registered at the border first.
+For the layout of a unit alone, each input is given half of the clock period after the launching edge and each
+output half of it before the capturing edge, so the two sides of a border add up to one period. The launching
+and capturing registers outside the unit are taken to sit at the unit's own mean clock insertion delay.
 The borders that this rule changed, and the cycles they add, are these.
 
 .. list-table::
@@ -260,8 +263,9 @@ free of that choice, so the write-backs of a walker slot spread over the four po
 Upstream AXI behaviour
 ----------------------
 
-Each upstream port accepts up to one read and one write address per cycle and keeps up to 64 read and 64 write
-transactions outstanding. ``arready`` and ``awready`` are low while the port has 64 of that kind outstanding.
+Each upstream port accepts up to one read and one write address per cycle and keeps up to 65 read and 65 write
+transactions outstanding. ``arready`` and ``awready`` are low while the port has 64 of that kind outstanding, not
+counting one whose last R beat or B waits at the port.
 A port accepts addresses from the first cycle after reset, and requests wait inside until the slices have
 initialized their tags, which takes about 1,300 cycles at full size.
 
@@ -309,7 +313,9 @@ value, and the swap value fills the other half of the ``awsize``-aligned contain
 half-size value at the address, and writes the swap value there only when every byte equals the compare value.
 The operations of AtomicStore and AtomicLoad are ADD, CLR, EOR, SET, SMAX, SMIN, UMAX and UMIN, little-endian
 when ``awatop[3]`` is 0 and big-endian when it is 1. An atomic allocates like a write and is ordered like a
-write (same ID in address order, effect at the ordering point of its line).
+write (same ID in address order, effect at the ordering point of its line). Whether an atomic that changes no
+byte (a failed compare, or a value equal to the old one) leaves its line dirty is free, and so is a later
+write-back of that line.
 
 AtomicLoad, AtomicSwap and AtomicCompare return the original data as one R beat with ``rid`` = ``awid`` and
 ``rlast`` set, as well as a B response. As for a read, ``rdata`` carries the aligned 32-byte half of the line
@@ -429,13 +435,18 @@ Completion bound
 With every downstream port answering each request within 300 cycles of its address handshake and asserting
 each ready at least one cycle in two, an accepted transaction completes (last R beat or B handshake) within
 
-   2,000 + 8 x L + S cycles
+   2,000 + 8 x L + 400 x M + S cycles
 
-of its address handshake (for a write, of its last W beat), where L is the number of lines of the transactions
-of the same port and direction that are outstanding when it is accepted, its own included, and S is the number
-of cycles in which its port held ``rvalid`` or ``bvalid`` while the master held ready low. Time before the
-slices finish tag initialization after a reset does not count. The same bound holds while buckets move and
+of its address handshake (for a write, of its last W beat). L is the number of lines of the transactions
+outstanding on every port, reads and writes, when it is accepted, its own included. M is the largest number,
+over the lines that it accesses, of line accesses to that line by those outstanding transactions other than
+itself, because same-line requests of a draining bucket follow each other by memory round trips. S is the
+number of cycles in which its port held ``rvalid`` or ``bvalid`` while the master held ready low. Time before
+the slices finish tag initialization after a reset does not count. The same bound holds while buckets move and
 slices power down or up, with the time a request spends in a hold queue included.
+
+The bound is given for the full-size build and for the builds of four and 16 slices of 64 sets, on which the
+tests check it. No bound is stated for smaller builds, such as two slices of four sets.
 
 A downstream port that breaks either condition, such as a write channel held not ready for thousands of
 cycles, suspends the bound, and a write response as well as a read can then wait until the port takes writes
@@ -469,8 +480,8 @@ Each set keeps an 11-bit tree pseudo-LRU over its 12 normal ways. Node 0 splits 
 splits 0-2 from 3-5 and node 2 splits 6-8 from 9-11. In each group of three ways (0-2, 3-5, 6-8, 9-11 for groups
 0 to 3), node 3 + 2g separates the first way from the other two and node 4 + 2g separates the remaining two. A
 node bit of 0 points at the left (lower) side. A direct hit and an install make their way most recently used:
-every node on the way's path is set to point away from it. Lookups that miss do not change the bits. Tag
-initialization sets all bits to 0 and all ways invalid.
+every node on the way's path is set to point away from it. Lookups that miss do not change the bits, and a
+walk changes no pseudo-LRU bit. Tag initialization sets all bits to 0 and all ways invalid.
 
 The victim of an install is the lowest-numbered invalid way that the partition may allocate. If there is none,
 the tree is walked from node 0, following each node's bit unless the side it points at holds no allowed way, in
@@ -494,9 +505,10 @@ indirect hit (in reserve storage) or a miss (not present, including a request th
 flight). The slice counts it in ``EVENT[s][ACCESS]`` and in one of ``DIRECT_HIT``, ``INDIRECT_HIT`` or
 ``MISS``. ``EVICT`` counts valid normal victims displaced by an install, whether they move to reserve
 storage or leave the cache. Indirect-hit swaps are not counted. ``WRITEBACK`` counts dirty lines that leave the
-cache by eviction or by a walk. Write-throughs are not counted. On traffic where each transaction starts
-after the previous one completed, these counts are exact and follow the replacement rules above, provided no
-fill meets the ECC lock of the line in its only allowed way (see `Decisions`_).
+cache by eviction or by a walk. Write-throughs are not counted. On traffic where each transaction starts at
+least 64 cycles after the previous one completed and after the block's last downstream transfer, these counts
+are exact and follow the replacement rules above, provided no fill meets the ECC lock of the line in its only
+allowed way (see `Decisions`_).
 
 Reserve storage
 ~~~~~~~~~~~~~~~
@@ -544,11 +556,12 @@ in its entry. The bit does not start a walk: firmware starts a reserve disable w
 ``WALK_CTRL``, and a line may stay in reserve storage until that walk has visited its row. Setting the bit
 again lets victims move into the free entries.
 
-The counters show these rules on serialized traffic. An indirect hit counts ``INDIRECT_HIT`` and, when its
-line moves into the normal set, ``SWAP``. A valid normal victim that moves into a reserve entry counts
-``EVICT`` and ``MOVE``, and one that leaves the cache counts ``EVICT`` alone. A reserve line evicted to free
-the row's LRU entry counts neither, and counts ``WRITEBACK`` if it was dirty. An atomic is classified and
-served like a write, in the reserve entry on an indirect hit.
+The counters show these rules on the serialized traffic of `Hit classes and event counters`_. An indirect hit
+counts ``INDIRECT_HIT`` and, when its line moves into the normal set, ``SWAP``. A valid normal victim that
+moves into a reserve entry counts ``EVICT`` and ``MOVE``, and one that leaves the cache counts ``EVICT`` alone.
+A swap counts ``SWAP`` alone, and the normal line that it places in the reserve entry counts neither ``EVICT``
+nor ``MOVE``. A reserve line evicted to free the row's LRU entry counts neither, and counts ``WRITEBACK`` if it
+was dirty. An atomic is classified and served like a write, in the reserve entry on an indirect hit.
 
 Draining and write-through
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -631,10 +644,10 @@ cycles (a STEAL of 0 acts as 1). A clean writes every dirty line that its filter
 it valid and clean. A clean and invalidate also invalidates every covered line. Neither discards dirty data.
 The filter covers the whole slice, the lines from ``WALK_BASE`` to ``WALK_LIMIT`` inclusive (by line address),
 or the lines whose bucket is set in ``WALK_BUCKETS``. A range whose base is above its limit covers no line.
-A reserve disable walk cleans and invalidates every
-reserve row of the slice and touches no normal way. Requests keep flowing during a walk, and a line written after
-its set was visited can be dirty again when the walk ends. A walk ends when its last slot has passed and the
-write-back buffer entries present then have been taken by the memory port. The port orders every later request
+A reserve disable walk cleans and invalidates every entry of every reserve row of the slice, whatever its FILTER
+(0 to 2), and touches no normal way. Requests keep flowing during a walk, and a line written after its set was
+visited can be dirty again when the walk ends. A walk ends when its last slot has passed and the write-back
+buffer entries present then have been taken by the memory port. The port orders every later request
 to those lines behind these writes, so from the end of the walk a read of a covered line that was not written
 after its visit returns the latest data. Memory itself holds that data once the port has sent the writes and
 memory has answered them, which can be some hundreds of cycles after the walk ends. After a clean and invalidate every covered
@@ -661,10 +674,11 @@ otherwise.
 Downstream AXI behaviour
 ------------------------
 
-Every downstream transfer is one 512-bit beat of a whole line. Reads are always whole lines. Writes carry
-``wstrb`` of all ones for a write-back and the written bytes for a write-through. The write address is sent in
-the same cycle as its data or before it. ``awuser`` is set when the line holds an uncorrectable or poisoned
-word.
+Every downstream transfer is one 512-bit beat of a whole line. Reads are always whole lines. A write-back
+carries all strobes. A write-through carries the strobes that `Draining and write-through`_ and `Partitions`_
+give, and a fill that does not install writes its line with all strobes, or the written bytes alone when its
+fetch failed. The write address is sent in the same cycle as its data or before it. ``awuser`` is set when the
+line holds an uncorrectable or poisoned word.
 
 Each port keeps up to 256 reads and 256 writes outstanding. Every outstanding read has an ``arid`` of its own,
 and reads may complete in any order. The ``awid`` of a write is a function of its line address alone, the XOR
@@ -701,8 +715,9 @@ Registers
 
 The APB port has zero wait states (``pready`` high). Registers are 32 bits, ``pstrb`` is honoured per byte on
 writable registers, an unmapped offset reads zero and answers ``pslverr``, and a write to a read-only register is
-ignored without error. Fields not listed read zero. A command register (``CMD``, ``WALK_CTRL``) acts once per
-write with all four strobes set, and reads zero. A build with fewer slices keeps the same map, and the fields
+ignored without error. Fields not listed read zero. A field that acts as a capped value, and bits that are
+ignored, read back as written. A command register (``CMD``, ``WALK_CTRL``) acts once per write with all four
+strobes set, and reads zero. A build with fewer slices keeps the same map, and the fields
 and registers of the slices it leaves out read zero.
 
 .. list-table::
@@ -797,7 +812,8 @@ and registers of the slices it leaves out read zero.
      - [0] BUSY, [2:1] KIND (0 none, 1 power-down, 2 power-up or return, 3 move), [7:4] SLICE, [15:8] BUCKET,
        [16] DENIED (the last power-down ended in a Q-channel deny). BUCKET is the bucket being held by a
        power-down, or moved by a move or return. A power-up or return shows the lowest home bucket of its
-       slice until its first bucket moves, so BUCKET never decreases during a return.
+       slice until its first bucket moves, so BUCKET never decreases during a return. Before a power-down
+       holds its first bucket, BUCKET is free. The return after a deny shows KIND 2 with DENIED set.
    * - 0x040 + 4p
      - PART_MASK[p], p = 0 to 15
      - RW
@@ -852,7 +868,7 @@ and registers of the slices it leaves out read zero.
      - 32-bit wrapping count of event e of slice s: 0 ACCESS, 1 DIRECT_HIT, 2 INDIRECT_HIT, 3 MISS, 4 EVICT,
        5 WRITEBACK, 6 ECC_CORR (lines read with a corrected word), 7 ECC_UNCORR (lines read with an
        uncorrectable word), 8 SWAP (indirect hits moved into normal storage), 9 MOVE (normal victims moved
-       to reserve storage)
+       to reserve storage). A slice's power cycle leaves its counters as they are.
    * - 0x500 + 4s
      - USAGE_CUR[s], s = 0 to 15
      - RO
@@ -928,7 +944,8 @@ another sequence runs. A ``CMD`` write that completes while the policy holds the
 rejected if it is a move, as if a sequence were running. A ``CMD`` or ``WALK_CTRL`` write that completes in the
 decision cycle is taken after the decision, and is refused or rejected as if the sequence that the decision
 starts had already been running. Cycles are counted here by the access phase of the write (see `Usage
-policy`_).
+policy`_). CMD_REFUSED, MOVE_REJECTED and a walk's REFUSED bit are seen by a read whose setup phase is the
+fourth cycle after the access phase of the refused write, or later.
 
 A write to ``WALK_CTRL`` starts a firmware walk on one slice with the range in ``WALK_BASE`` and ``WALK_LIMIT`` or
 the mask in ``WALK_BUCKETS``. It is refused, with its REFUSED bit and CMD_REFUSED, when a walk runs on the slice,
@@ -949,9 +966,11 @@ Global reset and slice power cycle
 
 While ``rst_n`` is low every port holds its ready and valid outputs low, and ``qreqn`` is high. The power
 controllers must be reset with ``rst_n`` and leave reset in Q_RUN with every slice powered, because the block loses
-the state of a Q-channel handshake in progress. After reset all state and all cached data are gone, every slice is
-powered and in service, bucket b maps to slice b mod 16 and every partition may allocate every way. A transfer
-offered in the first cycle after reset is accepted and served once the tags are initialized.
+the state of a Q-channel handshake in progress. The upstream masters and the memory must be reset with ``rst_n``,
+so no response crosses a reset of the block. After reset all state and all cached data are gone, bucket b maps
+to slice b mod 16 and every partition may allocate every way. Until its tags are initialized, a slice is powered
+and out of service, and shows a walk running. It is then in service. A transfer offered in the first cycle
+after reset is accepted and served once the tags are initialized.
 
 A slice is powered down only after it holds no bucket and no line, so its power cycle loses no data. While it is
 off it is held in reset, its outputs are idle and its RAM contents are lost. Coming back, it initializes its tags

@@ -26,7 +26,9 @@ registered valid), and its inputs reach a flip-flop through shallow logic of the
 reading unit needs deep in its logic, such as a table index or a count, is registered at the border first.
 For the layout of a unit alone, each input is given half of the clock period after the launching edge and each
 output half of it before the capturing edge, so the two sides of a border add up to one period. The launching
-and capturing registers outside the unit are taken to sit at the unit's own mean clock insertion delay.
+and capturing registers outside the unit are taken to sit at the clock insertion delay of the unit's median
+flip-flop. An input holds its value for 2% of the period after the edge, and an output keeps its value for as
+long. A path from an input straight to an output is given a quarter of the period inside the unit.
 The borders that this rule changed, and the cycles they add, are these.
 
 .. list-table::

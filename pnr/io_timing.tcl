@@ -27,6 +27,13 @@ set_input_delay -min $early_delay -clock clk -reference_pin $reference $inputs
 set_output_delay -max $late_delay -clock clk -reference_pin $reference [all_outputs]
 set_output_delay -min [expr {-$early_delay}] -clock clk -reference_pin $reference [all_outputs]
 
+# The reference pin's latency enters only the input side of a path from an input straight to an
+# output, so its limits of pnr/idl.sdc are moved by that latency.
+set through_max [expr {1.25 * $period + [get_property $reference arrival_max_rise]}]
+set through_min [get_property $reference arrival_min_rise]
+set_max_delay -ignore_clock_latency $through_max -from $inputs -to [all_outputs]
+set_min_delay -ignore_clock_latency $through_min -from $inputs -to [all_outputs]
+
 set repair_args {}
 if {[info exists ::env(SETUP_SLACK_MARGIN)] && $::env(SETUP_SLACK_MARGIN) ne ""} {
   lappend repair_args -setup_margin $::env(SETUP_SLACK_MARGIN)

@@ -704,17 +704,25 @@ module idl_tag_pipe
   // A batch member that its entry refuses closes the round and waits for the next one. One that
   // replays on a same-line op ahead of it tries again in the same round, because new requests to a
   // hot line pass through the pipe all the time and would otherwise end every round after one target.
+  // A table request that is no member closes a reopened round that refuses it as well, because the
+  // members younger than it wait for it by line order and would never reach the entry. The entry
+  // must have been gathering with room at stage 3 too, so that a refusal on a status that changed
+  // since does not end a round that has only just reopened.
+  logic s4_round_refused;
+
+  assign s4_round_refused = s4_mshr_match && s4_mshr_read_ok && batch_ready[s4_mshr_idx];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       batch_close <= 1'b0;
     end else begin
-      batch_close <= s4_valid && s4_dec.replay && (s4_op.src == PSRC_REPLAY) && table_requeue_member &&
-          !s4_order_block && !s4_s5_block;
+      batch_close <= s4_valid && s4_dec.replay && (s4_op.src == PSRC_REPLAY) &&
+          (table_requeue_member || s4_round_refused) && !s4_order_block && !s4_s5_block;
     end
   end
 
   always_ff @(posedge clk) begin
-    batch_close_idx <= table_requeue_batch;
+    batch_close_idx <= table_requeue_member ? table_requeue_batch : s4_mshr_idx;
   end
 
   // credits

@@ -580,6 +580,86 @@ module tb_slice;
   endtask
 
 
+  // A miss entry whose fill does not install reopens for the requests that waited for it. A write
+  // that may allocate arrives while the entry answers, so it is no member, and members join behind
+  // it. Once the round has taken a read the entry refuses that write, which must close the round so
+  // that the members behind it in the replay table are served.
+  task automatic round_refusal_phase();
+    localparam int unsigned Stalled = 2;
+    localparam int unsigned Other = 5;
+    line_addr_t line;
+    line_req_t req;
+    int unsigned start;
+    int unsigned refusals;
+    logic marked;
+    $display("phase refused request in a reopened round");
+    part_mask[1] = '0;
+    line = line_addr_t'({32'h0130_0000, SET_W'(6)});
+
+    // first round, answered through a port without room
+    fetch_held[line] = 1;
+    for (int k = 0; k < 3; k++) begin
+      req = directed_read(line);
+      req.part = part_t'(1);
+      req.port = port_idx_t'(Stalled);
+      directed_q.push_back(req);
+    end
+    wait_fetch(line);
+
+    // members marked by the fill: a write behind the reads, and a read behind the write
+    directed_q.push_back(directed_write(line, line_mask_t'(64'hFF), part_t'(1)));
+    req = directed_read(line);
+    req.part = part_t'(1);
+    req.port = port_idx_t'(Other);
+    directed_q.push_back(req);
+    repeat (40) @(posedge clk);
+
+    @(negedge clk);
+    rsp_room[Stalled] = 1'b0;
+    fetch_held.delete(line);
+    start = cyc;
+    marked = 1'b0;
+    while (!marked && cyc - start < WATCHDOG) begin
+      @(posedge clk);
+      marked = dut.u_tag_pipe.u_replay.batch_mark;
+    end
+    expect_true(marked, "round refusal: the fill leaves the line out and marks its waiting requests");
+
+    // a write that may allocate, then members that may not
+    directed_q.push_back(directed_write(line, line_mask_t'(64'hFF00), part_t'(0)));
+    directed_q.push_back(directed_write(line, line_mask_t'(64'hFF0000), part_t'(1)));
+    req = directed_read(line);
+    req.part = part_t'(1);
+    req.port = port_idx_t'(Other);
+    directed_q.push_back(req);
+    repeat (40) @(posedge clk);
+    @(negedge clk);
+    rsp_room[Stalled] = 1'b1;
+
+    // the write meets the reopened round, and every request completes
+    start = cyc;
+    refusals = 0;
+    while ((directed_q.size() != 0 || line_req.valid || reads.size() != 0 || writes.size() != 0) &&
+           cyc - start < WATCHDOG) begin
+      @(posedge clk);
+      if (dut.u_tag_pipe.s4_valid && dut.u_tag_pipe.s4_dec.replay &&
+          dut.u_tag_pipe.s4_op.src == PSRC_REPLAY && dut.u_tag_pipe.s4_op.req.line == line &&
+          dut.u_tag_pipe.s4_op.req.part == part_t'(0) && dut.u_tag_pipe.s4_mshr_match &&
+          dut.u_mshr.reopened[dut.u_tag_pipe.s4_mshr_idx] &&
+          dut.u_mshr.has_read[dut.u_tag_pipe.s4_mshr_idx]) begin
+        refusals++;
+      end
+    end
+    expect_true(refusals > 0, "round refusal: the reopened round refuses the write");
+    expect_true(reads.size() == 0 && writes.size() == 0, $sformatf(
+                "round refusal: %0d reads and %0d writes left after %0d cycles", reads.size(),
+                writes.size(), cyc - start));
+    $display("round refusal: %0d refusals, done in %0d cycles", refusals, cyc - start);
+    part_mask[1] = '1;
+    wait_idle("round refusal");
+  endtask
+
+
   // maintenance walks through the control port
   function automatic line_addr_t walk_line(int tag, int set);
     return line_addr_t'({32'h0110_0000 + 32'(tag), SET_W'(set)});
@@ -1355,6 +1435,7 @@ module tb_slice;
     port_isolation_phase();
     retire_burst();
     write_through_phase();
+    round_refusal_phase();
     repeat (50) @(posedge clk);
 
     walk_phase();

@@ -301,6 +301,10 @@ package idl_pkg;
   } slice_rsp_t;
 
   // data array commands
+  // A merge or atomic on a clean line holds the ECC lock lock_idx of the tag pipeline's lock table
+  // until the bank reports its merge outcome, which names that lock. No other command reports.
+  localparam int unsigned LOCK_IDX_W = 2;
+
   typedef enum logic [3:0] {
     DA_READ        = 4'd0,
     DA_WRITE       = 4'd1,
@@ -325,6 +329,7 @@ package idl_pkg;
     set_idx_t move_set;
     way_t move_way;
     logic line_clean;
+    logic [LOCK_IDX_W-1:0] lock_idx;
     // a merge or atomic that also reads its changed line out to the write-back buffer
     logic through;
     wbb_idx_t wbb;
@@ -335,8 +340,9 @@ package idl_pkg;
     line_req_t req;
   } da_cmd_t;
 
-  // merge outcome, reported for every DA_MERGE
+  // merge outcome of a DA_MERGE or DA_ATOMIC on a clean line
   typedef struct packed {
+    logic [LOCK_IDX_W-1:0] lock_idx;
     set_idx_t set;
     way_t way;
     logic uncorrectable;

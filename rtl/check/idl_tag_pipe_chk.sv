@@ -126,6 +126,14 @@ module idl_tag_pipe_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     (s4_valid && s4_dec.lock_alloc) |-> !lock_full);
 
+  // The data array reports the outcome of a merge or atomic on a clean line and ends the lock that
+  // its command names, so exactly those commands take a lock.
+  lock_with_clean_merge :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (s4_valid && s4_dec.pass) |-> (s4_dec.lock_alloc == (s4_dec.da_valid && s4_dec.da_line_clean &&
+                                                        ((s4_dec.da_op == DA_MERGE) ||
+                                                         (s4_dec.da_op == DA_ATOMIC)))));
+
   ecc_queue_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) ecc_push |-> (!ecc_full || ecc_pop));
 

@@ -18,9 +18,13 @@ module idl_tag_pipe_lock_chk
     input logic                  alloc,
     input line_addr_t            alloc_line,
     input logic                  full,
-    input logic                  merge_match,
+    input logic       [IdxW-1:0] alloc_idx,
+    input logic                  merge_valid,
     input logic                  merge_replay,
     input logic       [IdxW-1:0] merge_idx,
+    input line_addr_t            merge_line,
+    input set_idx_t              merge_set,
+    input way_t                  merge_way,
     input logic                  release_entry,
     input logic       [IdxW-1:0] release_idx
 );
@@ -55,11 +59,20 @@ module idl_tag_pipe_lock_chk
   waiting_only_on_live :
   assert property (@(posedge clk) disable iff (!rst_n) (waiting_rerun & ~valid) == '0);
 
+  lock_in_free_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> !valid[alloc_idx]);
+
   // a lock ends once: by its merge report, or by the re-run after a failed merge
   merge_release_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      merge_match |-> valid[merge_idx] && !waiting_rerun[merge_idx] &&
+      merge_valid |-> valid[merge_idx] && !waiting_rerun[merge_idx] &&
       !(release_entry && (release_idx == merge_idx)));
+
+  // a report names the lock of its own line and way
+  merge_names_own_lock :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_valid |-> (entry_line[merge_idx] == merge_line) && (entry_set[merge_idx] == merge_set) &&
+      (entry_way[merge_idx] == merge_way));
 
   rerun_release_once :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -67,7 +80,7 @@ module idl_tag_pipe_lock_chk
 
   merge_then_gone :
   assert property (@(posedge clk) disable iff (!rst_n)
-      merge_match && !merge_replay |=> !valid[$past(
+      merge_valid && !merge_replay |=> !valid[$past(
       merge_idx
   )]);
 
@@ -90,9 +103,13 @@ bind idl_tag_pipe_lock idl_tag_pipe_lock_chk #(
     .alloc        (alloc),
     .alloc_line   (alloc_line),
     .full         (full),
-    .merge_match  (merge_match),
+    .alloc_idx    (alloc_idx),
+    .merge_valid  (merge_valid),
     .merge_replay (merge_replay),
     .merge_idx    (merge_idx),
+    .merge_line   (merge_line),
+    .merge_set    (merge_set),
+    .merge_way    (merge_way),
     .release_entry(release_entry),
     .release_idx  (release_idx)
 );

@@ -216,10 +216,11 @@ module idl_data_array_bank
   always_comb begin
     issue_outputs = '0;
     if (!head.move_dest) begin
-      issue_outputs.rsp   = (head_cmd.op == DA_READ) || (head_cmd.op == DA_ATOMIC);
+      issue_outputs.rsp = (head_cmd.op == DA_READ) || (head_cmd.op == DA_ATOMIC);
       issue_outputs.wbb   = (head_cmd.op == DA_EVICT) || (head_cmd.op == DA_EVICT_WRITE) ||
           ((head_cmd.op == DA_MERGE) && head_cmd.through);
-      issue_outputs.merge = (head_cmd.op == DA_MERGE) || (head_cmd.op == DA_ATOMIC);
+      issue_outputs.merge = ((head_cmd.op == DA_MERGE) || (head_cmd.op == DA_ATOMIC)) &&
+          head_cmd.line_clean;
     end
   end
 
@@ -640,7 +641,10 @@ module idl_data_array_bank
     end
   end
 
-  assign merge_valid = d_valid && ((d_cmd.op == DA_MERGE) || (d_cmd.op == DA_ATOMIC));
+  // only a command that holds a lock reports, and it names the lock
+  assign merge_valid = d_valid && ((d_cmd.op == DA_MERGE) || (d_cmd.op == DA_ATOMIC)) &&
+      d_cmd.line_clean;
+  assign merge_done.lock_idx = d_cmd.lock_idx;
   assign merge_done.set = d_cmd.set;
   assign merge_done.way = d_cmd.way;
   assign merge_done.uncorrectable = |d_word_uncorrectable;

@@ -168,10 +168,8 @@ module idl_tag_pipe
   logic ecc_full;
   logic [$clog2(LOCK_ENTRIES+1)-1:0] ecc_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic lock_merge_match;
-  logic [LOCK_IDX_W-1:0] lock_merge_idx;
 
-  assign ecc_push = lock_merge_match && da_merge.done.replay;
+  assign ecc_push = da_merge.valid && da_merge.done.replay;
 
   // an atomic sent back by its ECC result gets no array answer, so its read credit comes home here
   logic atomic_credit_return;
@@ -180,7 +178,7 @@ module idl_tag_pipe
   assign ecc_push_data = '{
           req: da_merge.done.req,
           way: da_merge.done.way,
-          lock_idx: lock_merge_idx
+          lock_idx: da_merge.done.lock_idx
       };
 
   idl_fifo #(
@@ -292,6 +290,7 @@ module idl_tag_pipe
   logic lock_full;
   logic lock_empty;
   rsv_mask_t lock_rsv_entries;
+  logic [LOCK_IDX_W-1:0] lock_alloc_idx;
 
   idl_tag_pipe_lock #(
       .ENTRIES(LOCK_ENTRIES),
@@ -313,16 +312,16 @@ module idl_tag_pipe
       .alloc_line       (s4_op.req.line),
       .alloc_set        (s4_dec.da_set_valid ? s4_dec.da_set : s4_set),
       .alloc_way        (s4_dec.da_way),
+      .alloc_idx        (lock_alloc_idx),
       .place_set        (s3_place_set),
       .place_way        (s3_place_way),
       .place_locked     (s3_place_locked),
       .merge_valid      (da_merge.valid),
+      .merge_idx        (da_merge.done.lock_idx),
+      .merge_replay     (da_merge.done.replay),
       .merge_line       (da_merge.done.req.line),
       .merge_set        (da_merge.done.set),
       .merge_way        (da_merge.done.way),
-      .merge_replay     (da_merge.done.replay),
-      .merge_match      (lock_merge_match),
-      .merge_idx        (lock_merge_idx),
       .release_entry    (s4_valid && s4_dec.lock_release),
       .release_idx      (s4_op.lock_idx)
   );
@@ -762,6 +761,7 @@ module idl_tag_pipe
       .s4_new_row         (s4_new_row_bits),
       .s4_walk            (s4_walk),
       .s4_evict_count     (s4_evict_count),
+      .s4_lock_idx        (lock_alloc_idx),
       .rsv_lines          (rsv_s5_lines),
       .mshr_alloc_idx     (mshr_cmd.alloc_idx),
       .wbb_alloc_idx      (wbb_alloc.alloc_idx),
@@ -802,7 +802,7 @@ module idl_tag_pipe
       merge_retire_valid <= 1'b0;
     end else begin
       // an atomic retires with its answer instead
-      merge_retire_valid <= lock_merge_match && !da_merge.done.replay &&
+      merge_retire_valid <= da_merge.valid && !da_merge.done.replay &&
           (da_merge.done.req.op != LREQ_ATOMIC);
     end
   end

@@ -20,6 +20,8 @@ module idl_tag_pipe_issue
     input logic           [       RowW-1:0] s4_new_row,
     input logic                             s4_walk,
     input logic           [EvictCountW-1:0] s4_evict_count,
+    // lock that a stage 4 op takes
+    input logic           [ LOCK_IDX_W-1:0] s4_lock_idx,
 
     // lines of the reserve row written at stage 5, for a walker slot's write-backs
     input line_addr_t rsv_lines[RSV_ROW_ENTRIES],
@@ -98,11 +100,14 @@ module idl_tag_pipe_issue
     end
   end
 
+  logic [LOCK_IDX_W-1:0] s5_lock_idx;
+
   always_ff @(posedge clk) begin
-    s5_op  <= s4_op;
-    s5_set <= s4_set;
-    s5_dec <= s4_dec;
-    s5_row <= s4_new_row;
+    s5_op       <= s4_op;
+    s5_set      <= s4_set;
+    s5_dec      <= s4_dec;
+    s5_row      <= s4_new_row;
+    s5_lock_idx <= s4_lock_idx;
   end
 
   // lines of the walker write-backs in stage 5
@@ -138,6 +143,7 @@ module idl_tag_pipe_issue
     da_cmd.move_set = s5_dec.da_move_set;
     da_cmd.move_way = s5_dec.da_move_way;
     da_cmd.line_clean = s5_dec.da_line_clean;
+    da_cmd.lock_idx = s5_lock_idx;
     da_cmd.through = s5_dec.da_through;
     da_cmd.wbb = wbb_alloc_idx;
     da_cmd.evict_line = s5_dec.victim_line;

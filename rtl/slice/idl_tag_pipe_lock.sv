@@ -33,20 +33,24 @@ module idl_tag_pipe_lock
     input  way_t     place_way,
     output logic     place_locked,
 
-    // stage 4 lock of a clean line under a partial write
-    input logic       alloc,
-    input line_addr_t alloc_line,
-    input set_idx_t   alloc_set,
-    input way_t       alloc_way,
+    // stage 4 lock of a clean line under a partial write or atomic, whose data array command
+    // carries the index
+    input  logic                  alloc,
+    input  line_addr_t            alloc_line,
+    input  set_idx_t              alloc_set,
+    input  way_t                  alloc_way,
+    output logic       [IdxW-1:0] alloc_idx,
 
-    // merge report from the data array
-    input  logic                  merge_valid,
-    input  line_addr_t            merge_line,
-    input  set_idx_t              merge_set,
-    input  way_t                  merge_way,
-    input  logic                  merge_replay,
-    output logic                  merge_match,
-    output logic       [IdxW-1:0] merge_idx,
+    // merge report from the data array, which ends the lock that it names
+    input logic                  merge_valid,
+    input logic       [IdxW-1:0] merge_idx,
+    input logic                  merge_replay,
+    // the checker alone compares the report with its lock
+    /* verilator lint_off UNUSEDSIGNAL */
+    input line_addr_t            merge_line,
+    input set_idx_t              merge_set,
+    input way_t                  merge_way,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // the re-run of a failed merge has passed stage 4
     input logic            release_entry,
@@ -90,8 +94,6 @@ module idl_tag_pipe_lock
     locked_ways = '0;
     waiting_ways = '0;
     early_locked_ways = '0;
-    merge_match = 1'b0;
-    merge_idx = '0;
     free_idx = '0;
     place_locked = 1'b0;
     for (int i = 0; i < ENTRIES; i++) begin
@@ -108,11 +110,6 @@ module idl_tag_pipe_lock
       if (valid[i] && (entry_set[i] == place_set) && (entry_way[i] == place_way)) begin
         place_locked = 1'b1;
       end
-      if (valid[i] && !waiting_rerun[i] && (entry_line[i] == merge_line) &&
-          (entry_set[i] == merge_set) && (entry_way[i] == merge_way)) begin
-        merge_match = merge_valid;
-        merge_idx   = IdxW'(i);
-      end
     end
     for (int i = ENTRIES - 1; i >= 0; i--) begin
       if (!valid[i]) begin
@@ -121,15 +118,16 @@ module idl_tag_pipe_lock
     end
   end
 
-  assign full  = &valid;
+  assign full = &valid;
   assign empty = (valid == '0);
+  assign alloc_idx = free_idx;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       valid <= '0;
       waiting_rerun <= '0;
     end else begin
-      if (merge_match) begin
+      if (merge_valid) begin
         if (merge_replay) begin
           waiting_rerun[merge_idx] <= 1'b1;
         end else begin

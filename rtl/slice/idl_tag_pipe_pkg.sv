@@ -2,7 +2,6 @@ package idl_tag_pipe_pkg;
   import idl_pkg::*;
 
   localparam int unsigned REPLAY_IDX_W = 3;
-  localparam int unsigned LOCK_IDX_W = 2;
 
   // one operation travelling down the tag pipeline
   typedef struct packed {

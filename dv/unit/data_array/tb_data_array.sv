@@ -205,7 +205,9 @@ module tb_data_array;
     line_mask_t strobe;
   } exp_wbb_t;
 
+  // only a merge or atomic on a clean line holds a lock and reports, naming its lock
   typedef struct {
+    logic [LOCK_IDX_W-1:0] lock_idx;
     set_idx_t set;
     way_t way;
     logic uncorrectable;
@@ -228,6 +230,8 @@ module tb_data_array;
 
   // coverage of the checked cases
   int unsigned seen_corrected_events;
+  int unsigned seen_lockless;
+  int unsigned seen_lock_reports;
   int unsigned seen_uncorrectable_events;
   int unsigned seen_read_errors;
   int unsigned seen_replays;
@@ -325,12 +329,17 @@ module tb_data_array;
       end
       DA_WRITE: model_write(set, way, cmd.req.data);
       DA_MERGE: begin
+        merge_entry.lock_idx = cmd.lock_idx;
         merge_entry.set = cmd.set;
         merge_entry.way = cmd.way;
         merge_entry.uncorrectable = |uncorrectable;
         merge_entry.replay = cmd.line_clean && (|uncorrectable);
         merge_entry.req = cmd.req;
-        exp_merge[bank].push_back(merge_entry);
+        if (cmd.line_clean) begin
+          exp_merge[bank].push_back(merge_entry);
+        end else begin
+          seen_lockless++;
+        end
         expect_event(bank, corrected, uncorrectable, cmd.req.line);
         // a write-through merge sends the merged line, or no byte when the merge replays
         wbb_entry.idx = cmd.wbb;
@@ -369,12 +378,17 @@ module tb_data_array;
       DA_ATOMIC: begin
         // A clean line with an uncorrectable word is refetched instead, and a dirty line fails
         // the atomic when one of its own words is uncorrectable.
+        merge_entry.lock_idx = cmd.lock_idx;
         merge_entry.set = cmd.set;
         merge_entry.way = cmd.way;
         merge_entry.uncorrectable = |uncorrectable;
         merge_entry.replay = cmd.line_clean && (|uncorrectable);
         merge_entry.req = cmd.req;
-        exp_merge[bank].push_back(merge_entry);
+        if (cmd.line_clean) begin
+          exp_merge[bank].push_back(merge_entry);
+        end else begin
+          seen_lockless++;
+        end
         expect_event(bank, corrected, uncorrectable, cmd.req.line);
         wbb_entry.idx = cmd.wbb;
         wbb_entry.data = '0;
@@ -646,6 +660,7 @@ module tb_data_array;
     cmd.move_set = set_idx_t'(set);
     cmd.move_way = way_t'(way);
     cmd.line_clean = 1'($urandom);
+    cmd.lock_idx = LOCK_IDX_W'($urandom);
     cmd.through = ((op == DA_MERGE) || (op == DA_ATOMIC)) && ($urandom_range(2) == 0);
     for (int tries = 0; tries < WBB_ENTRIES && wbb_pending(int'(next_wbb % WBB_ENTRIES)); tries++) begin
       next_wbb++;
@@ -1015,6 +1030,8 @@ module tb_data_array;
         expected.replay
         ));
     check(merge_if.done.req == expected.req, "merge outcome request");
+    check(merge_if.done.lock_idx == expected.lock_idx, "merge outcome names the lock of its command");
+    seen_lock_reports++;
     if (expected.replay && expected.req.op == LREQ_ATOMIC) begin
       seen_atomic_replays++;
     end else if (expected.replay) begin
@@ -1502,6 +1519,8 @@ module tb_data_array;
     check(seen_uncorrectable_events > 0, "no uncorrectable event seen");
     check(seen_read_errors > 0, "no read with an uncorrectable word seen");
     check(seen_replays > 0, "no clean-line merge replay seen");
+    check(seen_lockless > 100 && seen_lock_reports > 100,
+          "merges and atomics with and without a lock not covered");
     check(seen_dirty_poison > 0, "no dirty-line poison seen");
     check(seen_wbb_poison > 0, "no poisoned eviction seen");
     check(seen_moves_within > 0 && seen_moves_between > 0, "moves not covered");
@@ -1531,6 +1550,8 @@ module tb_data_array;
              seen_walks_reserve, seen_walk_lines);
     $display("read latency max %0d, held answers %0d, credit waits %0d, same-line pairs %0d",
              max_read_latency, seen_held_answers, seen_bank_waits, seen_same_line_pairs);
+    $display("merges and atomics without a lock %0d, reports of locked ones %0d", seen_lockless,
+             seen_lock_reports);
     $display("events corrected %0d uncorrectable %0d, replays %0d, dirty poison %0d, stalls %0d",
              seen_corrected_events, seen_uncorrectable_events, seen_replays, seen_dirty_poison,
              seen_event_stalls);

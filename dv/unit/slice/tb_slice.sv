@@ -119,6 +119,14 @@ module tb_slice;
     return value;
   endfunction
 
+  // the line after an atomic, from the independent atomic model
+  function automatic line_data_t atomic_result(line_data_t old, line_req_t req);
+    atomic_model_pkg::result_t result;
+    result = atomic_model_pkg::apply(old, req.atomic.atop, int'(req.atomic.size), int'(req.atomic.offset),
+                                     req.data);
+    return result.new_line;
+  endfunction
+
   typedef struct {
     int unsigned due;
     mshr_idx_t   mshr;
@@ -155,6 +163,7 @@ module tb_slice;
   // requests and their expected answers
   typedef struct {
     logic is_read;
+    logic is_atomic;
     line_addr_t line;
     line_data_t expect_data;
   } pending_t;
@@ -184,6 +193,17 @@ module tb_slice;
   line_mask_t last_strobe[line_addr_t];
   int unsigned fetch_held[line_addr_t];
   int mem_slow = 0;
+
+  // results of merges and atomics that hold no lock, met while their line is locked
+  int unsigned lockless_beside_lock = 0;
+
+  function automatic logic lockless_result(logic valid, da_cmd_t cmd);
+    logic locked = 1'b0;
+    for (int i = 0; i < $bits(dut.u_tag_pipe.u_lock.valid); i++) begin
+      locked |= dut.u_tag_pipe.u_lock.valid[i] && (dut.u_tag_pipe.u_lock.entry_line[i] == cmd.req.line);
+    end
+    return valid && ((cmd.op == DA_MERGE) || (cmd.op == DA_ATOMIC)) && !cmd.line_clean && locked;
+  endfunction
 
   // the lines that a walk covers, from its filter
   function automatic logic walk_covers(line_addr_t line);
@@ -265,11 +285,17 @@ module tb_slice;
         automatic line_req_t req = line_req.req;
         automatic pending_t  entry;
         entry.is_read = (req.op == LREQ_READ);
+        entry.is_atomic = (req.op == LREQ_ATOMIC);
         entry.line = req.line;
         if (!entry.is_read && walk_running) begin
           written_in_walk[req.line] = 1;
         end
-        if (!entry.is_read) begin
+        if (entry.is_atomic) begin
+          // an atomic answers with the line as it was, and is tracked by its read slot
+          entry.expect_data = golden.exists(req.line) ? golden[req.line] : mem_init(req.line);
+          golden[req.line] = atomic_result(entry.expect_data, req);
+          reads[{req.port, req.slot}] = entry;
+        end else if (!entry.is_read) begin
           golden[req.line] = merge_bytes(
               golden.exists(req.line) ? golden[req.line] : mem_init(req.line), req.data, req.mask);
           writes[{req.port, req.txn}] = entry;
@@ -307,11 +333,14 @@ module tb_slice;
       // responses, with backpressure
       if (line_rsp.valid && line_rsp.ready) begin
         automatic line_rsp_t rsp = line_rsp.rsp;
-        if (rsp.kind == LRSP_READ) begin
-          expect_true(reads.exists({rsp.port, rsp.slot}), "read response for an idle slot");
+        if (rsp.kind == LRSP_READ || rsp.kind == LRSP_ATOMIC) begin
+          expect_true(reads.exists({rsp.port, rsp.slot}) &&
+                          reads[{rsp.port, rsp.slot}].is_atomic == (rsp.kind == LRSP_ATOMIC),
+                      "read or atomic response for an idle slot");
           if (reads.exists({rsp.port, rsp.slot})) begin
             expect_true(!rsp.error && rsp.data == reads[{rsp.port, rsp.slot}].expect_data,
-                        $sformatf("read data of line %h", reads[{rsp.port, rsp.slot}].line));
+                        $sformatf("%s data of line %h", (rsp.kind == LRSP_ATOMIC) ? "atomic" : "read",
+                                  reads[{rsp.port, rsp.slot}].line));
             reads.delete({rsp.port, rsp.slot});
           end
         end else begin
@@ -352,6 +381,10 @@ module tb_slice;
         last_slot_cycle = cyc;
       end
       walk_replays += int'(dut.walk_result_valid && dut.walk_result_replay);
+      lockless_beside_lock += int'(lockless_result(dut.u_data_array.gen_bank[0].u_bank.d_valid,
+                                                   dut.u_data_array.gen_bank[0].u_bank.d_cmd) ||
+                                   lockless_result(dut.u_data_array.gen_bank[1].u_bank.d_valid,
+                                                   dut.u_data_array.gen_bank[1].u_bank.d_cmd));
       claim_cycles += int'(dut.u_tag_pipe.walk_need != '0);
       expect_true(!ctl.walk_done || ctl.walk_busy, "walk done outside a walk");
 
@@ -1182,6 +1215,90 @@ module tb_slice;
     rsv_on = 1'b0;
   endtask
 
+  // an AtomicLoad ADD of eight bytes at offset
+  function automatic line_req_t directed_atomic(line_addr_t line, int offset);
+    line_req_t   req = '0;
+    int unsigned id = next_slot++;
+    req.op = LREQ_ATOMIC;
+    req.line = line;
+    req.bucket = bucket_of(line);
+    req.port = port_idx_t'(id >> RDB_SLOT_W);
+    req.slot = rdb_slot_t'(id);
+    req.txn = wr_txn_t'(next_txn++);
+    req.atomic.atop = {ATOP_LOAD, 1'b0, AOP_ADD};
+    req.atomic.size = AXI_SIZE_W'(3);
+    req.atomic.offset = OFFSET_W'(offset);
+    req.mask = line_mask_t'(8'hFF) << offset;
+    for (int i = 0; i < LINE_W / 32; i++) begin
+      req.data[i*32+:32] = $urandom;
+    end
+    return req;
+  endfunction
+
+  // A partial write or atomic that hits a dirty line of a draining bucket holds no lock and leaves
+  // the line clean, so a partial write or atomic right behind it takes the line's ECC lock. The
+  // first one's result must end no lock and retire nothing, and the second keeps its lock until
+  // its own result. The gap between them is swept so that the second passes stage 4 at every
+  // distance before the first one's result.
+  task automatic lock_report_phase();
+    line_addr_t line;
+    line_addr_t filler[8];
+    bucket_t bucket;
+    $display("phase results of merges without a lock");
+    quiesce("before the lock reports");
+    line = walk_line(1900, 7);
+    bucket = bucket_of(line);
+    for (int f = 0; f < 8; f++) begin
+      filler[f] = walk_line(1910 + f, f);
+      while (bucket_of(filler[f]) == bucket) begin
+        filler[f] = filler[f] + line_addr_t'(SETS);
+      end
+      directed_q.push_back(directed_write(filler[f], '1, '0));
+    end
+    quiesce("filler lines");
+    for (int order = 0; order < 4; order++) begin
+      for (int gap = 0; gap < 8; gap++) begin
+        automatic string what = $sformatf("%s then %s, %0d reads between",
+                                          order[0] ? "atomic" : "partial write",
+                                          order[1] ? "atomic" : "partial write", gap);
+        automatic int unsigned issued_before;
+        automatic int unsigned reported_before;
+        directed_q.push_back(directed_write(line, '1, '0));
+        quiesce("dirty line");
+        repeat (20) @(posedge clk);
+        issued_before = bucket_issued[bucket];
+        reported_before = bucket_reported[bucket];
+        @(negedge clk);
+        draining[bucket] = 1'b1;
+        if (order[0]) begin
+          directed_q.push_back(directed_atomic(line, 8));
+        end else begin
+          directed_q.push_back(directed_write(line, line_mask_t'(64'h0F00_00F0), '0));
+        end
+        for (int f = 0; f < gap; f++) begin
+          directed_q.push_back(directed_read(filler[f]));
+        end
+        if (order[1]) begin
+          directed_q.push_back(directed_atomic(line, 16));
+        end else begin
+          directed_q.push_back(directed_write(line, line_mask_t'(64'hF000_0F00_0000), '0));
+        end
+        quiesce(what);
+        repeat (20) @(posedge clk);
+        expect_true(bucket_reported[bucket] - reported_before == bucket_issued[bucket] - issued_before,
+                    $sformatf("%s: bucket %0d retired %0d of %0d", what, bucket,
+                              bucket_reported[bucket] - reported_before,
+                              bucket_issued[bucket] - issued_before));
+        expect_true(mem_line(line) == golden[line], $sformatf("%s: line written through", what));
+        @(negedge clk);
+        draining[bucket] = 1'b0;
+      end
+    end
+    quiesce("after the lock reports");
+    $display("lock reports: %0d results without a lock met a lock of their line", lockless_beside_lock);
+    expect_true(lockless_beside_lock > 0, "a result without a lock met a lock of its line");
+  endtask
+
   // power cycle with clean lines
   // In the first cycle that powered is low the slice flops still hold their state, so only the
   // clamp at the ports keeps them quiet then.
@@ -1366,6 +1483,7 @@ module tb_slice;
     hot_swap_phase();
     walk_busy_entry_phase();
     walk_row_claim_phase();
+    lock_report_phase();
     power_cycle_phase();
     repeat (50) @(posedge clk);
 

@@ -227,11 +227,12 @@ module tb_tag_pipe;
     return -1;
   endfunction
 
-  // locks of clean lines under a partial write
+  // locks of clean lines under a partial write, with the index that the command names
   typedef struct {
     line_addr_t line;
     int set;
     int way;
+    int idx;
     logic released;
     int unsigned release_cycle;
     logic waiting;
@@ -272,6 +273,16 @@ module tb_tag_pipe;
     end
     return ways;
   endfunction
+
+  // a new lock names no lock that is still held
+  task automatic add_lock(line_addr_t line, int set, int way);
+    int idx = int'(da_if.cmd.lock_idx);
+    foreach (locks[i]) begin
+      expect_true(locks[i].released || locks[i].idx != idx, $sformatf(
+                  "lock of line %h names lock %0d of line %h", line, idx, locks[i].line));
+    end
+    locks.push_back('{line, set, way, idx, 1'b0, 0, 1'b0, 0, cyc});
+  endtask
 
   task automatic drop_lock(line_addr_t line);
     for (int i = locks.size() - 1; i >= 0; i--) begin
@@ -917,7 +928,7 @@ module tb_tag_pipe;
     if (whole) begin
       drain_throughs++;
     end else if (!full) begin
-      locks.push_back('{r.line, set, way, 1'b0, 0, 1'b0, 0, cyc});
+      add_lock(r.line, set, way);
     end
     drain_updates++;
     ref_dirty[set][way] = 1'b0;
@@ -961,7 +972,7 @@ module tb_tag_pipe;
                       ack_valid && ack.retire == ref_dirty[set][way],
           "partial write hit command");
       if (!ref_dirty[set][way]) begin
-        locks.push_back('{req.line, set, way, 1'b0, 0, 1'b0, 0, cyc});
+        add_lock(req.line, set, way);
       end
     end
     if (!requests[uid].is_read) begin
@@ -1193,6 +1204,7 @@ module tb_tag_pipe;
       end
       DA_MERGE: begin
         da_merge_done_t done;
+        done.lock_idx = cmd.lock_idx;
         done.set = cmd.set;
         done.way = cmd.way;
         done.req = cmd.req;
@@ -1210,6 +1222,9 @@ module tb_tag_pipe;
         end
         foreach (locks[i]) begin
           if (cmd.line_clean && locks[i].line == cmd.req.line && !locks[i].released) begin
+            expect_true(locks[i].idx == int'(cmd.lock_idx), $sformatf(
+                        "merge of line %h names lock %0d, its lock is %0d", cmd.req.line, cmd.lock_idx,
+                        locks[i].idx));
             if (done.replay) begin
               // the lock stays until the re-run passes
               locks[i].waiting = 1'b1;
@@ -1220,7 +1235,8 @@ module tb_tag_pipe;
             end
           end
         end
-        merge_if.valid <= 1'b1;
+        // only a merge that holds a lock reports
+        merge_if.valid <= cmd.line_clean;
         merge_if.done  <= done;
       end
       default:  fail("unexpected array command");

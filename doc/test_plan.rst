@@ -446,6 +446,24 @@ again and travels with a move. The unit testbench of the data array uses the sam
      - word 0 of a clean line made uncorrectable and wholly covered by the first of two partial writes on
        one port; reads right after the writes, after they settle and after the line is pushed out, memory's
        copy after the eviction and the final image, each byte against the model
+   * - ``reopened_round_refused_write``
+     - rounds of a fill that does not install, with a request that cannot join: partitions 1 and 2 with
+       empty masks, eight ports sending 60% writes (whole lines, halves, words and two-line bursts) in
+       partitions 0 to 2 to three pairs of lines of two buckets, memory answering in 2 to 40 cycles; 96
+       rounds of 300 transactions on fresh lines over eight seeds, each round run to completion, with the
+       completion bound, read data against the model and the final image. A failed round is counted and
+       followed by a global reset, and the test fails if any round failed
+   * - ``merge_report_foreign_lock``
+     - a partial write to a dirty line of a draining bucket, written through without a lock, followed by an
+       atomic or a partial write that takes the line's ECC lock: one bucket moved back and forth between two
+       slices, a few tens of cycles between moves, under single-line requests from every port to six of its
+       lines, half of them four-byte AtomicLoad and AtomicStore ADDs on each port's own bytes, then a second
+       phase of mostly partial writes without atomics, eight seeds each; the bucket map assertions, the
+       completion bound, read and atomic data and the final image
+   * - ``absent_slice_fields``
+     - on a build with fewer than 16 slices, ``RSV_ENABLE`` after reset and after writes of all ones, zero and
+       one byte, ``SLICE_STATUS``, ``SLICE_SERVICE`` with and without a walk, and the event and usage counters
+       of absent slices after traffic, each against the value the build's slice count gives
 
 Formal proofs
 -------------

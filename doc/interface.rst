@@ -1286,8 +1286,10 @@ These points were left open by the design description and were fixed while the m
   such as a write behind a read, closes the round and leads the next one. A request that arrives after the
   fill has passed stage 4, and replays at stage 4 on the entry while the entry takes no target, is added to
   the waiting requests if it may not allocate (its bucket is DRAINING or HELD, or its partition mask is
-  empty), so the entry reopens for it as well and serves it from the buffer without another fetch. The
-  entry frees when a round ends with no request of its line waiting for it. An entry that reopens counts as retired for step 3 of
+  empty), so the entry reopens for it as well and serves it from the buffer without another fetch. A
+  request of the line that may allocate, and so is not among the waiting requests, also closes the round
+  when the entry refuses it. It leads the next round if it can join it, and otherwise takes a miss entry of
+  its own once the entry frees. The entry frees when a round ends with no request of its line waiting for it. An entry that reopens counts as retired for step 3 of
   the power-down, because its later rounds may take requests indefinitely while its line stays hot.
 * The write-through entry of such a fill is reserved by its last round, which replays whole, keeping its
   targets, while no entry is free for it.

@@ -1216,7 +1216,9 @@ drains and errors.
   re-enters without waiting. An entry inserted later, such as a write sent back by its ECC result, takes its
   place by age.
 * A partial write or atomic that hits a clean line locks the line from its stage 4 pass until its data-array
-  read reports the ECC result. Later requests to the line replay meanwhile. If the result is uncorrectable, the
+  read reports the ECC result. Later requests to the line replay meanwhile. Only such a request reports an
+  ECC result, and the result ends its own lock and no other. A partial write or atomic that hits a dirty line
+  takes no lock and reports nothing. If the result is uncorrectable, the
   line is invalidated and the request replays as a miss, ahead of the requests that waited on the lock. It was
   already accepted, so its B response is not repeated.
 * A miss that fetches (read, partial write, atomic) waits while its line is in the write-back buffer.

@@ -159,7 +159,21 @@ during the power-down waits 2,084 cycles against the completion bound of 2,072.
 A test registers the build it needs (``IDL_TEST`` with ``true``, ``false`` or ``any``), and a
 test that names slices takes the slice of the same order in the build it runs on (``scaled_slice``). Every read's data and response, every write response and the final memory image are checked
 against the reference model, and every transaction against the completion bound. Every test starts from a
-random state of every flop and RAM. A test listed in ``dv/known_failures.txt`` still runs and is reported.
+random state of every flop and RAM.
+
+A test ends at its first failed check. A figure does not end it: a target of the requirements
+(``throughput``, ``hit_latency``, ``indirect_hit_latency``, ``conflict_relief``, and ``drain_time``,
+``drain_wait`` and ``drain_throughput`` of the drain tests) or the completion bound (``completion_bound``). A
+missed figure prints a ``MISS`` line with the test, the figure and its values, and the test goes on. For the
+completion bound that line is printed at the first transaction past it, and the end of the test gives how many
+completed past it and the worst excess. A test whose checks all passed and that missed a figure ends with a
+``MISSED`` line naming every figure it missed, and with exit status 3. The completion bound does not stop a
+hang. Every wait of a test has a limit of its own that fails it, a watchdog fails any test at 2,000,000 cycles,
+and the runner stops a test at its CPU-time limit. Each line of ``dv/known_failures.txt`` names a test, one
+figure that it misses and the reason. The runner (``dv/run_top_tests.sh``, for ``make top-tests`` and ``make
+coverage``) counts a test as a known failure only when it ended with status 3 and every figure that it missed
+is listed for it. A failed check, a crash, a missing result line or a limit fails the run, of a listed test
+too, and ``make top-four-NAME`` fails on a missed figure as well.
 
 Each slice's Q-channel is answered by a power controller model that accepts or denies each request after a
 random delay, with the deny rate and the delays set per test. It fails a test when ``qreqn`` rises before the
@@ -174,7 +188,8 @@ The reference model applies the ordering table of the specification. A read may 
 any write not yet ordered before it. Once a read's last R beat has arrived, a read of the same line whose
 address handshake comes later, and a later read of the same port and ID whenever it starts, must show every
 write that the earlier read was seen to return, whole or behind a write that may follow it. The completion bound is checked in the cycle each transaction completes, and a
-transaction still open is checked every 64 cycles. It counts from the address handshake (the last W beat of
+transaction still open is checked every 64 cycles. Its counts of open lines and line accesses take every
+transaction accepted in the same cycle, and every one completed in it, as open. It counts from the address handshake (the last W beat of
 a write), or from the end of tag initialization after a reset, taken as the cycle after the last
 ``SLICE_STATUS`` read that did not show it.
 
@@ -198,8 +213,8 @@ that an upstream write wrote. ``mem_model_same_id_order`` runs a memory model al
 reads, and ``mem_model_line_write_order`` with pairs of writes of one line on its AWID, outstanding together
 with random latencies, which must be applied and answered in order. ``mem_model_checks_reject`` gives the
 memory model a trace that breaks each of its rules next to the legal one, and ``harness_checks_reject`` gives
-the model and harness a stale read, a completion one cycle past the bound and a write-back missing a strobe.
-Each fault must be rejected.
+the model and harness a stale read and a write-back missing a strobe, each of which must be rejected, and a
+completion at the bound and one cycle past it, which must count no excess and one cycle of excess.
 
 Data errors are injected as bit flips in the stored codewords. The testbench module ``idl_tb_ecc_inject``
 (``dv/tb/``) is bound into every data array and exports the DPI function ``idl_inject_error``, which flips bits
@@ -436,8 +451,12 @@ again and travels with a move. The unit testbench of the data array uses the sam
        and misses that never grow with the offset
    * - ``fill_victim_class_behind_install``, ``fill_victim_tags_behind_install``
      - a read miss into a full set whose install moves a victim to reserve storage, with a read or partial
-       write of that victim behind it; counters against the tag model in either legal order, then the tags
-       (both are known failures)
+       write of that victim behind it; counters against the tag model in either legal order, then the tags.
+       EVICT and MOVE of a pair are the soft check ``pair_evict_move`` in the first and left out of the match
+       in the second. The soft check ``victim_order`` requires that no request passes before the install at
+       a later offset than one that passed after it. A serialized read that the tag model does not predict is
+       the soft check ``serial_class``, and ends the sweep there, because the model no longer follows the
+       tags; the final image is still compared
    * - ``dp4_probe_joins_round``
      - review row DP-4: a line that cannot install (a partition with an empty allocation mask, then a draining
        bucket) is answered in rounds by one miss entry, and a read and a write that reach it while it answers

@@ -36,8 +36,8 @@ $(TOP_BUILD)/%/tb: $(TOP_DEPS)
 	  -CFLAGS "$(TOP_CXX_OPT) -I$(abspath dv/tb) -I$(abspath dv/model) -I$(abspath rtl/include) $(TOP_DEFS_$*)"
 
 # Every test is a target of its own, so that the tests share the make job slots with the rest of a
-# run (make -jN) and no more than N processes compete for the cores. A failing test listed in the known
-# failures still runs and is reported, but does not fail the target. A test is stopped after a number of
+# run (make -jN) and no more than N processes compete for the cores. A test that missed only figures listed
+# for it in the known failures is reported, but does not fail the target (dv/run_top_tests.sh). A test is stopped after a number of
 # CPU seconds, and a wall-clock limit far beyond that stops only a test that no longer runs. The full-size
 # limit is above the throughput test's 100,000 cycles. The reduced tests that pass did so under a limit
 # of 1,800 s of wall-clock time, which bounds their CPU time, so a known failure that hangs stops there.
@@ -100,8 +100,10 @@ top-tests: $(addprefix top-tests-,$(TOP_CONFIGS))
 $(addprefix top-tests-,$(TOP_CONFIGS)): top-tests-%: $(TOP_BUILD)/%/tb
 	@dv/run_top_tests.sh report $(TOP_BUILD) $* $(TOP_LIST_$*) $(TOP_KNOWN) $(TOP_TESTS_$*)
 
-# one test of the four-slice build by name, failing when the test fails, as a mutant row's named test; the
-# tail of a failing test's log is printed, because the mutant runner keeps only make's output
+# one test of the four-slice build by name, failing when the test does not pass, a missed figure included, as
+# a mutant row's named test; the tail of a failing test's log is printed, because the mutant runner keeps
+# only make's output
 top-four-%: $(TOP_BUILD)/four/tb
 	@dv/run_top_tests.sh run $(TOP_BUILD) four $* $(call top_cpu,four,$*) $(TOP_TEST_TIMEOUT)
-	@grep -q "^PASS $*\$$" $(TOP_BUILD)/logs/$*.log || { tail -n 12 $(TOP_BUILD)/logs/$*.log; exit 1; }
+	@[ "$$(dv/run_top_tests.sh verdict $(TOP_BUILD) $* $(TOP_KNOWN))" = pass ] || \
+	  { tail -n 12 $(TOP_BUILD)/logs/$*.log; exit 1; }

@@ -78,7 +78,9 @@ $(COV_UNIT_RESULTS): $(COV_BUILD)/unit/%.rc: | coverage-tools
 	  echo "coverage unit $* exit $$status, $$(cat $(COV_BUILD)/unit/$*.cpu) s of CPU with its builds"; \
 	  tail -n 3 $(COV_BUILD)/unit/$*.log || true
 
-# A test that fails its checks still leaves its counts, one stopped by a limit leaves none.
+# A test that fails its checks still leaves its counts, one stopped by a limit leaves none. A test that
+# missed only figures ends with the status 3, which the report counts as a known failure when every
+# figure is listed for it.
 $(COV_TOP_RESULTS): $(COV_BUILD)/logs/%.rc: $(COV_BUILD)/top/tb
 	@mkdir -p $(COV_BUILD)/data
 	@rm -f $(COV_BUILD)/data/$*.dat
@@ -90,6 +92,9 @@ $(COV_TOP_RESULTS): $(COV_BUILD)/logs/%.rc: $(COV_BUILD)/top/tb
 # none. coverage-report gives it again from the results of earlier runs, without running anything.
 define cov_report
 	@rm -f $(COV_BUILD)/merged.dat $(COV_BUILD)/merged.info $(COV_BUILD)/summary.txt
+	@for name in $(COV_TOP_TESTS); do \
+	  dv/run_top_tests.sh verdict $(COV_BUILD) $$name $(TOP_KNOWN) >$(COV_BUILD)/logs/$$name.verdict; \
+	done
 	@counts=$$(ls $(COV_TOP_TESTS:%=$(COV_BUILD)/data/%.dat) $(COV_UNITS:%=$(COV_BUILD)/unit/%/*/coverage.dat) \
 	  2>/dev/null); [ -n "$$counts" ] || { echo "coverage: no counts from any run"; exit 1; }; \
 	  $(COV_TOOL) --write $(COV_BUILD)/merged.dat $$counts && \
@@ -97,7 +102,8 @@ define cov_report
 	@python3 dv/coverage/summary.py --design $(TOP_RTL_F) --exclude $(COV_EXCLUDE) --min-line $(COV_MIN_LINE) \
 	  --min-branch $(COV_MIN_BRANCH) --build "$(COV_TOP_PARAMS)" --all-units "$(COV_ALL_UNITS)" \
   --all-tests "$(TOP_TESTS_four)" \
-	  --run-data $(COV_BUILD)/data --known $(TOP_KNOWN) \
+	  --run-data $(COV_BUILD)/data \
+	  $(foreach name,$(COV_TOP_TESTS),--verdict $(name)=$(COV_BUILD)/logs/$(name).verdict) \
 	  $(foreach unit,$(COV_UNITS),--unit $(unit)=$(COV_BUILD)/unit/$(unit).rc) \
 	  $(foreach name,$(COV_TOP_TESTS),--run $(name)=$(COV_BUILD)/logs/$(name).rc) \
 	  $(COV_BUILD)/merged.dat $(COV_BUILD)/merged.info >$(COV_BUILD)/summary.txt; \

@@ -146,7 +146,8 @@ def main():
     parser.add_argument("--all-units", default="", help="every unit testbench of the tree, run or left out")
     parser.add_argument("--all-tests", default="", help="every top-level test of the measured build, run or left out")
     parser.add_argument("--run-data", default="", help="folder of the top-level runs' counts, one NAME.dat each")
-    parser.add_argument("--known", default="", help="the known failures of the top-level tests, a name a line")
+    parser.add_argument("--verdict", action="append", default=[],
+                        help="NAME=FILE holding the runner's verdict on a top-level run: pass, known or fail")
     parser.add_argument("data")
     parser.add_argument("info")
     options = parser.parse_args()
@@ -218,11 +219,17 @@ def main():
     for source in unmeasured:
         print(f"not measured: {source}, which no run built")
 
-    # A listed known failure that failed its checks still counts, as long as it left its counts.
+    # A run that missed only the figures listed for it passed its checks and counts, as long as it left its
+    # counts; the runner gives that verdict (dv/run_top_tests.sh).
     known = set()
-    if options.known:
-        with open(options.known, encoding="utf-8") as listing:
-            known = {text.split()[0] for text in listing if text.strip()}
+    for item in options.verdict:
+        name, _, verdict_file = item.partition("=")
+        try:
+            with open(verdict_file, encoding="utf-8") as verdict:
+                if verdict.read().startswith("known"):
+                    known.add(name)
+        except OSError:
+            pass
     counted = {name for name in known if options.run_data and
                os.path.exists(os.path.join(options.run_data, name + ".dat")) and
                os.path.getsize(os.path.join(options.run_data, name + ".dat")) > 0}
@@ -232,7 +239,7 @@ def main():
           f"{len(known_runs)} known failures")
     for name, status in runs:
         if status != "0" and name in counted:
-            print(f"  test {name}: known failure, exit status {status}, its counts end where it stopped")
+            print(f"  test {name}: known failure, exit status {status}, only listed figures missed")
         elif status != "0":
             print(f"  test {name}: exit status {status}, its counts end where it stopped")
     run_tests = {name for name, _ in runs}

@@ -54,8 +54,8 @@ inline BeatLanes beat_lanes(uint64_t start, uint8_t len, uint8_t size, uint8_t b
   return lanes;
 }
 
-// number of distinct lines touched by a burst
-inline int burst_lines(uint64_t start, uint8_t len, uint8_t size, uint8_t burst) {
+// distinct lines touched by a burst, in beat order
+inline std::vector<uint64_t> burst_lines(uint64_t start, uint8_t len, uint8_t size, uint8_t burst) {
   std::vector<uint64_t> lines;
   for (int beat = 0; beat <= len; beat++) {
     const uint64_t line = beat_lanes(start, len, size, burst, beat).addr / kLineBytes;
@@ -63,7 +63,7 @@ inline int burst_lines(uint64_t start, uint8_t len, uint8_t size, uint8_t burst)
     for (uint64_t l : lines) seen |= (l == line);
     if (!seen) lines.push_back(line);
   }
-  return static_cast<int>(lines.size());
+  return lines;
 }
 
 // line address helpers of the specification

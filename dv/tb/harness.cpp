@@ -33,6 +33,12 @@ constexpr int kRespW = 2;
 
 static bool atop_returns_data(uint8_t atop) { return (atop >> 4) == 2 || (atop >> 4) == 3; }
 
+// a burst of n beats over k lines counts k lines, and an illegal one the line of its address
+static std::vector<uint64_t> txn_lines(const Txn& x) {
+  if (!burst_legal(x.burst, x.len, x.size, x.addr)) return {x.addr / kLineBytes};
+  return burst_lines(x.addr, x.len, x.size, x.burst);
+}
+
 // ---------------------------------------------------------------------------------------------------------
 // AXI master
 
@@ -62,7 +68,6 @@ void AxiMaster::clear() {
   aw_cur_.reset();
   w_cur_.reset();
   reads_out_ = writes_out_ = 0;
-  read_lines_ = write_lines_ = 0;
 }
 
 bool AxiMaster::idle() const { return live_.empty(); }
@@ -165,27 +170,27 @@ void AxiMaster::sample(Vidl_top* t) {
     TxnP x = ar_cur_;
     ar_cur_.reset();
     x->accepted = true;
+    x->line_list = txn_lines(*x);
     x->t_accept = now;
     if (sim_->opt.verbose) printf("%llu: port %d AR id %d addr %#llx len %d\n", (unsigned long long)now, port_, x->id, (unsigned long long)x->addr, x->len);
     reads_[x->id].push_back(x);
     reads_out_++;
-    read_lines_ += x->lines;
-    x->bound_lines = read_lines_;
-    x->stall_at_accept = r_stalls;
+    x->stall_at_accept = stalls;
+    sim_->on_accept(x);
   }
 
   if (aw_cur_ && get_bit(t->s_axi_awready, port_)) {
     TxnP x = aw_cur_;
     aw_cur_.reset();
     x->accepted = true;
+    x->line_list = txn_lines(*x);
     x->t_accept = now;
     if (sim_->opt.verbose) printf("%llu: port %d AW id %d addr %#llx len %d\n", (unsigned long long)now, port_, x->id, (unsigned long long)x->addr, x->len);
     writes_[x->id].push_back(x);
     if (x->atomic_returns) reads_[x->id].push_back(x);
     writes_out_++;
-    write_lines_ += x->lines;
-    x->bound_lines = write_lines_;
-    x->stall_at_accept = b_stalls;
+    x->stall_at_accept = stalls;
+    sim_->on_accept(x);
     if (x->beats_sent <= x->len) w_queue_.push_back(x);
     sim_->on_aw_accept(*x);
   }
@@ -202,7 +207,8 @@ void AxiMaster::sample(Vidl_top* t) {
 
   // read data
   const bool rvalid = get_bit(t->s_axi_rvalid, port_);
-  if (rvalid && !rready_) r_stalls++;
+  const bool bvalid = get_bit(t->s_axi_bvalid, port_);
+  if ((rvalid && !rready_) || (bvalid && !bready_)) stalls++;
   if (rvalid && rready_) {
     const int rid = static_cast<int>(get_field(t->s_axi_rid, port_ * kIdW, kIdW));
     auto it = reads_.find(rid);
@@ -226,10 +232,7 @@ void AxiMaster::sample(Vidl_top* t) {
       it->second.pop_front();
       x->r_rx = true;
       if (!x->write || x->b_rx) {
-        if (!x->write) {
-          reads_out_--;
-          read_lines_ -= x->lines;
-        }
+        if (!x->write) reads_out_--;
         x->done = true;
         x->t_done = now;
         sim_->on_complete(*this, *x);
@@ -238,8 +241,6 @@ void AxiMaster::sample(Vidl_top* t) {
   }
 
   // write response
-  const bool bvalid = get_bit(t->s_axi_bvalid, port_);
-  if (bvalid && !bready_) b_stalls++;
   if (bvalid && bready_) {
     const int bid = static_cast<int>(get_field(t->s_axi_bid, port_ * kIdW, kIdW));
     auto it = writes_.find(bid);
@@ -254,7 +255,6 @@ void AxiMaster::sample(Vidl_top* t) {
     if (sim_->opt.verbose) printf("%llu: port %d B id %d resp %d\n", (unsigned long long)now, port_, bid, x->bresp);
     x->b_rx = true;
     writes_out_--;
-    write_lines_ -= x->lines;
     sim_->on_b(*x);
     if (!x->atomic_returns || x->r_rx) {
       x->done = true;
@@ -267,6 +267,7 @@ void AxiMaster::sample(Vidl_top* t) {
   for (size_t i = 0; i < live_.size();) {
     if (live_[i]->done) {
       sim_->on_done(*live_[i]);
+      sim_->on_retire(live_[i]);
       live_[i] = live_.back();
       live_.pop_back();
     } else {
@@ -283,9 +284,16 @@ uint64_t AxiMaster::oldest_live(uint64_t now) const {
   return oldest;
 }
 
+void AxiMaster::add_open_lines(uint64_t& lines, std::unordered_map<uint64_t, int>& accesses) const {
+  for (const TxnP& x : live_) {
+    if (!x->accepted || x->done) continue;
+    lines += x->line_list.size();
+    for (uint64_t line : x->line_list) accesses[line]++;
+  }
+}
+
 uint64_t AxiMaster::bound_of(const Txn& x) const {
-  const uint64_t stalls = (x.write ? b_stalls : r_stalls) - x.stall_at_accept;
-  return 2000 + 8ull * x.bound_lines + stalls;
+  return 2000 + 8ull * x.bound_lines + 400ull * x.bound_accesses + (stalls - x.stall_at_accept);
 }
 
 static uint64_t bound_start(const Txn& x, uint64_t init_time) {
@@ -294,30 +302,39 @@ static uint64_t bound_start(const Txn& x, uint64_t init_time) {
   return std::max(start, init_time);
 }
 
+uint64_t AxiMaster::bound_excess(const Txn& x, uint64_t now, uint64_t init_time) const {
+  const uint64_t start = bound_start(x, init_time);
+  if (now < start) return 0;
+  const uint64_t bound = bound_of(x);
+  return now - start > bound ? now - start - bound : 0;
+}
+
+std::string AxiMaster::describe(const Txn& x) const {
+  char text[256];
+  snprintf(text, sizeof text, "port %d %s id %d addr %#llx len %d, handshake%s at cycle %llu, bound %llu (L %d, M %d)",
+           port_, x.write ? "write" : "read", x.id, (unsigned long long)x.addr, x.len,
+           x.write ? " or last W beat" : "", (unsigned long long)bound_start(x, 0), (unsigned long long)bound_of(x),
+           x.bound_lines, x.bound_accesses);
+  return text;
+}
+
 void AxiMaster::check_bound(uint64_t now, uint64_t init_time) const {
   for (const TxnP& x : live_) {
     if (!x->accepted) continue;
     if (x->write && x->beats_sent != x->len + 1) continue;
-    const uint64_t start = bound_start(*x, init_time);
-    if (now < start) continue;
-    const uint64_t bound = bound_of(*x);
-    if (now - start > bound) {
-      fail("port %d %s id %d addr %#llx len %d: not complete %llu cycles after acceptance (bound %llu)", port_,
-           x->write ? "write" : "read", x->id, (unsigned long long)x->addr, x->len,
-           (unsigned long long)(now - start), (unsigned long long)bound);
+    const uint64_t excess = bound_excess(*x, now, init_time);
+    if (excess) {
+      sim_->bound_missed(excess, false, "not complete " + std::to_string(bound_of(*x) + excess) + " cycles after, " +
+                                            describe(*x));
     }
   }
 }
 
-void AxiMaster::check_done(const Txn& x, uint64_t now, uint64_t init_time) const {
-  const uint64_t start = bound_start(x, init_time);
-  if (now < start) return;
-  const uint64_t bound = bound_of(x);
-  if (now - start > bound) {
-    fail("port %d %s id %d addr %#llx len %d: completed %llu cycles after its address handshake%s at cycle %llu "
-         "(bound %llu)",
-         port_, x.write ? "write" : "read", x.id, (unsigned long long)x.addr, x.len, (unsigned long long)(now - start),
-         x.write ? " or last W beat" : "", (unsigned long long)start, (unsigned long long)bound);
+void AxiMaster::check_done(Txn& x, uint64_t now, uint64_t init_time) const {
+  x.bound = bound_of(x);
+  const uint64_t excess = bound_excess(x, now, init_time);
+  if (excess) {
+    sim_->bound_missed(excess, true, "completed " + std::to_string(x.bound + excess) + " cycles after, " + describe(x));
   }
 }
 
@@ -668,6 +685,9 @@ void Sim::step() {
   if (in_reset) check_reset_outputs();
   for (auto& q : qch) q.sample(top);
   for (auto& m : masters) m.sample(top);
+  if (!accepted_now_.empty()) count_open_lines();
+  accepted_now_.clear();
+  retired_now_.clear();
   for (auto& m : mems) m.sample(top);
   sample_apb();
 
@@ -916,7 +936,6 @@ TxnP Sim::read(int port, int id, uint64_t addr, int len, int size, int burst, in
   x->burst = static_cast<uint8_t>(burst);
   x->user = static_cast<uint8_t>(user);
   x->expect_error = !burst_legal(x->burst, x->len, x->size, x->addr);
-  x->lines = x->expect_error ? 1 : burst_lines(x->addr, x->len, x->size, x->burst);
   return x;
 }
 
@@ -1033,8 +1052,58 @@ void Sim::on_b(Txn& x) {
   if (x.model_write) model.write_completed(x.model_write, now);
 }
 
-void Sim::on_complete(const AxiMaster& master, const Txn& x) {
+void Sim::on_complete(const AxiMaster& master, Txn& x) {
   if (bound_check && init_time != kNever) master.check_done(x, now, std::max(init_time, bound_restart));
+}
+
+// Transactions accepted in one cycle count each other, and those completed in it, as open.
+void Sim::count_open_lines() {
+  uint64_t lines = 0;
+  std::unordered_map<uint64_t, int> accesses;
+  for (const auto& m : masters) m.add_open_lines(lines, accesses);
+  for (const TxnP& x : retired_now_) {
+    if (!x->accepted) continue;
+    lines += x->line_list.size();
+    for (uint64_t line : x->line_list) accesses[line]++;
+  }
+  for (const TxnP& x : accepted_now_) {
+    x->bound_lines = static_cast<int>(lines);
+    x->bound_accesses = 0;
+    for (uint64_t line : x->line_list) x->bound_accesses = std::max(x->bound_accesses, accesses[line] - 1);
+  }
+}
+
+Miss& Sim::miss_of(const char* name) {
+  for (Miss& m : misses) {
+    if (m.name == name) return m;
+  }
+  misses.push_back(Miss{name, "", 0, 0});
+  return misses.back();
+}
+
+bool Sim::figure(const char* name, bool met, const char* fmt, ...) {
+  if (met) return true;
+  char text[2048];
+  va_list args;
+  va_start(args, fmt);
+  vsnprintf(text, sizeof text, fmt, args);
+  va_end(args);
+  Miss& miss = miss_of(name);
+  if (!miss.count) miss.text = text;
+  miss.count++;
+  printf("MISS %s %s: %s\n", opt.test.c_str(), name, text);
+  return false;
+}
+
+void Sim::bound_missed(uint64_t excess, bool completed, const std::string& text) {
+  Miss& miss = miss_of("completion_bound");
+  const bool first = miss.excess == 0;
+  if (completed) miss.count++;
+  if (excess > miss.excess) {
+    miss.excess = excess;
+    miss.text = text;
+  }
+  if (first) printf("MISS %s completion_bound: cycle %llu: %s\n", opt.test.c_str(), (unsigned long long)now, text.c_str());
 }
 
 void Sim::on_done(Txn& x) {

@@ -27,6 +27,17 @@ struct TestFailure : std::runtime_error {
   explicit TestFailure(const std::string& what) : std::runtime_error(what) {}
 };
 
+// a figure missed against its target or bound, or a named soft check that failed; the test goes on
+struct Miss {
+  std::string name;
+  std::string text;
+  uint64_t excess = 0;  // completion bound only: the worst excess, with its text
+  uint64_t count = 0;
+};
+
+// exit status of a test whose checks passed and that missed only figures
+constexpr int kMissedStatus = 3;
+
 [[noreturn]] void fail(const char* fmt, ...) __attribute__((format(printf, 1, 2)));
 
 class Rng {
@@ -75,9 +86,13 @@ struct Txn {
   uint64_t t_accept = 0;
   uint64_t t_wlast = 0;
   uint64_t t_done = 0;
-  int lines = 1;
+  // terms of the completion bound: lines open on every port at the address handshake, the most line
+  // accesses of the other open transactions to one of its lines, and its port's response stalls
+  std::vector<uint64_t> line_list;
   int bound_lines = 0;
+  int bound_accesses = 0;
   uint64_t stall_at_accept = 0;
+  uint64_t bound = 0;  // set at completion
   int beats_sent = 0;
   int beats_rx = 0;
   bool b_rx = false;
@@ -106,8 +121,13 @@ class AxiMaster {
   size_t outstanding() const;
   void check_bound(uint64_t now, uint64_t init_time) const;
   // the completion bound of one transaction, checked at the cycle it completes
-  void check_done(const Txn& x, uint64_t now, uint64_t init_time) const;
+  void check_done(Txn& x, uint64_t now, uint64_t init_time) const;
+  uint64_t bound_of(const Txn& x) const;
+  // cycles past the bound at cycle now, 0 within it
+  uint64_t bound_excess(const Txn& x, uint64_t now, uint64_t init_time) const;
   uint64_t oldest_live(uint64_t now) const;
+  // lines of every accepted transaction not yet complete
+  void add_open_lines(uint64_t& lines, std::unordered_map<uint64_t, int>& accesses) const;
 
   int valid_percent = 100;
   int wvalid_percent = 100;
@@ -117,12 +137,11 @@ class AxiMaster {
   int max_writes = 64;
   bool early_w = false;
   uint64_t r_beats = 0;
-  uint64_t r_stalls = 0;
-  uint64_t b_stalls = 0;
+  uint64_t stalls = 0;  // cycles with rvalid or bvalid held against a low ready
 
  private:
   bool id_busy(int id) const;
-  uint64_t bound_of(const Txn& x) const;
+  std::string describe(const Txn& x) const;
 
   Sim* sim_ = nullptr;
   int port_ = 0;
@@ -133,7 +152,6 @@ class AxiMaster {
   TxnP ar_cur_, aw_cur_, w_cur_;
   bool rready_ = false, bready_ = false;
   int reads_out_ = 0, writes_out_ = 0;
-  int read_lines_ = 0, write_lines_ = 0;
 };
 
 // one downstream port's channels as the memory model sees them
@@ -392,7 +410,16 @@ class Sim {
   void on_read_beat(Txn& txn, int beat, const Beat& data, uint8_t resp);
   void on_b(Txn& txn);
   void on_done(Txn& txn);
-  void on_complete(const AxiMaster& master, const Txn& x);
+  void on_complete(const AxiMaster& master, Txn& x);
+  void on_accept(const TxnP& x) { accepted_now_.push_back(x); }
+  void on_retire(const TxnP& x) { retired_now_.push_back(x); }
+
+  // A figure against its target, or a named soft check: a miss prints one line, is recorded, and the test
+  // goes on. The result line then lists every figure missed.
+  bool figure(const char* name, bool met, const char* fmt, ...) __attribute__((format(printf, 4, 5)));
+  // a transaction past the completion bound, by how much; counted when it completes
+  void bound_missed(uint64_t excess, bool completed, const std::string& text);
+  std::vector<Miss> misses;
   // a downstream write without every strobe must be a write-through that the specification names
   void check_partial_write(int port, uint64_t line, const bool* strobe);
   // every strobed byte of a downstream write holds a value that the model knows for that byte
@@ -430,8 +457,11 @@ class Sim {
   void print_progress();
   void note_bucket_word(int word, uint32_t value);
   void note_apb_write(uint32_t addr, uint32_t data, uint8_t strb);
+  void count_open_lines();
+  Miss& miss_of(const char* name);
 
   uint64_t next_uid_ = 1;
+  std::vector<TxnP> accepted_now_, retired_now_;
   uint64_t apb_sample_time_ = 0;
   // what makes a write-through possible: buckets that a command may have drained (all of them once the
   // policy was enabled), partitions whose allocation mask was empty at some time, and the partitions that

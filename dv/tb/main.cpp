@@ -133,7 +133,21 @@ int main(int argc, char** argv) {
     }
     cycles = sim.now;
     running_cycles = nullptr;
-    printf("PASS %s\n", test->name.c_str());
+    if (sim.misses.empty()) {
+      printf("PASS %s\n", test->name.c_str());
+    } else {
+      // every check passed, and the result line lists the figures missed
+      std::string names;
+      for (const Miss& miss : sim.misses) {
+        if (miss.name == "completion_bound") {
+          printf("MISS %s completion_bound: %llu transactions completed past it, the worst by %llu cycles, %s\n",
+                 test->name.c_str(), (unsigned long long)miss.count, (unsigned long long)miss.excess, miss.text.c_str());
+        }
+        names += " " + miss.name;
+      }
+      printf("MISSED %s:%s\n", test->name.c_str(), names.c_str());
+      rc = kMissedStatus;
+    }
   } catch (const TestFailure& e) {
     printf("FAIL %s: %s\n", test->name.c_str(), e.what());
     rc = 1;

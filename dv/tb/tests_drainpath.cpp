@@ -321,7 +321,7 @@ IDL_TEST(rsp_port_stall_reads, 434, any) {
       const uint64_t waited = x->t_done - x->t_accept;
       if (waited > worst) {
         worst = waited;
-        worst_bound = 2000 + 8ull * x->bound_lines;
+        worst_bound = x->bound;
       }
     }
     sim.finished.clear();

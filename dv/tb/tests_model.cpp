@@ -275,21 +275,27 @@ IDL_TEST(harness_checks_reject, 902, any) {
     if (!model.line_consistent({{addr, new_value}}, 140, 145, &why)) fail("harness self-check: read after the B rejected: %s", why.c_str());
   }
 
-  // a read that completes one cycle past the completion bound, between two periodic checks
+  // a read that completes one cycle past the completion bound, between two periodic checks, with three lines
+  // open and two other accesses to its line
   {
     Txn read;
     read.accepted = true;
     read.t_accept = 1000;
-    read.bound_lines = 1;
-    const uint64_t bound = 2000 + 8;
-    sim.masters[0].check_done(read, read.t_accept + bound, 0);
-    expect_reject("read completed one cycle past the bound", [&] { sim.masters[0].check_done(read, read.t_accept + bound + 1, 0); });
+    read.bound_lines = 3;
+    read.bound_accesses = 2;
+    const AxiMaster& master = sim.masters[0];
+    read.stall_at_accept = master.stalls;
+    const uint64_t bound = 2000 + 8 * 3 + 400 * 2;
+    auto expect_excess = [](const char* what, uint64_t got, uint64_t want) {
+      if (got != want) fail("harness self-check: %s is %llu cycles past the bound, expected %llu", what, (unsigned long long)got, (unsigned long long)want);
+    };
+    expect_excess("read completed at the bound", master.bound_excess(read, read.t_accept + bound, 0), 0);
+    expect_excess("read completed one cycle later", master.bound_excess(read, read.t_accept + bound + 1, 0), 1);
     Txn write = read;
     write.write = true;
     write.t_wlast = 1100;
-    sim.masters[0].check_done(write, write.t_wlast + bound, 0);
-    expect_reject("write completed one cycle past the bound from its last W beat",
-                  [&] { sim.masters[0].check_done(write, write.t_wlast + bound + 1, 0); });
+    expect_excess("write completed at the bound from its last W beat", master.bound_excess(write, write.t_wlast + bound, 0), 0);
+    expect_excess("write completed one cycle later", master.bound_excess(write, write.t_wlast + bound + 1, 0), 1);
   }
 
   // a write-back without every strobe, and a write-through that strobes a byte never written

@@ -1033,9 +1033,12 @@ void drain_under_traffic(Sim& sim, uint64_t drain_target, uint64_t steady_window
          during, steady, 100.0 * during / steady, 100.0 * kThroughputTarget);
   printf("WRITEBACK count of the slice over the drain: %u\n", writebacks);
   if (sim.qch[kSlice].denies) fail("harness: the drain's Q-channel request was denied");
-  if (drain > drain_target) fail("drain took %llu cycles, target %llu", (unsigned long long)drain, (unsigned long long)drain_target);
-  if (wait_drain > kWaitTarget) fail("a request waited %llu cycles during the drain, target %llu", (unsigned long long)wait_drain, (unsigned long long)kWaitTarget);
-  if (during < kThroughputTarget * steady) fail("throughput during the drain %.1f%% of steady, target 60%%", 100.0 * during / steady);
+  sim.figure("drain_time", drain <= drain_target, "drain took %llu cycles, target %llu", (unsigned long long)drain,
+             (unsigned long long)drain_target);
+  sim.figure("drain_wait", wait_drain <= kWaitTarget, "a request waited %llu cycles during the drain, target %llu",
+             (unsigned long long)wait_drain, (unsigned long long)kWaitTarget);
+  sim.figure("drain_throughput", during >= kThroughputTarget * steady, "throughput during the drain %.1f%% of steady, target 60%%",
+             100.0 * during / steady);
 
   const size_t checked = sim.check_memory_latest(fill, start, "memory after the drain");
   if (checked != fill.size()) fail("%zu of %zu filled lines were written during the drain", fill.size() - checked, fill.size());

@@ -155,7 +155,7 @@ cycles per CPU second, and every other test runs there once it has passed on it.
 ``fw_walk_races_power_down``, ``sr1_walk_unit_reserve_move``, ``random_reserve``, ``walk_clean_range``,
 ``walk_clean_inv_range`` and ``walk_bucket_mask`` have not yet been run there and stay on the 16-slice build.
 ``power_down_full_reserve`` stays there too, because with the traffic of eight ports on four slices a read
-during the power-down waits 2,084 cycles against the completion bound of 2,072.
+during the power-down waited 2,084 cycles, beyond the completion bound of the specification's earlier form.
 A test registers the build it needs (``IDL_TEST`` with ``true``, ``false`` or ``any``), and a
 test that names slices takes the slice of the same order in the build it runs on (``scaled_slice``). Every read's data and response, every write response and the final memory image are checked
 against the reference model, and every transaction against the completion bound. Every test starts from a

@@ -166,9 +166,18 @@ void power_down_and_check(Sim& sim, int slice, const char* what) {
   check_after_power_down(sim, slice, service, what);
 }
 
+// A power-up returns the slice's home buckets one at a time, each after a cleaning and an invalidating walk
+// of its host slice, and the specification bounds a walk of SETS sets at 1.25 x SETS x 8 + 16 cycles before
+// its write-backs and replays (STEAL of 8 or less). The full-size build needs more than kSequenceLimit.
+uint64_t power_up_limit(const Sim& sim) {
+  const uint64_t walk = 5ull * static_cast<uint64_t>(sim.opt.sets) * 8 / 4 + 16;
+  const uint64_t home = 256 / static_cast<uint64_t>(sim.opt.num_slices);
+  return std::max(kSequenceLimit, 2 * home * walk + kSequenceLimit / 2);
+}
+
 void power_up_and_check(Sim& sim, int slice, const char* what) {
   sim.power_up(slice);
-  const SeqWatch watch = wait_sequence(sim, kSequenceLimit, what);
+  const SeqWatch watch = wait_sequence(sim, power_up_limit(sim), what);
   check_seq_log(watch, IDL_SEQ_KIND_POWER_UP, slice, what);
   check_return_order(watch, slice, sim.opt.num_slices, what);
   check_after_power_up(sim, slice, what);

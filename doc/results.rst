@@ -802,13 +802,23 @@ Layout
 
 ``make pnr`` places and routes each block alone for ASAP7 from one configuration (``pnr/config.mk``, chosen by
 ``BLOCK``) and one SDC (``pnr/idl.sdc``), at 1,875 ps at the slow (WC) and fast (BC) corners, with the RAM
-wrappers on the platform's macros. Every port but the clock has a maximum delay of 20% and a minimum of 5% of the
-period outside the block. The reset is a false path until the clock tree step, and timed from then on. Each
-block is then proved equal to its RTL by the equivalence checker, and ``pnr/summary.py`` reads the reports and
-fails on a missing report or section, an unparsed line, a net left unrouted, a router DRC violation or a
-negative slack. The figures below come from one ``make pnr`` on commit ``56d1100``, and ``pnr/summary.py``
-was run over the eight blocks that it had finished while it went on with the slice.
-Cells are standard cells after layout, with buffers and taps and without fill.
+wrappers on the platform's macros. The ports follow the layout budget of a unit border in the specification
+(Timing between units). Every input has a maximum delay of half of the period and a minimum of 2% of it, and
+every output the same, so the two sides of a border add up to one period. Until the clock tree is built they
+are timed against the ideal clock. After it (``pnr/io_timing.tcl``) they are taken from the clock pin of the
+flip-flop at the block's median insertion delay, so that the registers outside the block stand at the same
+latency as its own, at each corner, and setup and hold are repaired from there in place of the flow's own
+repair after the clock tree. A path from an input straight to an output is held to a quarter of the period
+inside the block. The reset is a false path until the clock tree step, and timed from then on. Each block is
+then proved equal to its RTL by the equivalence checker, and ``pnr/summary.py`` reads the reports and fails on
+a missing report or section, an unparsed line, a net left unrouted, a router DRC violation or a negative
+slack.
+
+The figures below come from ``make pnr-BLOCK`` of each block, run one block or two at a time, on the RTL of
+commit ``99bbda5`` and the constraints of commit ``d00669e``, and ``pnr/summary.py`` over all nine. Cells are
+standard cells after layout, with buffers and taps and without fill. The clock tree column gives the smallest
+and largest insertion delay at each corner, and in parentheses the slow-corner latency of the flip-flop that
+the ports are timed from, as the clock tree step saw it.
 
 .. list-table::
    :header-rows: 1
@@ -821,131 +831,133 @@ Cells are standard cells after layout, with buffers and taps and without fill.
      - utilization
      - WC setup / hold (ps)
      - BC setup / hold (ps)
+     - clock tree WC / BC (ps)
      - routed nets
      - DRC
      - equivalence
    * - ``idl_hold_queue``
      - one queue
-     - 9,173
-     - 799
+     - 7,405
+     - 655
      - 15 (1,532)
-     - 48.7%
-     - +877.7 / +29.6
-     - +1,009.4 / +18.9
-     - 8,758 of 8,758
+     - 45.7%
+     - +376.5 / +18.7
+     - +530.8 / +26.4
+     - 89-247 / 54-135 (242)
+     - 7,023 of 7,023
      - 0
      - equal
    * - ``idl_reconfig``
      - 4 slices
-     - 25,981
-     - 3,093
+     - 25,648
+     - 3,073
      - 0
-     - 48.0%
-     - +157.6 / +28.9
-     - +869.7 / +29.2
-     - 27,277 of 27,277
+     - 47.8%
+     - +60.1 / +24.7
+     - +381.8 / +18.0
+     - 124-152 / 72-91 (154)
+     - 26,877 of 26,877
      - 0
      - equal
    * - ``idl_regs``
      - 16 slices
-     - 37,828
-     - 4,614
+     - 38,343
+     - 4,633
      - 0
-     - 45.9%
-     - +336.2 / +44.2
-     - +936.6 / +38.2
-     - 40,016 of 40,016
+     - 46.4%
+     - +80.9 / +19.5
+     - +414.5 / +20.0
+     - 129-159 / 79-99 (164)
+     - 40,535 of 40,535
      - 0
      - equal
    * - ``idl_bucket_map``
      - 4 slices
-     - 56,393
-     - 7,290
+     - 55,385
+     - 7,250
      - 0
-     - 43.5%
-     - +779.0 / +53.3
-     - +972.3 / +36.6
-     - 61,674 of 61,674
+     - 43.0%
+     - +114.1 / +21.6
+     - +366.1 / +16.7
+     - 172-213 / 100-129 (208)
+     - 60,656 of 60,656
      - 0
      - equal
    * - ``idl_ingress``
      - one port
-     - 118,796
-     - 14,486
+     - 96,737
+     - 12,566
      - 8 (1,873)
-     - 49.0%
-     - +282.4 / +35.1
-     - +736.3 / +31.7
-     - 116,488 of 116,488
+     - 43.2%
+     - +33.9 / +46.5
+     - +363.1 / +12.4
+     - 115-250 / 79-155 (248)
+     - 94,893 of 94,893
      - 0
      - equal
    * - ``idl_xbar_rsp``
      - 2 slices
-     - 94,696
-     - 13,396
+     - 89,216
+     - 12,848
      - 0
-     - 45.9%
-     - +786.3 / +71.9
-     - +959.5 / +31.9
-     - 92,602 of 92,602
+     - 44.1%
+     - +261.1 / +37.1
+     - +464.0 / +10.3
+     - 202-242 / 118-148 (250)
+     - 87,122 of 87,122
      - 0
      - equal
    * - ``idl_xbar_req``
      - 2 slices
-     - 205,372
-     - 21,301
+     - 112,765
+     - 12,979
      - 104 (10,623)
-     - 61.9%
-     - +50.6 / +53.9
-     - +697.2 / +25.7
-     - 206,522 of 206,522
+     - 45.6%
+     - +78.8 / +24.0
+     - +464.4 / +17.6
+     - 222-559 / 136-314 (536)
+     - 115,908 of 115,908
      - 0
      - equal
    * - ``idl_mem_port``
      - 2 slices, 32 trackers per port
-     - 487,087
-     - 59,548
+     - 409,231
+     - 52,589
      - 56 (5,720)
-     - 49.2%
-     - +206.8 / +63.5
-     - +903.4 / +9.6
-     - 480,654 of 480,654
+     - 43.1%
+     - +273.0 / +21.4
+     - +591.2 / +13.6
+     - 323-390 / 194-242 (390)
+     - 403,504 of 403,504
      - 0
      - equal
    * - ``idl_slice``
      - 4 sets
-     - 492,414
-     - not recorded
-     - not recorded
-     - not recorded
-     - +50.2 / +26.0
-     - +451.7 / +10.9
-     - every net
+     - 424,065
+     - 53,173
+     - 136 (33,599)
+     - 43.0%
+     - -186.0 / +13.1
+     - 0.0 / +11.1
+     - 326-669 / 205-392 (669)
+     - 410,105 of 410,105
      - 0
-     - not finished
+     - equal
 
-Every fabric block and the memory port passed: every net routed, no router DRC violation, no negative
-slack at either corner, and equal to its RTL. The memory port ran in 1,040 s, and its figures equal those of
-its run on commit ``e0ff5db``, whose RTL it shares. The slice finished its layout in the same run: every net
-routed, no router DRC violation, and positive setup and hold slack at both corners, so the fast-corner hold
-miss of 1.1 ps of an earlier tree (``u_tag_pipe.u_lookup.s2_op`` to ``s3_op``, 41 ps of clock skew and no
-logic between) did not recur. Its equivalence check was still running when the run's build folder was lost,
-so its equivalence is not known, and its area, macro and utilization figures were not recorded. The slice
-gates its clock; in the earlier tree's run its clock tree had 407 to 711 ps of latency while its ports were
-timed against an ideal clock, and the clock tree step inserted 67,102 hold buffers.
+The eight fabric blocks pass: every net routed, no router DRC violation, no negative slack at either corner,
+and equal to their RTL. The slice at four sets is routed with no DRC violation and is equal to its RTL, and
+meets hold at both corners, but misses setup at the slow corner by 186.0 ps. Its failing paths run from the
+bucket configuration inputs (``cfg.draining``, ``cfg.alloc_mask``) through the replay table's write decision
+to the write enable of its RAM macros. The macros sit behind the slice's clock gate and receive the clock at
+326 ps against 669 ps at the flip-flop that the inputs are timed from, so these input paths have half of the
+period less some 340 ps. Under the earlier constraints, with the ports on an ideal clock, the same inputs had
+80% of the period and the tree's latency besides.
 
-The request crossbar's row is a later run (``make pnr-xbar_req``, 1,013 s) of its RTL as it is here, with
-its write storage on 104 ``fakeregfile_32x46`` macros. Before that the block had no macros, 298,348 cells, and
-+179.5 / +32.2 ps at the slow and +725.3 / +30.1 ps at the fast corner. With the macros its inputs reach
-registers up to 490 ps down its clock tree, and the flow's hold repair stopped at its cap of 20% of the
-instances with hold missed by 338 ps (slow) and 157 ps (fast). The block now repairs hold again after the
-clock tree without that cap (``pnr/hold_repair.tcl``) with 10 ps of hold margin; a first attempt at 35%
-utilization then missed setup by 2.5 ps after detailed routing, and the second, at 40% with 50 ps of setup
-margin in the repair, passed. Some 60,000 hold buffers sit in the block.
-
-No other layout was run on the RTL after commit ``56d1100``: the bank queues of the data array in RAM-backed
-queues and the timing changes of the write gather, the reserve walk filter and the memory port are not laid
-out.
+With the ports timed from the tree, the hold repair after the clock tree inserts 3,881 buffers in the slice,
+3,213 in the memory port, 359 in the ingress port and none in the other blocks, against 67,102 in the slice's
+earlier run and some 60,000 in the request crossbar's. The request crossbar and the slice no longer need the uncapped hold repair of
+``pnr/hold_repair.tcl``, which is kept in the tree outside the build; it ran in the crossbar's layout of
+commit ``cad9a16``.
 
 ``make pnr`` runs every block in turn, goes on past a failed block and prints the summary of all. The flow's
 own make runs with one job, because under an outer ``-j`` it started floorplan beside synthesis and every

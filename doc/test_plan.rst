@@ -117,7 +117,11 @@ watchdog.
        write-throughs (its slot claims entries and the walk ends), and one port's crossbar room held low with 14 of its read hits in the slice while the other
        seven ports read other lines, each within 60 cycles. One line in reserve storage takes a partial write
        or read every cycle while its set pushes it back into reserve storage, in six bursts of 96 requests,
-       each answered within 3,000 cycles
+       each answered within 3,000 cycles. A reopened miss round of a line whose fill does not install meets
+       a write that may allocate ahead of its members, and must close and serve every request. A lock-free
+       partial write or atomic on a dirty line of a draining bucket is followed, after zero to seven reads,
+       by a locked one on the now clean line, and each request retires once with the line's data as the
+       atomic model gives it
    * - ``unit-reconfig``
      - ``idl_reconfig``
      - against models of the bucket map (random flip delay, four hold queues), the slices (walks, miss entry

@@ -951,7 +951,9 @@ bucket configuration inputs (``cfg.draining``, ``cfg.alloc_mask``) through the r
 to the write enable of its RAM macros. The macros sit behind the slice's clock gate and receive the clock at
 326 ps against 669 ps at the flip-flop that the inputs are timed from, so these input paths have half of the
 period less some 340 ps. Under the earlier constraints, with the ports on an ideal clock, the same inputs had
-80% of the period and the tree's latency besides.
+80% of the period and the tree's latency besides. A second run with the clock tree step asked to balance
+the levels behind the clock gate (``-balance_levels``) gave the same tree and the same figures, as the step
+already balances gated branches against the rest of the tree, and was not kept.
 
 With the ports timed from the tree, the hold repair after the clock tree inserts 3,881 buffers in the slice,
 3,213 in the memory port, 359 in the ingress port and none in the other blocks, against 67,102 in the slice's

@@ -81,11 +81,6 @@ ifeq ($(BLOCK),slice)
 export SETUP_SLACK_MARGIN = 50
 export HOLD_SLACK_MARGIN = 10
 endif
-# The slice's RAM macros sit behind its clock gate, whose tree the clock tree step does not balance
-# against the flip-flops' unless asked to keep the levels alike.
-ifeq ($(BLOCK),slice)
-export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -balance_levels
-endif
 # The memory port's routing left fast-corner hold 0.23 ps short of what repair after the clock tree
 # had met, so its hold repair also aims past zero.
 ifeq ($(BLOCK),mem_port)

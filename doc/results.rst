@@ -1024,8 +1024,11 @@ top-tests-full`` on commit ``8852595``. The full-size throughput meets the targe
 its 30,000 cycles by 420 cycles. The rest of the full-size drain time has not been traced.
 
 On the tree of this release, with the registered write-back buffer ranks and MSHR free count and the later
-timing changes, the full-size drain takes 30,332 cycles at 66.1% of steady (longest wait 641 cycles) and the
-reduced drain 3,405 cycles at 50.4% (longest wait 780 cycles), from the same make targets in a CI run.
+timing changes, the full-size drain took 30,332 cycles at 66.1% of steady (longest wait 641 cycles) and the
+reduced drain 3,405 cycles at 50.4% (longest wait 780 cycles), from the same make targets in a CI run. With
+the mends of the reopened miss round and of the lock report, the full-size drain takes 30,519 cycles at 66.1%
+(longest wait 626 cycles, one run of ``reconfig_under_traffic`` on commit ``535e1be``) and the reduced drain
+3,479 cycles at 48.3% (longest wait 751 cycles, ``make top-tests-small`` in a CI run on commit ``c0f6802``).
 
 The reduced pool of 64 lines per slice is written through or fetched a memory round trip apart per line, at
 most about 0.28 operations per cycle for the whole slice against the 0.48 requests per cycle offered, so the

@@ -350,8 +350,9 @@ IDL_TEST(rsv_enable_classes, 105, any) {
 
   accesses(60, true);
   check_counts("reserve storage on");
+  const uint32_t present = static_cast<uint32_t>((1ull << sim.opt.num_slices) - 1);
   sim.apb_write(kRegRsvEnable, 0xffffu & ~(1u << slice));
-  if (sim.apb_read(kRegRsvEnable) != (0xffffu & ~(1u << slice))) fail("RSV_ENABLE does not read back");
+  if (sim.apb_read(kRegRsvEnable) != (present & ~(1u << slice))) fail("RSV_ENABLE does not read back");
   tags.set_reserve_enabled(slice, false);
   accesses(60, false);
   check_counts("reserve storage off");

@@ -88,7 +88,8 @@ void set_reserve_enable(Sim& sim, int slice, bool on) {
   value = on ? (value | (1u << slice)) : (value & ~(1u << slice));
   fw_write(sim, IDL_REG_RSV_ENABLE, value, "RSV_ENABLE");
   const uint32_t back = fw_read(sim, IDL_REG_RSV_ENABLE, "RSV_ENABLE");
-  if (back != (value & 0xffffu)) fail("RSV_ENABLE reads %#x after a write of %#x", back, value);
+  const uint32_t present = static_cast<uint32_t>((1ull << sim.opt.num_slices) - 1);
+  if (back != (value & present)) fail("RSV_ENABLE reads %#x after a write of %#x", back, value);
 }
 
 // a firmware walk of one whole slice; returns the cycle its DONE bit was seen
@@ -407,7 +408,8 @@ IDL_TEST(rsv_disable_under_traffic, 403, any) {
   start_clean(sim);
   Rng r(sim.opt.seed);
   const uint32_t reset_value = fw_read(sim, IDL_REG_RSV_ENABLE, "RSV_ENABLE");
-  if (reset_value != 0xffffu) fail("RSV_ENABLE reads %#x after reset, expected 0xffff", reset_value);
+  const uint32_t present = static_cast<uint32_t>((1ull << sim.opt.num_slices) - 1);
+  if (reset_value != present) fail("RSV_ENABLE reads %#x after reset, expected %#x", reset_value, present);
   const std::vector<int> slices = {scaled_slice(sim, 1), scaled_slice(sim, 4), scaled_slice(sim, 9), scaled_slice(sim, 12)};
   std::vector<uint64_t> hot;
   for (int s : slices) {

@@ -13,6 +13,7 @@ module idl_replay_free_formal
     input logic       [REPLAY_IDX_W-1:0] s4_idx,
 
     // stage 4 outcome
+    input logic                         insert_offer,
     input logic                         insert,
     input line_req_t                    insert_req,
     input logic                         requeue,
@@ -72,6 +73,7 @@ module idl_replay_free_formal
       .s4_idx           (s4_idx),
       .s3_before_ahead  (s3_before_ahead),
       .s4_before_ahead  (s4_before_ahead),
+      .insert_offer     (insert_offer),
       .insert           (insert),
       .insert_req       (insert_req),
       .requeue          (requeue),
@@ -97,6 +99,10 @@ module idl_replay_free_formal
       .count            (count),
       .empty            (empty)
   );
+
+  // the tag pipeline inserts only a request that it offers
+  insert_is_offered :
+  assume property (@(posedge clk) !insert || insert_offer);
 
   // The free index keeps its default only while every entry is valid. These hold in any state of
   // the table, so a write that took the default would name a valid entry and fail them.

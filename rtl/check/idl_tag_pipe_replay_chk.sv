@@ -16,6 +16,7 @@ module idl_tag_pipe_replay_chk
     input line_addr_t entry_line[ENTRIES],
     input logic [CountW-1:0] count,
 
+    input logic insert_offer,
     input logic insert,
     input logic free_any,
     input logic requeue,
@@ -66,6 +67,10 @@ module idl_tag_pipe_replay_chk
   same_line_exact :
   assert property (@(posedge clk) disable iff (!rst_n) !same_broken);
 
+  // the request RAM is written for every offer, so an insert without one would keep a stale word
+  insert_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) insert |-> insert_offer);
+
   insert_has_room :
   assert property (@(posedge clk) disable iff (!rst_n) insert |-> free_any);
 
@@ -95,6 +100,7 @@ bind idl_tag_pipe_replay idl_tag_pipe_replay_chk #(
     .same         (same),
     .entry_line   (entry_line),
     .count        (count),
+    .insert_offer (insert_offer),
     .insert       (insert),
     .free_any     (free_any),
     .requeue      (requeue),

@@ -249,6 +249,7 @@ module idl_tag_pipe
       .s4_idx(s4_op.replay_idx),
       .s3_before_ahead(table_s3_first),
       .s4_before_ahead(table_s4_first),
+      .insert_offer(s4_valid && (s4_op.src == PSRC_NEW)),
       .insert(s4_valid && s4_dec.replay && (s4_op.src == PSRC_NEW)),
       .insert_req(s4_op.req),
       .requeue(s4_valid && s4_dec.replay && (s4_op.src == PSRC_REPLAY)),

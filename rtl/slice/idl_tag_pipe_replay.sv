@@ -25,6 +25,10 @@ module idl_tag_pipe_replay
     output logic            s4_before_ahead,
 
     // stage 4 outcome
+    // A new request at stage 4 is offered to the table whether or not it replays: its request is
+    // written to the RAM word of the free entry, which the entry takes only on insert. The RAM
+    // write thus waits for no stage 4 decision.
+    input  logic                 insert_offer,
     input  logic                 insert,
     input  line_req_t            insert_req,
     input  logic                 requeue,
@@ -246,7 +250,7 @@ module idl_tag_pipe_replay
       .ren    (next_valid),
       .raddr  (next_idx),
       .rdata  (ram_req),
-      .wen    (insert && free_any),
+      .wen    (insert_offer && free_any),
       .waddr  (free_idx),
       .wdata  (insert_req)
   );

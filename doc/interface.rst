@@ -62,6 +62,14 @@ The borders that this rule changed, and the cycles they add, are these.
    * - registers to the reconfiguration controller, remap period
      - the capped ``REMAP_PERIOD`` and the restart leave the registers from registers
      - the restarted period begins in the third cycle after the access phase of the write
+   * - global reset to the slices
+     - a slice's reset leaves the last register of its reset chain, which ``rst_n`` clears
+     - a slice enters reset one cycle after ``rst_n`` falls, when every unit that it talks to is in reset
+       already, and leaves it two cycles after ``rst_n`` rises; none at the ports
+   * - bucket map and registers to the slices, draining mask and partition masks
+     - the tag pipeline takes the op's draining bit and its partition's mask at stage 3 into registers for
+       the stage 4 decision
+     - a change reaches the ordering point one cycle later (see `Draining mask`_ and `Partitions`_)
 
 With the lookup stage the unloaded read hit takes 19 cycles from AR accept to last R beat, against the target
 of 20, and the indirect hit, served on the same path, 19 against 24.
@@ -495,8 +503,9 @@ Partitions
 ``AxUSER`` carries the partition ID of a request. ``PART_MASK[p]`` gives the normal ways that partition p may
 allocate. A hit is served in any way. A mask of zero means that partition does not allocate: a read miss is
 fetched and answered without install, and a write miss is written to memory with its strobes, without a fetch.
-A mask write takes effect for every lookup after the APB write completes. A miss uses the mask that holds when
-its fill installs, so a mask emptied while a miss is in flight leaves the line uninstalled, and its reads are
+A mask write takes effect for every lookup after the APB write completes, a lookup being the cycle in which a
+request's or fill's tags are compared (stage 3 of the tag pipeline), whose mask the ordering point in the next
+cycle uses. A miss uses the mask that holds when its fill installs, so a mask emptied while a miss is in flight leaves the line uninstalled, and its reads are
 answered and its writes are written through from the fill.
 
 Hit classes and event counters
@@ -1053,7 +1062,8 @@ Draining mask
 
 The mask bit of a bucket is set in the cycle the bucket enters DRAINING and cleared in the cycle it flips. It
 stays set through HELD. Every slice checks it at the ordering point of each request and at the install of each
-fill. While the bit is set the bucket's requests never allocate and are served as described in `Draining and
+fill, as it was in the cycle before, when the op's tags were compared: one of the register stages that the
+mask may pass on its way to the slices (see `Power-down sequence and Q-channel`_). While the bit is set the bucket's requests never allocate and are served as described in `Draining and
 write-through`_. A fill whose bucket has the bit set does not install, whatever the bit was when its miss
 began.
 

@@ -32,10 +32,12 @@ module idl_slice
 
   // power isolation
   // The slice reset is released two cycles after the supply returns, so its flops
-  // see reset edges on the restarted clock before any traffic. It is asserted at once
-  // with the global reset, because the chain itself starts from an unknown state. The
-  // RAMs see the slice as unpowered until then, which is when their models drop their
-  // contents.
+  // see reset edges on the restarted clock before any traffic. The global reset clears the
+  // chain, so the slice enters reset one cycle after rst_n falls and leaves it two cycles
+  // after rst_n rises. The slice reset thus leaves a flip-flop, and rst_n, which the border
+  // budget gives half the period, reaches only the chain. In the first cycle of a global
+  // reset every unit that the slice talks to is in reset itself. The RAMs see the slice as
+  // unpowered until the release, which is when their models drop their contents.
   // Inside the slice, powered is left out of the reset and of the unit inputs: the clock gate
   // stops the slice clock in every cycle that powered is low, so no slice flop or RAM samples
   // them then, and the reset chain drops a cycle later. Only the ports take powered itself, which
@@ -54,7 +56,7 @@ module idl_slice
     end
   end
 
-  assign slice_rst_n = rst_n && reset_chain[ResetStages-1];
+  assign slice_rst_n = reset_chain[ResetStages-1];
   assign running = slice_rst_n;
   assign alive = running && powered;
 

@@ -231,6 +231,19 @@ module idl_tag_pipe
   mshr_idx_t table_requeue_batch;
   pipe_decision_t s4_dec;
 
+  // The bucket's draining bit and the partition's mask that stage 4 decides on are taken from the
+  // configuration at stage 3, so the 256-way bucket select lies between stages and not on the stage
+  // 4 decision. A change reaches stage 4 a cycle later: one of the register stages that the draining
+  // mask may pass on its way to the slices, and the mask of the cycle in which the op's tags are
+  // compared.
+  logic s4_draining;
+  way_mask_t s4_alloc_mask;
+
+  always_ff @(posedge clk) begin
+    s4_draining   <= cfg.draining[s3_op.req.bucket];
+    s4_alloc_mask <= cfg.alloc_mask[s3_op.req.part];
+  end
+
   // A request that replayed on the op just ahead of it returns after one cycle, because that
   // op has settled by the time it is back at stage 4. The one cycle keeps it pending while a
   // younger entry of its line, issued just behind it, searches the table at stage 3.
@@ -267,7 +280,7 @@ module idl_tag_pipe
                          !s4_dec.fill_installed),
       .batch_mark_idx(s4_op.fill_idx),
       .batch_join(s4_mshr_match && !s4_mshr_read_ok &&
-                  (cfg.draining[s4_op.req.bucket] || (cfg.alloc_mask[s4_op.req.part] == '0))),
+                  (s4_draining || (s4_alloc_mask == '0))),
       .batch_join_idx(s4_mshr_idx),
       .batch_drop(batch_drop),
       .batch_ready(batch_ready),
@@ -637,8 +650,8 @@ module idl_tag_pipe
       .s3_place_way      (s3_place_way),
       .s4_valid          (s4_valid),
       .s4_op             (s4_op),
-      .s4_draining       (cfg.draining[s4_op.req.bucket]),
-      .s4_alloc_ok       (cfg.alloc_mask[s4_op.req.part] != '0),
+      .s4_draining       (s4_draining),
+      .s4_alloc_ok       (s4_alloc_mask != '0),
       .s4_normal_hit     (s4_hit_vec != '0),
       .s4_choice         (s4_choice),
       .unit_locked       (unit_locked),
@@ -686,8 +699,8 @@ module idl_tag_pipe
       .walk_evict(s4_walk_evict),
       .walk_room_ok(s4_walk_room_ok),
       .walk_set_busy(((lock_ways & s4_walk_covered) != '0) || s4_walk_mshr_busy || s4_walk_stale),
-      .alloc_mask(cfg.alloc_mask[s4_op.req.part]),
-      .draining(cfg.draining[s4_op.req.bucket]),
+      .alloc_mask(s4_alloc_mask),
+      .draining(s4_draining),
       .entry_install(install_flag[s4_op.fill_idx]),
       .mshr_avail    (mshr_cmd.free_count >
                       (MSHR_IDX_W + 1)'(s5_valid && s5_dec.mshr_valid && s5_dec.mshr_alloc)),

@@ -295,11 +295,13 @@ module tb_tag_pipe;
   // merges that failed on an uncorrectable word and must run again
   line_req_t ecc_pending[$];
 
-  // configuration, with the copy that stage 4 read
+  // configuration, with the copy that stage 4 read, which stage 3 took a cycle before
   way_mask_t cfg_mask[NUM_PARTITIONS];
   logic [NUM_BUCKETS-1:0] cfg_draining;
   way_mask_t seen_mask[NUM_PARTITIONS];
   logic [NUM_BUCKETS-1:0] seen_draining;
+  way_mask_t taken_mask[NUM_PARTITIONS];
+  logic [NUM_BUCKETS-1:0] taken_draining;
 
   always_comb begin
     for (int p = 0; p < NUM_PARTITIONS; p++) begin
@@ -1498,8 +1500,10 @@ module tb_tag_pipe;
       ack_credit_return <= 1'b0;
     end else begin
       observe_outputs();
-      seen_mask = cfg_mask;
-      seen_draining = cfg_draining;
+      seen_mask = taken_mask;
+      seen_draining = taken_draining;
+      taken_mask = cfg_mask;
+      taken_draining = cfg_draining;
       for (int i = locks.size() - 1; i >= 0; i--) begin
         if (locks[i].released && locks[i].release_cycle + 3 <= cyc) begin
           locks.delete(i);
@@ -1700,6 +1704,8 @@ module tb_tag_pipe;
     cfg_draining = '0;
     seen_mask = cfg_mask;
     seen_draining = cfg_draining;
+    taken_mask = cfg_mask;
+    taken_draining = cfg_draining;
 
     drive_status();
     repeat (5) @(posedge clk);

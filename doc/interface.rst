@@ -66,10 +66,11 @@ The borders that this rule changed, and the cycles they add, are these.
      - a slice's reset leaves the last register of its reset chain, which ``rst_n`` clears
      - a slice enters reset one cycle after ``rst_n`` falls, when every unit that it talks to is in reset
        already, and leaves it two cycles after ``rst_n`` rises; none at the ports
-   * - bucket map and registers to the slices, draining mask and partition masks
-     - the tag pipeline takes the op's draining bit and its partition's mask at stage 3 into registers for
-       the stage 4 decision
-     - a change reaches the ordering point one cycle later (see `Draining mask`_ and `Partitions`_)
+   * - bucket map and registers to the slices, draining mask, partition masks and reserve enable
+     - the tag pipeline takes the op's draining bit, its partition's mask and the slice's ``RSV_ENABLE`` bit
+       at stage 3 into registers for the stage 4 decision
+     - a change reaches the ordering point one cycle later (see `Draining mask`_, `Partitions`_ and
+       `Reserve storage`_)
 
 With the lookup stage the unloaded read hit takes 19 cycles from AR accept to last R beat, against the target
 of 20, and the indirect hit, served on the same path, 19 against 24.
@@ -561,7 +562,7 @@ row's LRU entry, whose line is evicted. A slice's reserve storage can be switche
 victims leave the cache and a walk cleans and invalidates every reserve row.
 
 Reserve storage is on in every slice after reset. Clearing a slice's bit of ``RSV_ENABLE`` takes effect for every lookup and install after the APB write
-completes. From then on no line moves into reserve storage, lookups still search the reserve rows, and an
+completes, taking the cycle of the tag compare as that of the lookup or install, as for `Partitions`_. From then on no line moves into reserve storage, lookups still search the reserve rows, and an
 indirect hit moves its line into an invalid allowed way only. With no such way the line is served and stays
 in its entry. The bit does not start a walk: firmware starts a reserve disable walk of the slice through
 ``WALK_CTRL``, and a line may stay in reserve storage until that walk has visited its row. Setting the bit

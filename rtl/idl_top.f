@@ -24,6 +24,7 @@ rtl/common/idl_fifo_ram.sv
 rtl/common/idl_ram_1r1w.sv
 rtl/common/idl_ram_1rw.sv
 rtl/common/idl_rr_arb.sv
+rtl/common/idl_rr_arb_grouped.sv
 rtl/common/idl_sync.sv
 rtl/front/idl_ingress_decode.sv
 rtl/front/idl_ingress_order.sv

@@ -17,7 +17,8 @@ module idl_slice_rsp_chk
     input logic                      ack_valid,
     input logic                      ack_free_any,
     input logic      [    SLOTS-1:0] occupied,
-    input logic      [    SLOTS-1:0] eligible,
+    input logic      [    SLOTS-1:0] slot_port      [NUM_PORTS],
+    input logic      [NUM_PORTS-1:0] port_open,
     input logic      [    SLOTS-1:0] grant,
     input logic                      stage_valid,
     input logic                      stage_open,
@@ -35,6 +36,18 @@ module idl_slice_rsp_chk
 );
 
   localparam int unsigned WaitW = $clog2(SLOTS + 1);
+
+  // the slots that may leave: stored, with their port open
+  logic [SLOTS-1:0] eligible;
+
+  always_comb begin
+    eligible = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (port_open[p]) begin
+        eligible |= occupied & slot_port[p];
+      end
+    end
+  end
 
   out_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -146,7 +159,8 @@ bind idl_slice_rsp idl_slice_rsp_chk #(
     .ack_valid      (ack_valid),
     .ack_free_any   (ack_free_any),
     .occupied       (occupied),
-    .eligible       (eligible),
+    .slot_port      (slot_port),
+    .port_open      (port_open),
     .grant          (grant),
     .stage_valid    (stage_valid),
     .stage_open     (stage_open),

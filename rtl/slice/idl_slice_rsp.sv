@@ -164,14 +164,24 @@ module idl_slice_rsp
     end
   end
 
+  // The counts are worked out for both outcomes of the output stage, with and without a read line
+  // leaving, from registers alone, and the leave, which follows the crossbar's ready, picks one at the
+  // end.
+  logic [HeldW-1:0] held_leave[NUM_PORTS];
+  logic [SharedW-1:0] shared_leave;
+
   always_comb begin
-    shared_next = '0;
+    shared_next  = '0;
+    shared_leave = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       held_next[p] = read_held[p] + HeldW'(take_q && (take_port_q == port_idx_t'(p))) -
-          HeldW'(read_leave && (read_leave_port == port_idx_t'(p))) -
           HeldW'(cancel_q && (cancel_port_q == port_idx_t'(p)));
+      held_leave[p] = held_next[p] - HeldW'(read_leave_port == port_idx_t'(p));
       if (held_next[p] > HeldW'(1)) begin
         shared_next += SharedW'(held_next[p] - HeldW'(1));
+      end
+      if (held_leave[p] > HeldW'(1)) begin
+        shared_leave += SharedW'(held_leave[p] - HeldW'(1));
       end
     end
   end
@@ -184,9 +194,9 @@ module idl_slice_rsp
       shared_used <= '0;
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        read_held[p] <= held_next[p];
+        read_held[p] <= read_leave ? held_leave[p] : held_next[p];
       end
-      shared_used <= shared_next;
+      shared_used <= read_leave ? shared_leave : shared_next;
     end
   end
 
@@ -218,7 +228,9 @@ module idl_slice_rsp
   end
 
   // round-robin over the stored slots whose port is open
-  logic [Slots-1:0] eligible;
+  // The port openings follow the crossbar's room and ready, which arrive late in the cycle, so the
+  // slots are grouped by port and the openings only choose among each port's first slots.
+  logic [Slots-1:0] slot_port[NUM_PORTS];
   logic [Slots-1:0] grant;
   logic [SlotW-1:0] grant_idx;
   logic grant_valid;
@@ -226,17 +238,22 @@ module idl_slice_rsp
   slot_class_e grant_class;
 
   always_comb begin
-    for (int i = 0; i < Slots; i++) begin
-      eligible[i] = occupied[i] && port_open[slot_tag[i].port];
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int i = 0; i < Slots; i++) begin
+        slot_port[p][i] = (slot_tag[i].port == port_idx_t'(p));
+      end
     end
   end
 
-  idl_rr_arb #(
-      .N(Slots)
+  idl_rr_arb_grouped #(
+      .N(Slots),
+      .G(NUM_PORTS)
   ) u_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (eligible),
+      .request    (occupied),
+      .member     (slot_port),
+      .group_open (port_open),
       .advance    (select),
       .grant      (grant),
       .grant_idx  (grant_idx),

@@ -236,12 +236,15 @@ module idl_tag_pipe
   // 4 decision. A change reaches stage 4 a cycle later: one of the register stages that the draining
   // mask may pass on its way to the slices, and the mask of the cycle in which the op's tags are
   // compared.
+  // The slice's reserve enable is taken the same way.
   logic s4_draining;
   way_mask_t s4_alloc_mask;
+  logic s4_rsv_enable;
 
   always_ff @(posedge clk) begin
     s4_draining   <= cfg.draining[s3_op.req.bucket];
     s4_alloc_mask <= cfg.alloc_mask[s3_op.req.part];
+    s4_rsv_enable <= rsv_enable;
   end
 
   // A request that replayed on the op just ahead of it returns after one cycle, because that
@@ -630,7 +633,7 @@ module idl_tag_pipe
       .clk               (clk),
       .rst_n             (rst_n),
       .powered           (powered),
-      .enable            (rsv_enable),
+      .enable            (s4_rsv_enable),
       .swap_push         (swap_push),
       .swap_push_req     (s5_op.req),
       .swap_in_pipe      (swap_in_pipe),

@@ -116,7 +116,7 @@ clean:
 # only when the tool ends with PASS; a failed, undecided or timed-out proof or a tool error fails it.
 # FORMAL_LIMIT is the wall-clock limit of one job, in seconds, beside the time-out in its .sby file.
 FORMAL_JOBS ?= hold_queue.prove bucket_map.prove_0 bucket_map.prove_1 bucket_map.prove_255 handoff.bmc_1 \
-  handoff.cover_1 mem_chan.bmc mem_chan.cover mshr.index mshr.reset replay_free.prove
+  handoff.cover_1 mem_chan.bmc mem_chan.cover mshr.index mshr.reset replay_free.prove rr_grouped.prove
 FORMAL_LIMIT ?= 660
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_JOBS))
 

@@ -822,6 +822,14 @@ Run times were measured one or two jobs at a time on the shared eight-core machi
      - the two free entry properties
      - k-induction, smtbmc with yices, depth 10
      - unbounded proof, 1 to 4 s
+   * - ``rr_grouped.sby``, task ``prove``
+     - ``idl_rr_arb_grouped`` and ``idl_rr_arb`` at 28 requesters in eight groups, every input free but
+       the one group of each requester
+     - ``same_grant`` (grant, index and valid of the grouped arbiter equal those of the plain arbiter over
+       the requests of the open groups) and ``same_pointer``
+     - k-induction, smtbmc with yices, depth 4
+     - unbounded proof, 96 s; fails at step 2 with a group's candidate taken as the winner without its
+       order check (run on a copy)
    * - ``place.sby``, task ``bmc``
      - ``idl_top`` at two slices of four sets, data paths cut
      - ``one_place``, ``only_in_mapped_slice``, every property of ``idl_handoff_prop`` for the watched

@@ -41,7 +41,10 @@ shift
 units=" $* "
 
 root=$(pwd)
-work=$root/${BUILD:-build}/mutants
+# BUILD may be absolute, as make passes it on unchanged
+build=${BUILD:-build}
+[[ $build == /* ]] || build=$root/$build
+work=$build/mutants
 make=${MAKE:-make}
 mkdir -p "$work"
 

@@ -51,6 +51,12 @@ The borders that this rule changed, and the cycles they add, are these.
    * - slice to response crossbar
      - each slice's response is registered on arrival, and the register is the tail of its port queue
      - none, because a response in the register is granted from there when its queue is empty
+   * - response crossbar to slice, room
+     - the room of a port counts the line offered in the same cycle, and the slice registers it and
+       chooses the next line for its output stage from it, so that a line offered in the next cycle
+       finds a place
+     - none while a queue drains: a slice still sends a port a line every second cycle; a port's room
+       returns a cycle later after its queue was full
    * - memory port to registers, error reports
      - the registers take the reports from a register
      - error log and interrupt one cycle later

@@ -55,9 +55,24 @@ module idl_slice_rsp_chk
       out_rsp
   ));
 
-  // a response is offered only to a port with room in the crossbar
+  // A response enters the output stage only for a port whose crossbar room, which counts the line
+  // offered with it, was set two cycles before it is first offered, and a port's line never leaves
+  // right behind another of the same port.
+  logic [NUM_PORTS-1:0] room_d1;
+  logic [NUM_PORTS-1:0] room_d2;
+
+  always_ff @(posedge clk) begin
+    room_d1 <= out_room;
+    room_d2 <= room_d1;
+  end
+
   out_to_room :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_room[out_rsp.port]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && !$past(out_valid && !out_ready) |-> room_d2[out_rsp.port]);
+
+  out_not_behind_own :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && out_ready |=> !(out_valid && out_rsp.port == $past(out_rsp.port)));
 
   // the output never idles while a slot can leave
   out_busy :

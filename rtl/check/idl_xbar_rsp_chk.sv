@@ -46,8 +46,16 @@ module idl_xbar_rsp_chk
       last_rsp <= rsp;
     end
 
-    // ready never depends on the offered response, and room follows the queue counts and the
-    // response registered in the last cycle
+    // ready never depends on the offered response, and room follows the queue counts, the
+    // response registered in the last cycle and the port of the response offered now
+    logic [NUM_PORTS-1:0] offer;
+    logic [NUM_PORTS-1:0] two_held;
+    logic [NUM_PORTS-1:0] none_held;
+
+    assign offer = in_valid[s] ? (NUM_PORTS'(1) << rsp.port) : '0;
+    assign two_held = queue_full[s] | (arrived[s] & ~queue_empty[s]);
+    assign none_held = queue_empty[s] & ~arrived[s];
+
     slice_ready_always :
     assert property (@(posedge clk) disable iff (!rst_n) in_ready[s])
     else begin
@@ -58,15 +66,16 @@ module idl_xbar_rsp_chk
     slice_room_from_counts :
     assert property (@(posedge clk) disable iff (!rst_n)
         (room[s] & queue_full[s]) == '0 &&
-        (QUEUE_DEPTH != 2 || room[s] == ~(queue_full[s] | (arrived[s] & ~queue_empty[s]))))
+        (QUEUE_DEPTH != 2 || room[s] == (none_held | (~two_held & ~offer))))
     else begin
       failures++;
       $error("slice room from counts");
     end
 
-    // a slice offers a response only to a queue with room
+    // a slice offers a response only to a queue with a place for it
     slice_rsp_to_room :
-    assert property (@(posedge clk) disable iff (!rst_n) in_valid[s] |-> room[s][rsp.port])
+    assert property (@(posedge clk) disable iff (!rst_n)
+        in_valid[s] |-> !queue_full[s][rsp.port] && (QUEUE_DEPTH != 2 || !two_held[rsp.port]))
     else begin
       failures++;
       $error("slice rsp to room");

@@ -48,7 +48,8 @@ module idl_xbar_rsp
 
   // Each slice sees the room of its own queue per port and offers a response only to a queue with room,
   // so the crossbar takes every offered response and a full queue holds back that port's lines alone.
-  // The room comes from the queue counts, so no path runs from the offered response back into it.
+  // The room counts the response offered in the same cycle, because the slice registers it and uses it
+  // in the next cycle; it comes from the queue counts and the offer's port alone.
   // A response is registered as it arrives and sorted into its port's queue in the next cycle. The
   // register counts as the tail of that queue: it is granted straight from there when the queue is
   // empty, so the register adds no cycle.
@@ -77,7 +78,8 @@ module idl_xbar_rsp
     for (genvar p = 0; p < NUM_PORTS; p++) begin : g_queue
       logic [CountW-1:0] count;
 
-      assign room[s][p] = rst_n && (count + CountW'(arrived[s][p]) < CountW'(QUEUE_DEPTH));
+      assign room[s][p] = rst_n && (32'(count) + 32'(arrived[s][p]) +
+          32'(in_valid[s] && (in_rsp[s].port == port_idx_t'(p))) < QUEUE_DEPTH);
       assign queue_push[s][p] = arrived[s][p] && !(queue_empty[s][p] && queue_pop[s][p]);
       assign head_valid[s][p] = !queue_empty[s][p] || arrived[s][p];
       assign head_rsp[s][p] = queue_empty[s][p] ? arrived_rsp[s] : line_rsp_t'(queue_head[s][p]);

@@ -5,7 +5,9 @@ interface idl_line_rsp_if;
   logic ready;
   line_rsp_t rsp;
 
-  // room per port in the response crossbar, between a slice and the crossbar only
+  // room per port in the response crossbar, between a slice and the crossbar only: the port's queue
+  // holds fewer lines than its depth with the line offered in this cycle counted, so a line offered
+  // for the port in the next cycle finds a place
   logic [NUM_PORTS-1:0] room;
 
   modport src(output valid, output rsp, input ready);

@@ -217,13 +217,26 @@ module idl_slice_rsp
   assign ack_arrive = ack_valid && ack_free_any;
   assign mshr_arrive = mshr_rsp.valid && mshr_rsp.ready;
 
-  // A port may take the stage next cycle only if it has room now and the line leaving now is not
-  // its own, because that line may take the last place of its crossbar queue.
+  // The crossbar's room of a port counts the line offered with it, and is registered here on
+  // input. A port may take the stage, and so leave in the next cycle, only if its queue had room after
+  // the last cycle's offer and the line in the stage is not its own, because that line, which leaves
+  // now or once the crossbar is ready, may take the last place of the queue. While the stage holds
+  // a line that does not leave, nothing takes the stage, so the stage's own line stands for the line
+  // leaving now.
+  logic [NUM_PORTS-1:0] room_q;
   logic [NUM_PORTS-1:0] port_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      room_q <= '0;
+    end else begin
+      room_q <= out.room;
+    end
+  end
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      port_open[p] = out.room[p] && !(fire && (stage_tag.port == port_idx_t'(p)));
+      port_open[p] = room_q[p] && !(stage_valid && (stage_tag.port == port_idx_t'(p)));
     end
   end
 

@@ -920,8 +920,9 @@ module tb_xbar;
     end
   endtask
 
-  // Ready never depends on the offered response, and the room of each queue follows its count exactly.
-  // A port output register holding a response of the slice no longer counts in its queue.
+  // Ready never depends on the offered response, and the room of each queue follows its count exactly,
+  // with the response offered in the same cycle counted. A port output register holding a response of
+  // the slice no longer counts in its queue.
   task automatic rsp_check_room();
     for (int s = 0; s < SLICES; s++) begin
       checks++;
@@ -934,8 +935,12 @@ module tb_xbar;
         if (rsp_valid[p] && int'(rsp_data[p].data[39:32]) == s) begin
           queued--;
         end
+        if (source_valid[s] && int'(source_data[s].port) == p) begin
+          queued++;
+        end
         if (source_room[s][p] != (queued < DEPTH)) begin
-          fail($sformatf("slice %0d port %0d room %0b with %0d queued", s, p, source_room[s][p], queued));
+          fail($sformatf("slice %0d port %0d room %0b with %0d queued and offered", s, p, source_room[s][p],
+                         queued));
         end
       end
       if (source_valid[s] && source_ready[s]) begin

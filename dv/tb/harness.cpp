@@ -694,9 +694,16 @@ void Sim::step() {
   top->clk = 1;
   top->eval();
   if (Verilated::threadContextp()->gotError()) {
-    // assertions that fire while reset is held are counted apart, so that the rand_init test reports them
+    // Assertions that fire while reset is held are counted apart, so that the rand_init test reports them.
+    // At the first edge of a reset the slices are not in reset yet (their reset leaves their reset
+    // chain, which rst_n clears at that edge), so from a random start state their checkers may see it
+    // there; that edge is counted on its own.
     if (!in_reset) fail("design assertion failed at cycle %llu", (unsigned long long)now);
-    reset_assertions++;
+    if (now == reset_end) {
+      reset_first_edge_assertions++;
+    } else {
+      reset_assertions++;
+    }
     Verilated::threadContextp()->gotError(false);
   }
   now++;

@@ -446,6 +446,7 @@ class Sim {
   uint64_t completed = 0;
   uint64_t reset_end = 0;
   uint64_t reset_assertions = 0;  // clock edges in reset at which a design assertion failed
+  uint64_t reset_first_edge_assertions = 0;  // the same at the first edge of a reset, before the slices' own
   std::vector<TxnP> finished;
   bool keep_finished = false;
   std::function<void()> per_cycle;

@@ -533,6 +533,9 @@ IDL_TEST(rand_init, 91, any) {
   for (int i = 0; i < 16; i++) shared.push_back(kBase / kLineBytes + 0x90000 + r.range(0, 63));
   random_traffic(sim, r, shared, 60, 4, 4, 50);
   sim.check_image_by_readback(5);
+  // the first edge of the reset is before the slices' reset and is reported, not failed
+  std::printf("design assertions at the first reset edge, before the slices' reset: %llu\n",
+              (unsigned long long)sim.reset_first_edge_assertions);
   if (sim.reset_assertions) {
     fail("design assertions failed at %llu clock edges while reset was held (random initial state)",
          (unsigned long long)sim.reset_assertions);

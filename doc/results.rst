@@ -391,6 +391,14 @@ here, and not yet in a run of the whole design:
   ``wr_sel_idx[7]``; ``wr_done_idx`` to ``done_next_run`` is +8.1 ps in its estimate.
 - The request crossbar's write storage sits in RAMs (see Arrays in flip-flops): ``make synth-idl_xbar_req``
   +4.0 ps, 236,821 cells, 45,284 flip-flops, 104 macros.
+- The slice takes its reset from its reset chain, the tag pipeline takes the draining bit, partition mask and
+  reserve enable at stage 3, the replay table writes its RAM for every new request at stage 4, and the
+  response slots register the crossbar's room and choose among port candidates (see Layout). ``make synth``
+  of commit ``afea8c7``: ``idl_slice`` +26.0 ps, 356,907 cells, 57,002 flip-flops, 326 macros, latest path
+  ``u_wbb.entry_valid`` to ``u_tag_pipe.u_lookup.s2_override``; ``idl_xbar_rsp``, whose room now counts the
+  offered line, +23 ps, 484,436 cells. The same run gives ``idl_ingress`` +8.7 ps, ``idl_bucket_map`` +55 ps,
+  ``idl_xbar_req`` +4 ps, ``idl_mem_port`` -266 ps, ``idl_regs`` +4 ps and ``idl_top`` with the units as
+  boxes +10 ps; the table above is from the earlier whole-design runs.
 
 Paths between units
 ~~~~~~~~~~~~~~~~~~~
@@ -814,8 +822,9 @@ then proved equal to its RTL by the equivalence checker, and ``pnr/summary.py`` 
 a missing report or section, an unparsed line, a net left unrouted, a router DRC violation or a negative
 slack.
 
-The figures below come from ``make pnr-BLOCK`` of each block, run one block or two at a time, on the RTL of
-commit ``99bbda5`` and the constraints of commit ``d00669e``, and ``pnr/summary.py`` over all nine. Cells are
+The figures below come from commit ``afea8c7``: the eight fabric blocks from one ``make pnr``, whose slice
+step then stopped on a full disk, and the slice from ``make pnr-slice`` in a clean checkout, with other runs
+beside both (so the run times are long). Cells are
 standard cells after layout, with buffers and taps and without fill. The clock tree column gives the smallest
 and largest insertion delay at each corner, and in parentheses the slow-corner latency of the flip-flop that
 the ports are timed from, as the clock tree step saw it.
@@ -897,14 +906,14 @@ the ports are timed from, as the clock tree step saw it.
      - equal
    * - ``idl_xbar_rsp``
      - 2 slices
-     - 89,216
-     - 12,848
+     - 89,527
+     - 12,890
      - 0
-     - 44.1%
-     - +261.1 / +37.1
-     - +464.0 / +10.3
-     - 202-242 / 118-148 (250)
-     - 87,122 of 87,122
+     - 44.3%
+     - +209.2 / +35.8
+     - +425.7 / +13.7
+     - 194-232 / 116-142
+     - 87,433 of 87,433
      - 0
      - equal
    * - ``idl_xbar_req``
@@ -933,29 +942,36 @@ the ports are timed from, as the clock tree step saw it.
      - equal
    * - ``idl_slice``
      - 4 sets
-     - 424,065
-     - 53,173
+     - 434,160
+     - 53,670
      - 136 (33,599)
-     - 43.0%
-     - -186.0 / +13.1
-     - 0.0 / +11.1
-     - 326-669 / 205-392 (669)
-     - 410,105 of 410,105
+     - 43.1%
+     - 0.0 / +27.6
+     - 0.0 / +15.7
+     - 357-717 / 217-415
+     - 419,225 of 419,225
      - 0
      - equal
 
-The eight fabric blocks pass: every net routed, no router DRC violation, no negative slack at either corner,
-and equal to their RTL. The slice at four sets is routed with no DRC violation and is equal to its RTL, and
-meets hold at both corners, but misses setup at the slow corner by 186.0 ps. Its failing paths run from the
-bucket configuration inputs (``cfg.draining``, ``cfg.alloc_mask``) through the replay table's write decision
-to the write enable of its RAM macros. The macros sit behind the slice's clock gate and receive the clock at
-326 ps against 669 ps at the flip-flop that the inputs are timed from, so these input paths have half of the
-period less some 340 ps. Under the earlier constraints, with the ports on an ideal clock, the same inputs had
-80% of the period and the tree's latency besides. A second run with the clock tree step asked to balance
-the levels behind the clock gate (``-balance_levels``) gave the same tree and the same figures, as the step
-already balances gated branches against the rest of the tree, and was not kept.
+Every block passes: every net routed, no router DRC violation, no negative slack at either corner, and
+equal to its RTL. The slice's 0.0 ps of setup slack at both corners is its clock gate's latch, which borrows
+time from its ``powered`` input while it is open (the gated clock check behind it has +165 ps at the slow
+corner); its worst flip-flop or macro path has +125 ps at the slow corner (read from the routed slice of
+commit ``0337639``, whose slice RTL is that of ``afea8c7``). The parenthesized latencies of the tree column
+of the other rows are from the earlier runs.
 
-With the ports timed from the tree, the hold repair after the clock tree inserts 3,881 buffers in the slice,
+The slice had missed setup at the slow corner by 186.0 ps. Each run showed the next group of paths, all from
+the slice's inputs, which the border budget gives half the period and which met RAM macros that the clock
+tree reaches 240 to 340 ps before the flip-flop the ports are timed from: the bucket configuration inputs
+into the replay table's RAM write enable, then ``rst_n``, which entered the slice reset combinationally, and
+the draining bit and partition mask into the stage 4 decision (-302.9 ps), then the response crossbar's room
+and ready into the response slots' round-robin and RAM reads (-83.9 ps). The replay table now writes its RAM
+for every new request at stage 4, the slice reset leaves the reset chain, the tag pipeline takes the draining
+bit, partition mask and reserve enable at stage 3, the response slots choose among port candidates with
+a grouped round-robin arbiter, and the crossbar's room counts the offered line and is registered in the slice
+(specification: Timing between units). The response crossbar was laid out again for its new room.
+
+In the earlier runs, with the ports timed from the tree, the hold repair after the clock tree inserted 3,881 buffers in the slice,
 3,213 in the memory port, 359 in the ingress port and none in the other blocks, against 67,102 in the slice's
 earlier run and some 60,000 in the request crossbar's. The request crossbar and the slice no longer need the uncapped hold repair of
 ``pnr/hold_repair.tcl``, which is kept in the tree outside the build; it ran in the crossbar's layout of
@@ -968,7 +984,9 @@ block stopped on a missing floorplan SDC.
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
 
-``make x-reset`` and ``make gl-test`` ran on commit ``56d1100``. They use the synthesized netlist of
+``make gl-test`` (``smoke``, 2,748 cycles) and ``make x-reset`` passed again on commit ``141d602``, a netlist of
+1,855,983 cells; they were not run after the slice reset and response room changes. They ran first on commit
+``56d1100``. They use the synthesized netlist of
 ``idl_top`` with two slices of four sets, 32 trackers per memory port and every RAM on macros (2,085,400
 cells, 452,971 registers). The synthesis estimate of the layout misses the clock by 75 ps, on a path in the
 write-back buffer from ``entry_valid`` to ``entry_bucket``. In ``make x-reset`` every register starts unknown

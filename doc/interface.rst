@@ -487,8 +487,9 @@ Caching behaviour
 -----------------
 
 Reads and writes allocate. A read miss or partial write miss fetches the line from memory. A write that covers
-all 64 bytes of a line needs no fetch. A write marks its line dirty, and a dirty line is written back as a full
-line when it is evicted. Memory sees no other write, except the write-throughs listed below.
+all 64 bytes of a line needs no fetch. A write marks its line dirty, but a fill installs its line clean when the
+writes of its miss set no strobe. A dirty line is written back as a full line when it is evicted. Memory sees no
+other write, except the write-throughs listed below.
 
 Replacement
 ~~~~~~~~~~~
